@@ -1,0 +1,767 @@
+==========================================
+Stilton-LB Interface Specification
+==========================================
+
+1 Design
+========
+
+Stilton-LB is a layer-4 load balancer for a 400 Gb/s DPU datapath. It takes
+one lookup per clock on an AXI4-Stream, keeps a flow affinity table of 65,536
+entries, and returns one decision per lookup in acceptance order a fixed number
+of clocks later. A lookup of a known flow returns the member that the flow was
+given before. A new flow gets the best of ``d`` sampled members (P2C policy)
+or the least-loaded member of its pool as kept by a winner tree (least-loaded
+policy). Queue-depth telemetry enters on a second stream and moves the load
+figures that both policies compare. Events (flow evicted, flow rehomed, ECC
+corrected, ECC lost, pool empty) leave on a third stream. The host configures
+the block over AXI4-Lite through a command queue.
+
+There is one clock (``clk``, 575 MHz) and one synchronous, active-high reset
+(``rst``). Every figure below is given for the default build at full size
+(4,096 member slots, 256 pools, 65,536 table entries) unless a build is named.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The top module is ``stl_top``. All ports are synchronous to ``clk``.
+
+=====================  =====  ======  ==========================================
+Port                   Dir    Width   Description
+=====================  =====  ======  ==========================================
+clk                    in     1       clock
+rst                    in     1       synchronous reset, active high
+s_axil_aw*             in/out         AXI4-Lite write address (12-bit address)
+s_axil_w*              in/out         AXI4-Lite write data (32-bit, strobes ignored)
+s_axil_b*              in/out         AXI4-Lite write response
+s_axil_ar*             in/out         AXI4-Lite read address
+s_axil_r*              in/out         AXI4-Lite read data
+s_lookup_tvalid        in     1       lookup valid
+s_lookup_tready        out    1       lookup ready
+s_lookup_tdata         in     320     lookup key (3.1)
+m_decision_tvalid      out    1       decision valid
+m_decision_tready      in     1       decision ready
+m_decision_tdata       out    64      decision (3.2)
+s_tel_tvalid           in     1       telemetry valid
+s_tel_tready           out    1       telemetry ready
+s_tel_tdata            in     64      telemetry record (3.3)
+m_event_tvalid         out    1       event valid
+m_event_tready         in     1       event ready
+m_event_tdata          out    128     event (3.4)
+=====================  =====  ======  ==========================================
+
+The AXI4-Lite port carries the usual ``awvalid``, ``awready``, ``awaddr``,
+``awprot``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``,
+``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``, ``arprot``,
+``rvalid``, ``rready``, ``rdata`` and ``rresp`` signals. Streams follow
+AXI4-Stream rules. Each transfer is one complete item, so there is no
+``tlast``.
+
+2.2 Build parameters
+--------------------
+
+The top level takes the parameters below. The file lists choose them by define
+(``STL_MINIMAL`` for the minimal build, ``STL_LAYOUT`` for the layout size).
+
+==========  =======  =======  ==============================================
+Parameter   Default  Minimal  Meaning
+==========  =======  =======  ==============================================
+HAS_TREE    1        0        winner tree and least-loaded policy
+HAS_WEIGHT  1        0        member weights and weighted pools
+HAS_ECC     1        0        SECDED on flow table entries
+HAS_FTAB    1        0        flow table, aging and affinity
+SLOT_W      12       12       member slots = 2^SLOT_W (8 in the layout build)
+POOL_W      8        8        pools = 2^POOL_W
+BKT_W       13       13       buckets per subtable = 2^BKT_W (9 in layout)
+==========  =======  =======  ==============================================
+
+3 Stream formats
+================
+
+3.1 Lookup
+----------
+
+The lookup key fields are listed below. IPv4 flows are given as IPv4-mapped
+IPv6 addresses. The TCP flags are used only when the protocol is 6 (TCP) and
+are treated as zero otherwise.
+
+=========  ========  ==============================================
+Bits       Field     Description
+=========  ========  ==============================================
+7:0        pool      pool number
+135:8      src       source address
+263:136    dst       destination address
+279:264    sport     source port
+295:280    dport     destination port
+303:296    proto     IP protocol
+311:304    flags     TCP flags (bit 0 FIN, bit 1 SYN, bit 2 RST)
+319:312    reserved  ignored
+=========  ========  ==============================================
+
+3.2 Decision
+------------
+
+Every accepted lookup produces exactly one decision, in acceptance order. The
+decision fields are listed below. Reserved bits are zero.
+
+=======  ========  ====================================================
+Bits     Field     Description
+=======  ========  ====================================================
+11:0     member    chosen member slot (zero for EMPTY and NOPOOL)
+12       hit       member taken from the flow table
+15:13    status    0 HIT, 1 P2C, 2 ROOT, 3 FALLBACK, 4 EMPTY, 5 NOPOOL
+23:16    epoch     pool epoch the lookup was resolved under (0 for NOPOOL)
+31:24    pool      pool number of the lookup
+47:32    seq       acceptance sequence number, modulo 2^16, from 0 after reset
+48       rehome    the flow's member was down or out of range and was replaced
+49       insert    a new table entry was written for the flow
+50       delete    the flow's entry was deleted (RST)
+51       closing   the flow's entry is marked closing (FIN)
+63:52    reserved  zero
+=======  ========  ====================================================
+
+Status gives the source of the member. P2C is the sampler's winner, ROOT the
+pool's tree root, FALLBACK the consistent-hash ring, EMPTY a pool with no up
+member in the lookup's epoch, and NOPOOL a pool that has never been committed.
+
+3.3 Telemetry record
+--------------------
+
+A telemetry record reports the queue depth of one telemetry source.
+
+=======  ========  ===================================
+Bits     Field     Description
+=======  ========  ===================================
+11:0     source    telemetry source
+15:12    reserved  ignored
+31:16    seq       record sequence number
+63:32    depth     queue depth in bytes
+=======  ========  ===================================
+
+3.4 Event
+---------
+
+Events are listed below with the fields each one fills. Fields that an event
+does not use are zero.
+
+=======  ==========  ==================================================
+Bits     Field       Description
+=======  ==========  ==================================================
+3:0      type        1 EVICTED, 2 REHOMED, 3 ECC_CORR, 4 ECC_LOST, 5 POOL_EMPTY
+15:8     pool        pool of the lookup (zero for events of scan ops)
+27:16    slot        EVICTED: victim's member; REHOMED: old member
+39:28    slot2       EVICTED: new flow's member; REHOMED: new member
+40       loc_stash   location is a stash entry
+41       loc_sub     location is in subtable B
+43:42    loc_way     way within the bucket
+56:44    loc_index   bucket index, or stash entry number in bits 46:44
+127:64   fp          EVICTED and REHOMED: fingerprint of the flow named
+71:64    syndrome    ECC_CORR and ECC_LOST: SECDED syndrome (8 bits)
+=======  ==========  ==================================================
+
+EVICTED, ECC_CORR and ECC_LOST fill the location fields. POOL_EMPTY fills only
+the type and pool. An event type is sent only when its bit in EVENT_MASK is
+set.
+
+4 Registers
+===========
+
+4.1 Register map
+----------------
+
+The register map is listed below. Addresses are byte addresses, and bits 1:0
+of an address are ignored. Every write writes all 32 bits. An address that is
+not listed reads zero and ignores writes, with an OKAY response. The only
+error response is SLVERR to a write of CMD_HI while the command queue is full.
+
+=======  ============  ====  ===========  ========================================
+Offset   Name          Type  Reset        Description
+=======  ============  ====  ===========  ========================================
+0x000    ID            RO    0x53544C42   block identifier
+0x004    BUILD         RO    build        features and sizes (4.2)
+0x008    STATUS        RO    0            status (4.2)
+0x00C    CMD_LO        RW    0            command bits 31:0
+0x010    CMD_HI        RW    0            command bits 63:32, a write pushes the command
+0x014    ERR_INFO      RO    0            first failing command (4.2)
+0x018    ERR_COUNT     RO    0            failed commands, saturating
+0x01C    ERR_CLEAR     WO    -            any write clears ERR_INFO, ERR_CMD and ERR_COUNT
+0x020    DONE_COUNT    RO    0            completed commands (passed or failed), wrapping
+0x024    ERR_CMD_LO    RO    0            bits 31:0 of the first failing command
+0x028    ERR_CMD_HI    RO    0            bits 63:32 of the first failing command
+0x040    TICK_PERIOD   RW    0x00010000   clocks per aging tick (0 stops the tick)
+0x044    IDLE_TMO      RW    0x40         idle timeout in ticks, bits 7:0 (0 disables)
+0x048    CLOSE_TMO     RW    0x02         closing timeout in ticks, bits 7:0
+0x04C    SCAN_INTVL    RW    0x0010       least clocks between scan ops, bits 15:0 (0 stops)
+0x050    TEL_SCALE     RW    0            depth right shift, bits 4:0
+0x054    PEND_SHIFT    RW    0x8          sampler pending left shift, bits 3:0
+0x058    TPEND_SHIFT   RW    0x2          tree pending right shift, bits 3:0
+0x05C    STALE_RATE    RW    0x0010       clocks between stale sweep steps, bits 15:0
+0x060    EVENT_MASK    RW    0x3E         bit t enables event type t, bits 5:0
+0x064    ECC_INJECT    RW    0            error injection (4.2)
+0x080    GCNT[0..15]   RO    0            global counters at 0x080 + 4 x index (8.1)
+0x0C0    CNT_SELECT    RW    0            counter window select (8.2)
+0x0C4    CNT_DATA      RO    0            selected counter of the frozen bank
+0x0C8    SNAP_COUNT    RO    0            completed snapshots
+0x0CC    SCAN_PASSES   RO    0            completed scanner passes
+0x0D0    TICK          RO    0            current aging tick, bits 7:0
+=======  ============  ====  ===========  ========================================
+
+Register widths narrower than 32 bits read zero in their unused bits. The
+register header ``sw/stl_regs.h`` holds the same map for software.
+
+4.2 Register fields
+-------------------
+
+The fields of the status and control registers are listed below.
+
+===========  ======  ==========================================================
+Register     Bits    Field
+===========  ======  ==========================================================
+BUILD        0       HAS_TREE
+BUILD        1       HAS_WEIGHT
+BUILD        2       HAS_ECC
+BUILD        3       HAS_FTAB
+BUILD        11:8    SLOT_W
+BUILD        19:16   BKT_W
+BUILD        27:24   POOL_W
+STATUS       0       INIT_DONE, the initialization sweep has ended
+STATUS       1       BUSY, the command engine is executing or the queue is not empty
+STATUS       2       QUEUE_FULL
+STATUS       12:8    QUEUE_LEVEL, commands waiting (0 to 16)
+ERR_INFO     7:0     error code of the first failing command (5.3)
+ERR_INFO     11:8    opcode of the first failing command
+ERR_INFO     31      VALID, a failing command has been recorded
+ECC_INJECT   0       ARM, self-clearing when the injection has been applied
+ECC_INJECT   14:8    first bit position to invert (0 to 93)
+ECC_INJECT   22:16   second bit position to invert
+ECC_INJECT   24      DOUBLE, invert the second bit as well
+===========  ======  ==========================================================
+
+While ARM is set, the next flow-table way write that stores a new or rehomed
+flow is written with the chosen code-word bits inverted, and ARM then clears.
+Stash writes are not affected. ECC_INJECT has no effect in a build without the
+flow table.
+
+5 Commands
+==========
+
+5.1 Queue
+---------
+
+A command is 64 bits. The host writes bits 31:0 to CMD_LO and then bits 63:32
+to CMD_HI, and the CMD_HI write pushes the pair into a 16-entry queue. A push
+to a full queue gets SLVERR and the command is discarded. The engine executes
+commands in order, one at a time, and never before INIT_DONE. Each command,
+passed or failed, increments DONE_COUNT when its execution has ended. A failed
+command has no effect, increments ERR_COUNT, and is recorded in ERR_INFO and
+ERR_CMD if no failure is recorded yet.
+
+5.2 Encoding
+------------
+
+Bits 63:60 hold the opcode. The fields of each command are listed below. Bits
+not listed must be zero and are ignored.
+
+==============  ======  =========  ==================================================
+Command         Opcode  Bits       Field
+==============  ======  =========  ==================================================
+POOL_SET        1       7:0        pool
+                        19:8       base slot
+                        23:20      size_log, pool size 2^size_log (0 to SLOT_W)
+                        24         policy, 0 P2C, 1 least-loaded
+                        26:25      d code, 0 for 2, 1 for 4, 2 for 8 candidates
+                        27         weighted
+                        31:28      alpha, EWMA shift
+                        35:32      hyst, hysteresis 2^hyst
+                        51:36      stale limit in units of 64 clocks (0 disables)
+MEMBER_ADD      2       11:0       slot
+                        19:12      pool
+                        27:20      weight (1 to 255)
+                        39:28      telemetry source
+                        40         source valid
+MEMBER_DRAIN    3       11:0       slot
+MEMBER_DOWN     4       11:0       slot
+EPOCH_COMMIT    5       7:0        pool
+SNAPSHOT        6       -          none
+==============  ======  =========  ==================================================
+
+POOL_SET writes the shadow descriptor of a pool. MEMBER_ADD, MEMBER_DRAIN and
+MEMBER_DOWN edit the shadow state of one slot. Shadow changes take effect for
+lookups only at the pool's next EPOCH_COMMIT. The telemetry source mapping of
+MEMBER_ADD and its removal by MEMBER_DOWN take effect when the command ends,
+whatever the epoch. In an unweighted pool the weight is kept but not used.
+
+5.3 Errors
+----------
+
+A command is checked in full before it changes anything. The error codes are
+listed below, in the order the checks are made.
+
+====  ============  ===========================================================
+Code  Name          Condition
+====  ============  ===========================================================
+1     OPCODE        opcode 0 or 7 to 15
+2     POOL          pool number not below 2^POOL_W, or EPOCH_COMMIT of a pool
+                    that has no shadow descriptor
+3     ALIGN         size_log above SLOT_W, or base not a multiple of the size
+4     OVERLAP       the range overlaps the shadow range of another pool
+5     UNSUPPORTED   least-loaded policy without the tree, weighted without
+                    weighting, d code 3, or stale limit above 32,767
+6     SLOT_RANGE    slot not below 2^SLOT_W, or (MEMBER_ADD) slot outside the
+                    named pool's shadow range
+7     WEIGHT        MEMBER_ADD with weight 0
+8     SOURCE_FULL   MEMBER_ADD with a source that already maps four slots
+9     NOT_MEMBER    MEMBER_DRAIN or MEMBER_DOWN of a slot that is absent or
+                    already down in the shadow state
+10    RETIRING      MEMBER_ADD of a slot that is down and still retiring (6.9)
+11    EXISTS        MEMBER_ADD of a slot that is up or draining
+====  ============  ===========================================================
+
+5.4 Execution time
+------------------
+
+The execution time is counted from the clock the engine takes the command to
+the clock DONE_COUNT increments. The bounds below hold when nothing else is
+queued.
+
+==============  ==================================================
+Command         Clocks, at most
+==============  ==================================================
+POOL_SET        16
+MEMBER_ADD      32
+MEMBER_DRAIN    32
+MEMBER_DOWN     32
+EPOCH_COMMIT    4 x 2^size_log + 128 (size of the larger of the old
+                and new range)
+SNAPSHOT        2^SLOT_W + 128
+failed command  16
+==============  ==================================================
+
+5.5 Epochs
+----------
+
+Every pool has an 8-bit epoch, zero until its first EPOCH_COMMIT. Each commit
+makes the shadow descriptor and the shadow member states of that pool active
+at once and increments the epoch, modulo 256 and skipping zero. Each lookup
+reads its pool's active state once, when it is accepted, and is resolved
+entirely under that epoch, so it sees its pool wholly before or wholly after a
+commit. Per pool, the epochs of decisions never decrease in acceptance order.
+Every lookup accepted after DONE_COUNT has counted an EPOCH_COMMIT carries
+that commit's epoch or a later one.
+
+A commit that changes the pool's range leaves every slot that has left the
+range absent, and the slots of the new range take part in the pool as their
+shadow state says. After a commit, the pool's tree root is brought up to date
+for every slot of its range within the bound of 9.1, whether or not a slot's
+load changed.
+
+6 Lookup processing
+===================
+
+6.1 Hashes and fingerprint
+--------------------------
+
+The flow key ``K`` is bits 303:0 of the lookup (pool, addresses, ports and
+protocol), without the flags. Three cyclic redundancy checks of ``K`` are
+formed, each with an initial value of zero, no reflection and no final
+inversion, taking the bits of ``K`` from bit 303 down to bit 0. For each bit
+``b`` the register is shifted left by one, and the polynomial is added when
+the bit shifted out differs from ``b``.
+
+===========  =====  ==================  ======================================
+Value        Width  Polynomial          Use
+===========  =====  ==================  ======================================
+fingerprint  64     0x42F0E1EBA9EA3693  entry tag, sampler seed, ring offset
+bucket A     32     0x1EDC6F41          bits BKT_W-1:0 index subtable A
+bucket B     32     0x04C11DB7          bits BKT_W-1:0 index subtable B
+===========  =====  ==================  ======================================
+
+A Python equivalent of one check is ``for b in bits: top = (crc >> (w - 1)) & 1;
+crc = (crc << 1) & mask; crc ^= poly if top ^ b else 0``.
+
+6.2 Latency
+-----------
+
+A lookup accepted at clock edge ``n`` (``s_lookup_tvalid`` and
+``s_lookup_tready`` both high) has its decision transferred at edge ``n + L``
+when ``m_decision_tready`` is high and no older decision is waiting, and later
+only because of that backpressure. ``L`` is the same for hits, misses and
+every status.
+
+========  ==========
+Build     L (clocks)
+========  ==========
+default   19
+minimal   15
+layout    19
+========  ==========
+
+``s_lookup_tready`` is high when the block is out of reset, the
+initialization sweep has ended, and the 32-entry decision queue can hold every
+lookup in flight plus one more. With ``m_decision_tready`` held high the lookup
+port never stalls. Lookups never stall for telemetry, commands or the scanner.
+
+6.3 Decision rules
+------------------
+
+Each lookup is resolved under the epoch it was tagged with, by the first rule
+that applies.
+
+1. The pool has no active descriptor: status NOPOOL, no member, no table
+   change.
+2. Hit, and the entry's member lies in the pool's range and is up or draining
+   in the lookup's epoch: that member, ``hit=1``, status HIT. A RST deletes
+   the entry (``delete=1``). A FIN marks the entry closing (``closing=1``). A
+   SYN without FIN clears the closing mark. The entry's last-seen tick is
+   rewritten with the current tick when it differs from it.
+3. Hit on a member that is down, absent or out of range: a member is selected
+   (6.5). The entry is rewritten in place with the new member and the current
+   tick, ``rehome=1``, and one REHOMED event names the old and new member. A
+   RST instead deletes the entry, with no event. A FIN marks the rewritten
+   entry closing.
+4. Miss: a member is selected (6.5). Unless the packet carries FIN or RST, the
+   flow is inserted (6.4) with the current tick (``insert=1``).
+
+Rules 3 and 4 report EMPTY instead, with no member, no table change and no
+pending change, when the pool's up count in the lookup's epoch is zero. The
+first EMPTY decision of a pool after a decision of that pool with a member, or
+after reset, sends one POOL_EMPTY event. Every selection (rules 3 and 4 with a
+member) raises the chosen member's pending count by one. In the build without
+the flow table every lookup takes rule 1 or rule 4 without the insert.
+
+6.4 Flow table
+--------------
+
+The table holds two subtables, A and B, of 2^BKT_W buckets with four ways.
+Bucket A of a lookup indexes subtable A and bucket B indexes subtable B. An
+entry holds a valid bit, a closing bit, the 64-bit fingerprint, the member
+slot (12 bits) and the last-seen tick (8 bits). An eight-entry stash holds
+entries of the same form. A lookup matches a valid entry with an equal
+fingerprint among its eight ways and the stash, looked for in the order A
+ways 0 to 3, B ways 0 to 3, stash entries 0 to 7.
+
+An insert goes to the bucket with fewer valid ways (subtable A on a tie) at
+its lowest free way. When both buckets are full, it goes to the lowest free
+stash entry. When the stash is full too, the way of the eight whose entry has
+the greatest age, ``(tick - last_seen) mod 256``, is evicted (subtable A before
+B, then the lower way, on a tie). The new flow takes its place, and one
+EVICTED event names the victim.
+
+Entries are protected by a SECDED code of 8 check bits over 86 data bits. A
+single-bit error is corrected in flight and counted (ECC_CORR). A way with an
+uncorrectable error is treated as empty, so the lookup misses and selects. It
+is counted (ECC_LOST), reported, and invalidated by the operation that read
+it. It counts as a lost flow when its stored valid bit reads one. A single-bit
+or double-bit error sends at most one ECC event per operation, ECC_LOST
+before ECC_CORR and otherwise in the match order above. Every read of a
+corrected way counts once. A way that an operation rewrites for any reason is
+written with corrected data, and a scan op writes back every corrected way
+it reads.
+
+6.5 Selection
+-------------
+
+Selection picks a member that is eligible for new flows, which means up in the
+lookup's epoch and not stale.
+
+* P2C policy: the sampler draws its candidates (7.1). The best eligible
+  candidate wins (status P2C). If no candidate is eligible, the pool root
+  decides.
+* Least-loaded policy: the pool root decides.
+* The pool root decides by its slot (status ROOT) when that slot lies in the
+  lookup's pool range and is up in the lookup's epoch and not stale.
+  Otherwise, and always in a build without the tree, the ring decides.
+* Ring (status FALLBACK): the pool's range is taken as a ring, and the first
+  slot that is up in the lookup's epoch at or after ``base + (fp mod size)``
+  is chosen, whether or not it is stale.
+
+6.6 Ordering
+------------
+
+Lookups and scan ops take effect as if they were processed one at a time in
+acceptance order, each seeing the flow table as left by every earlier one. The
+places where requests meet on one resource are listed below with the outcome.
+
+============================================  ==========================================
+Requests                                      Outcome
+============================================  ==========================================
+same key, any distance                        sequential: the second sees the first's
+                                              insert, rehome, delete or closing mark
+two new flows in one bucket                   sequential: the second takes the next free way
+lookup and scan op on one bucket or stash     sequential in acceptance order
+entry
+insert found through a newer epoch            the member is checked under the reading
+                                              lookup's own epoch (rule 2 or 3)
+EPOCH_COMMIT and lookups in flight            each lookup uses the epoch of its acceptance
+two selections of one slot                    both raise pending, in decision order
+selection and telemetry of one slot in the    the clear and then the increment, so the
+same clock                                    count is one
+telemetry record and configuration write of   applied in arrival order
+one slot
+candidate reads of one lookup                 never meet (one bank each)
+two tree updates on one node                  the later one sees the earlier one's value
+============================================  ==========================================
+
+6.7 Aging and closing
+---------------------
+
+A global 8-bit tick advances every TICK_PERIOD clocks. The scanner walks the
+bucket indices in order, from 0 after reset, and issues one scan op in a clock
+in which no lookup is accepted, at most one every SCAN_INTVL clocks. A scan op
+of index ``i`` covers bucket ``i`` of both subtables and stash entry ``i mod
+8``, takes a place in acceptance order like a lookup, and produces no
+decision. It invalidates each valid entry it covers that meets one of the
+conditions below, checked in this order and counted as shown.
+
+=============================================================  ========
+Condition                                                      Counter
+=============================================================  ========
+member absent or down in both configuration copies (6.9)       PURGED
+closing and age at least CLOSE_TMO                             CLOSED
+age at least IDLE_TMO, when IDLE_TMO is not zero               AGED
+=============================================================  ========
+
+A RST deletion counts as RESET and an eviction as EVICTED. Age is computed
+modulo 256, so an entry missed for a whole tick wrap looks young and is kept.
+With a lookup in every clock the scanner makes no progress. SCAN_PASSES
+increments once every index has been covered and the last scan op of the pass
+has been decided.
+
+6.8 Flow count invariant
+------------------------
+
+The global counters satisfy INSERTED = LIVE + AGED + CLOSED + RESET + EVICTED
++ ECC_LOST + PURGED at every clock at which no operation is in flight.
+
+6.9 Retiring slots
+------------------
+
+A slot taken down keeps no flows. From the commit that takes it down, its
+entries rehome on their next packet, and scan ops remove the rest (PURGED). A
+MEMBER_ADD of that slot is refused with RETIRING until SCAN_PASSES has
+advanced by two since that commit ended, so a replacement server never
+receives a flow of the old one. In the build without the flow table a slot
+never retires.
+
+7 Member state and selection
+============================
+
+7.1 Sampler
+-----------
+
+A pool's up members of one epoch are kept as eight lists, one per bank, where
+slot ``s`` belongs to bank ``s mod 8``. ``n_j`` is the length of bank ``j``'s
+list, and list order is not visible at the ports. The sampler is seeded by the
+fingerprint ``fp``.
+
+1. The bank order is row ``p = fp[63:59]`` of the table below.
+2. The candidate banks are the first ``min(d, k)`` banks in that order whose
+   list is not empty, where ``k`` is the number of such banks.
+3. Candidate ``i`` (counted from 0 in that order) takes entry ``(seed_i x n) >>
+   16`` of its bank's list, where ``n`` is the list length and ``seed_i`` is
+   bits 15:0 of ``fp`` rotated right by ``8 x i``.
+
+The 32 bank orders are listed below.
+
+== ========  == ========  == ========  == ========
+p  order     p  order     p  order     p  order
+== ========  == ========  == ========  == ========
+0  01234567  8  13456702  16 26701345  24 47012356
+1  20134567  9  41235670  17 72345601  25 65701234
+2  03456712  10 15670234  18 34567012  26 57012346
+3  40123567  11 61234570  19 53467012  27 76012345
+4  05671234  12 17023456  20 36701245  28 16702345
+5  60123457  13 32456701  21 73456012  29 34567012
+6  07123456  14 24567013  22 45670123  30 52346701
+7  21345670  15 52346701  23 64570123  31 70123456
+== ========  == ========  == ========  == ========
+
+Because list order is not visible, a model predicts the candidate banks
+exactly and the candidate within a bank only as one of the bank's up members.
+A pool whose members all sit in one bank is sampled exactly.
+
+7.2 Keys and classes
+--------------------
+
+Candidates and tree nodes are compared as ``{class, key, slot}``, and the
+lowest value wins, so ties on key go to the lower slot.
+
+=====  ==========================================
+Class  Meaning
+=====  ==========================================
+0      up in the epoch and not stale (eligible)
+1      up in the epoch and stale
+2      draining, down, absent or outside any pool
+=====  ==========================================
+
+``load`` is the slot's published load and ``pend`` its pending count. The keys
+are listed below, each saturated to 16 bits before weighting.
+
+=======================  ==============================================
+Key                      Value
+=======================  ==============================================
+sampler                  load + (pend << PEND_SHIFT)
+tree, least-loaded pool  load + (pend >> TPEND_SHIFT)
+tree, P2C pool           load
+=======================  ==============================================
+
+In a weighted pool a key ``k`` becomes ``(k x R[w]) >> 16``, where ``w`` is the
+slot's weight in the epoch and ``R[w] = floor(65536 / w)``. The pending count
+is eight bits and saturates at 255. Every selection raises it, and every
+accepted telemetry record of the slot clears it.
+
+7.3 Tree
+--------
+
+Each pool of size ``2^k`` at base ``b`` is one subtree, and its root holds the
+lowest ``{class, key, slot}`` over slots ``b`` to ``b + 2^k - 1`` under the
+pool's active epoch.
+
+8 Telemetry
+===========
+
+8.1 Records
+-----------
+
+A source maps to up to four slots (MEMBER_ADD with a source). A record from a
+source that maps no slot is dropped (TEL_UNMAPPED). A record whose sequence is
+not newer than the last accepted one of its source, by 16-bit serial-number
+comparison (``(seq - last) mod 65536`` in 1 to 32,767), is dropped (TEL_OLD).
+The first record after a source gains its first slot is accepted. Accepted
+records are counted (TEL_ACCEPT) and applied to every mapped slot in turn:
+
+1. The sample is ``min(65535, depth >> TEL_SCALE)``.
+2. The slot's EWMA, a value with 8 fraction bits, becomes ``sample << 8`` when
+   the slot has had no accepted record since MEMBER_ADD or is stale, and
+   otherwise moves by ``((sample << 8) - ewma) >>> alpha`` (arithmetic shift)
+   with its pool's alpha.
+3. The published load becomes ``ewma >> 8`` when it was re-seeded in step 2,
+   or when ``|(ewma >> 8) - load|`` is at least ``2^hyst``, and otherwise stays.
+4. The slot's pending count and stale mark are cleared, and its report time is
+   stamped.
+
+``s_tel_tready`` is low during reset and initialization. The port sustains one
+record every four clocks at a fan-out of four.
+
+8.2 Stale marks
+---------------
+
+Time is counted in units of 64 clocks from reset. MEMBER_ADD stamps the slot.
+A sweep visits one slot every STALE_RATE clocks, in slot order, and marks the
+slot stale when its pool's stale limit is not zero and more than that many
+units have passed since its stamp. A stale limit must stay below 32,768 units,
+and a slot must be visited before 65,536 units have passed since its stamp,
+so ``2^SLOT_W x STALE_RATE`` must be below ``(65536 - limit) x 64`` clocks.
+
+9 Visibility
+============
+
+9.1 Bounds
+----------
+
+The bounds below say when a state change is seen. A model treats a value as
+uncertain between the lower and the upper bound.
+
+==============================  =======================================================
+Change                          Seen
+==============================  =======================================================
+selection at acceptance edge n  by the sampler of lookups accepted at n + 12 or later,
+                                and never of lookups accepted at n or earlier
+telemetry record accepted at t  load and pending of each mapped slot by the sampler of
+                                lookups accepted at t + 40 or later
+stale mark                      set at a sweep visit, seen by the sampler 8 clocks
+                                later
+EPOCH_COMMIT                    see 5.5
+tree root                       after the last change of any slot state, every root is
+                                exact within 2 x 2^SLOT_W + 256 clocks
+single change                   a change of one slot's tree key with no other slot
+                                pending reaches the root within 96 clocks of the
+                                bank update
+==============================  =======================================================
+
+10 Counters
+===========
+
+10.1 Global counters
+--------------------
+
+Global counters are 32 bits, saturating, and live. They are listed below by
+index.
+
+=====  ==============  ===================================================
+Index  Name            Counts
+=====  ==============  ===================================================
+0      INSERTED        flows written as new entries
+1      LIVE            valid entries (inserted minus removed)
+2      AGED            entries removed for idleness
+3      CLOSED          closing entries removed
+4      RESET           entries deleted by RST
+5      EVICTED         entries evicted
+6      ECC_LOST        entries lost to uncorrectable errors
+7      ECC_CORR        corrected reads
+8      PURGED          entries of retired slots removed
+9      TEL_ACCEPT      accepted telemetry records
+10     TEL_OLD         records dropped as old
+11     TEL_UNMAPPED    records dropped as unmapped
+12     EVENT_DROP      events dropped because the event queue was full
+13     LOOKUPS         accepted lookups
+14     DECISIONS       decisions transferred
+15     SCAN_OPS        scan ops decided
+=====  ==============  ===================================================
+
+10.2 Snapshot counters
+----------------------
+
+Per-slot and per-pool counters are 32 bits and saturating. They count into the
+active bank. SNAPSHOT clears the frozen bank, then swaps the two banks at one
+clock edge, and increments SNAP_COUNT. CNT_SELECT bits 15:12 choose a group
+and bits 11:0 an index, and CNT_DATA returns that counter of the frozen bank.
+The groups are listed below.
+
+=====  ===========  ======  ====================================
+Group  Name         Index   Counts decisions with
+=====  ===========  ======  ====================================
+0      SLOT_DEC     slot    that member (HIT, P2C, ROOT, FALLBACK)
+1      SLOT_NEW     slot    ``insert=1`` for that member
+2      POOL_LOOKUP  pool    any status
+3      POOL_HIT     pool    ``hit=1``
+4      POOL_NEW     pool    ``insert=1``
+5      POOL_REHOME  pool    ``rehome=1``
+6      POOL_FALLBK  pool    status FALLBACK
+7      POOL_EMPTY   pool    status EMPTY
+=====  ===========  ======  ====================================
+
+The event queue holds 32 events and takes up to two per clock. When it is
+full, events are dropped and counted (EVENT_DROP), and lookups never wait.
+
+11 Reset and initialization
+===========================
+
+``rst`` is synchronous and must be held for at least one clock. It clears
+every register, the command queue, the streams in flight and all counters.
+While ``rst`` is high every ready and valid output of the block is low. After
+``rst`` falls an initialization sweep writes every RAM row that matters, which
+takes at most 2^max(BKT_W, SLOT_W) + 64 clocks. STATUS.INIT_DONE is zero during
+the sweep, ``s_lookup_tready`` and ``s_tel_tready`` stay low, and queued
+commands wait. The AXI4-Lite port is served from the first clock after
+``rst`` falls. After the sweep no pool is active, every slot is absent with
+load and pending zero, the table and stash are empty, and every register holds
+its reset value. A reset in mid-traffic drops every lookup, record, command
+and event in flight, and the host must configure the block again.
+
+12 Observation points
+=====================
+
+The power test counts three enables by hierarchical name. Each is high in a
+clock in which its unit does work.
+
+================================  ==========================================
+Signal                            High when
+================================  ==========================================
+u_p2c.sample_start                the sampler starts a lookup that needs
+                                  selection
+g_tree.u_ttree.update_accept      the tree accepts an update
+g_ftab.u_ftab.way_write_any       any flow-table way is written
+================================  ==========================================

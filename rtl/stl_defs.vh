@@ -1,0 +1,362 @@
+// ============================================================================
+// stl_defs.vh : shared widths, fields, opcodes and states
+// ============================================================================
+`ifndef STL_DEFS_VH
+`define STL_DEFS_VH
+
+// ----------------------------------------------------------------------------
+// Build selection
+// ----------------------------------------------------------------------------
+`ifdef STL_MINIMAL
+`define STL_DEF_HAS_TREE    0
+`define STL_DEF_HAS_WEIGHT  0
+`define STL_DEF_HAS_ECC     0
+`define STL_DEF_HAS_FTAB    0
+`else
+`define STL_DEF_HAS_TREE    1
+`define STL_DEF_HAS_WEIGHT  1
+`define STL_DEF_HAS_ECC     1
+`define STL_DEF_HAS_FTAB    1
+`endif
+
+`ifdef STL_LAYOUT
+`define STL_DEF_SLOT_W      8
+`define STL_DEF_BKT_W       9
+`else
+`define STL_DEF_SLOT_W      12
+`define STL_DEF_BKT_W       13
+`endif
+`define STL_DEF_POOL_W      8
+
+// ----------------------------------------------------------------------------
+// Fixed widths
+// ----------------------------------------------------------------------------
+`define STL_SLOT_MAX_W      12
+`define STL_BKT_MAX_W       13
+`define STL_POOL_MAX_W      8
+`define STL_BANKS           8
+`define STL_BANK_W          3
+`define STL_EPOCH_W         8
+`define STL_SEQ_W           16
+`define STL_FP_W            64
+`define STL_TICK_W          8
+`define STL_LOAD_W          16
+`define STL_PEND_W          8
+`define STL_WEIGHT_W        8
+`define STL_CLASS_W         2
+`define STL_TVAL_W          18
+`define STL_NODE_W          30
+`define STL_LEN_W           10
+`define STL_LEVEL_W         4
+`define STL_STASH           8
+`define STL_STASH_W         3
+`define STL_WAYS            4
+`define STL_RECIP_W         17
+`define STL_STAMP_W         16
+`define STL_STAMP_SHIFT     6
+`define STL_EWMA_FRAC       8
+`define STL_EWMA_W          24
+`define STL_GCNT            16
+`define STL_CNT_W           32
+
+// ----------------------------------------------------------------------------
+// Lookup stream payload (s_lookup_tdata)
+// ----------------------------------------------------------------------------
+`define STL_LK_W            320
+`define STL_LK_POOL         7:0
+`define STL_LK_SRC          135:8
+`define STL_LK_DST          263:136
+`define STL_LK_SPORT        279:264
+`define STL_LK_DPORT        295:280
+`define STL_LK_PROTO        303:296
+`define STL_LK_FLAGS        311:304
+`define STL_LK_KEY          303:0
+`define STL_KEY_W           304
+`define STL_PROTO_TCP       8'd6
+`define STL_TCP_FIN         0
+`define STL_TCP_SYN         1
+`define STL_TCP_RST         2
+
+// ----------------------------------------------------------------------------
+// Hash polynomials
+// ----------------------------------------------------------------------------
+`define STL_POLY_FP         64'h42F0E1EBA9EA3693
+`define STL_POLY_BKT_A      32'h1EDC6F41
+`define STL_POLY_BKT_B      32'h04C11DB7
+
+// ----------------------------------------------------------------------------
+// Decision stream payload (m_decision_tdata)
+// ----------------------------------------------------------------------------
+`define STL_DEC_W           64
+`define STL_DEC_MEMBER      11:0
+`define STL_DEC_HIT         12
+`define STL_DEC_STATUS      15:13
+`define STL_DEC_EPOCH       23:16
+`define STL_DEC_POOL        31:24
+`define STL_DEC_SEQ         47:32
+`define STL_DEC_REHOME      48
+`define STL_DEC_INSERT      49
+`define STL_DEC_DELETE      50
+`define STL_DEC_CLOSING     51
+
+`define STL_STS_HIT         3'd0
+`define STL_STS_P2C         3'd1
+`define STL_STS_ROOT        3'd2
+`define STL_STS_FALLBACK    3'd3
+`define STL_STS_EMPTY       3'd4
+`define STL_STS_NOPOOL      3'd5
+
+// ----------------------------------------------------------------------------
+// Telemetry stream payload (s_tel_tdata)
+// ----------------------------------------------------------------------------
+`define STL_TEL_W           64
+`define STL_TEL_SRC         11:0
+`define STL_TEL_SEQ         31:16
+`define STL_TEL_DEPTH       63:32
+
+// ----------------------------------------------------------------------------
+// Event stream payload (m_event_tdata)
+// ----------------------------------------------------------------------------
+`define STL_EV_W            128
+`define STL_EV_TYPE         3:0
+`define STL_EV_POOL         15:8
+`define STL_EV_SLOT         27:16
+`define STL_EV_SLOT2        39:28
+`define STL_EV_LOC_STASH    40
+`define STL_EV_LOC_SUB      41
+`define STL_EV_LOC_WAY      43:42
+`define STL_EV_LOC_INDEX    56:44
+`define STL_EV_FP           127:64
+`define STL_EV_SYNDROME     71:64
+
+`define STL_EVT_EVICTED     4'd1
+`define STL_EVT_REHOMED     4'd2
+`define STL_EVT_ECC_CORR    4'd3
+`define STL_EVT_ECC_LOST    4'd4
+`define STL_EVT_POOL_EMPTY  4'd5
+
+// ----------------------------------------------------------------------------
+// Commands (CMD_HI:CMD_LO)
+// ----------------------------------------------------------------------------
+`define STL_CMD_OP          63:60
+`define STL_OP_POOL_SET     4'd1
+`define STL_OP_MEMBER_ADD   4'd2
+`define STL_OP_MEMBER_DRAIN 4'd3
+`define STL_OP_MEMBER_DOWN  4'd4
+`define STL_OP_EPOCH_COMMIT 4'd5
+`define STL_OP_SNAPSHOT     4'd6
+
+`define STL_PS_POOL         7:0
+`define STL_PS_BASE         19:8
+`define STL_PS_SIZE_LOG     23:20
+`define STL_PS_POLICY       24
+`define STL_PS_DSEL         26:25
+`define STL_PS_WEIGHTED     27
+`define STL_PS_ALPHA        31:28
+`define STL_PS_HYST         35:32
+`define STL_PS_STALE        51:36
+
+`define STL_MA_SLOT         11:0
+`define STL_MA_POOL         19:12
+`define STL_MA_WEIGHT       27:20
+`define STL_MA_SRC          39:28
+`define STL_MA_SRC_VALID    40
+
+`define STL_MS_SLOT         11:0
+`define STL_EC_POOL         7:0
+
+`define STL_POLICY_P2C      1'b0
+`define STL_POLICY_LL       1'b1
+
+`define STL_ERR_NONE        8'd0
+`define STL_ERR_OPCODE      8'd1
+`define STL_ERR_POOL        8'd2
+`define STL_ERR_ALIGN       8'd3
+`define STL_ERR_OVERLAP     8'd4
+`define STL_ERR_UNSUPPORTED 8'd5
+`define STL_ERR_SLOT_RANGE  8'd6
+`define STL_ERR_WEIGHT      8'd7
+`define STL_ERR_SOURCE_FULL 8'd8
+`define STL_ERR_NOT_MEMBER  8'd9
+`define STL_ERR_RETIRING    8'd10
+`define STL_ERR_EXISTS      8'd11
+
+// ----------------------------------------------------------------------------
+// Member admin states
+// ----------------------------------------------------------------------------
+`define STL_ADMIN_ABSENT    2'd0
+`define STL_ADMIN_UP        2'd1
+`define STL_ADMIN_DRAIN     2'd2
+`define STL_ADMIN_DOWN      2'd3
+
+`define STL_CLASS_FRESH     2'd0
+`define STL_CLASS_STALE     2'd1
+`define STL_CLASS_OUT       2'd2
+
+// ----------------------------------------------------------------------------
+// Active pool descriptor (configuration bus and descriptor copies)
+// ----------------------------------------------------------------------------
+`define STL_DESC_W          146
+`define STL_DESC_VALID      0
+`define STL_DESC_EPOCH      8:1
+`define STL_DESC_BASE       20:9
+`define STL_DESC_SIZE_LOG   24:21
+`define STL_DESC_POLICY     25
+`define STL_DESC_DSEL       27:26
+`define STL_DESC_WEIGHTED   28
+`define STL_DESC_ALPHA      32:29
+`define STL_DESC_HYST       36:33
+`define STL_DESC_STALE      52:37
+`define STL_DESC_LENS       132:53
+`define STL_DESC_LENS_LSB   53
+`define STL_DESC_UPCNT      145:133
+
+// ----------------------------------------------------------------------------
+// Configuration bus
+// ----------------------------------------------------------------------------
+`define STL_CFG_KIND_W      4
+`define STL_CFG_ADDR_W      16
+`define STL_CFG_DATA_W      160
+
+`define STL_CFG_DESC        4'd1
+`define STL_CFG_SLOT        4'd2
+`define STL_CFG_LIST        4'd3
+`define STL_CFG_SRC         4'd4
+`define STL_CFG_TSLOT       4'd5
+`define STL_CFG_DIRTY       4'd6
+
+`define STL_CFGS_ADMIN      1:0
+`define STL_CFGS_WEIGHT     9:2
+`define STL_CFGS_POOL       17:10
+`define STL_CFGS_RESET      18
+`define STL_CFGS_INPOOL     19
+
+`define STL_CFGL_BANK       15:13
+`define STL_CFGL_ROW        12:0
+
+`define STL_CFGR_ENTRY_W    13
+
+`define STL_CFGT_POOL       7:0
+`define STL_CFGT_ASSIGNED   8
+
+// ----------------------------------------------------------------------------
+// Lookup context carried down the pipeline
+// ----------------------------------------------------------------------------
+`define STL_CTX_W           240
+`define STL_CTX_SCAN        0
+`define STL_CTX_FIN         1
+`define STL_CTX_RST         2
+`define STL_CTX_SYN         3
+`define STL_CTX_SEQ         19:4
+`define STL_CTX_POOL        27:20
+`define STL_CTX_EPOCH       35:28
+`define STL_CTX_PVALID      36
+`define STL_CTX_BASE        48:37
+`define STL_CTX_SIZE_LOG    52:49
+`define STL_CTX_POLICY      53
+`define STL_CTX_DSEL        55:54
+`define STL_CTX_WEIGHTED    56
+`define STL_CTX_UPCNT       69:57
+`define STL_CTX_LENS        149:70
+`define STL_CTX_LENS_LSB    70
+`define STL_CTX_FP          213:150
+`define STL_CTX_BKT_A       226:214
+`define STL_CTX_BKT_B       239:227
+
+// ----------------------------------------------------------------------------
+// Telemetry writes into the load banks
+// ----------------------------------------------------------------------------
+`define STL_TW_ACCEPT       1'b0
+`define STL_TW_STALE        1'b1
+
+// ----------------------------------------------------------------------------
+// Counter requests (selector to output)
+// ----------------------------------------------------------------------------
+`define STL_CF_W            7
+`define STL_CF_LOOKUP       0
+`define STL_CF_HIT          1
+`define STL_CF_NEW          2
+`define STL_CF_REHOME       3
+`define STL_CF_FALLBACK     4
+`define STL_CF_EMPTY        5
+`define STL_CF_MEMBER       6
+
+`define STL_GC_INSERTED     4'd0
+`define STL_GC_LIVE         4'd1
+`define STL_GC_AGED         4'd2
+`define STL_GC_CLOSED       4'd3
+`define STL_GC_RESET        4'd4
+`define STL_GC_EVICTED      4'd5
+`define STL_GC_ECC_LOST     4'd6
+`define STL_GC_ECC_CORR     4'd7
+`define STL_GC_PURGED       4'd8
+`define STL_GC_TEL_ACCEPT   4'd9
+`define STL_GC_TEL_OLD      4'd10
+`define STL_GC_TEL_UNMAPPED 4'd11
+`define STL_GC_EVENT_DROP   4'd12
+`define STL_GC_LOOKUPS      4'd13
+`define STL_GC_DECISIONS    4'd14
+`define STL_GC_SCAN_OPS     4'd15
+
+`define STL_CG_SLOT_DEC     4'd0
+`define STL_CG_SLOT_NEW     4'd1
+`define STL_CG_POOL_LOOKUP  4'd2
+`define STL_CG_POOL_HIT     4'd3
+`define STL_CG_POOL_NEW     4'd4
+`define STL_CG_POOL_REHOME  4'd5
+`define STL_CG_POOL_FALLBK  4'd6
+`define STL_CG_POOL_EMPTY   4'd7
+
+// ----------------------------------------------------------------------------
+// Register map (byte addresses)
+// ----------------------------------------------------------------------------
+`define STL_AXIL_ADDR_W     12
+`define STL_REG_ID          12'h000
+`define STL_REG_BUILD       12'h004
+`define STL_REG_STATUS      12'h008
+`define STL_REG_CMD_LO      12'h00C
+`define STL_REG_CMD_HI      12'h010
+`define STL_REG_ERR_INFO    12'h014
+`define STL_REG_ERR_COUNT   12'h018
+`define STL_REG_ERR_CLEAR   12'h01C
+`define STL_REG_DONE_COUNT  12'h020
+`define STL_REG_ERR_CMD_LO  12'h024
+`define STL_REG_ERR_CMD_HI  12'h028
+`define STL_REG_TICK_PERIOD 12'h040
+`define STL_REG_IDLE_TMO    12'h044
+`define STL_REG_CLOSE_TMO   12'h048
+`define STL_REG_SCAN_INTVL  12'h04C
+`define STL_REG_TEL_SCALE   12'h050
+`define STL_REG_PEND_SHIFT  12'h054
+`define STL_REG_TPEND_SHIFT 12'h058
+`define STL_REG_STALE_RATE  12'h05C
+`define STL_REG_EVENT_MASK  12'h060
+`define STL_REG_ECC_INJECT  12'h064
+`define STL_REG_GCNT_BASE   12'h080
+`define STL_REG_CNT_SELECT  12'h0C0
+`define STL_REG_CNT_DATA    12'h0C4
+`define STL_REG_SNAP_COUNT  12'h0C8
+`define STL_REG_SCAN_PASSES 12'h0CC
+`define STL_REG_TICK        12'h0D0
+
+`define STL_ID_VALUE        32'h53544C42
+
+`define STL_RST_TICK_PERIOD 32'd65536
+`define STL_RST_IDLE_TMO    8'd64
+`define STL_RST_CLOSE_TMO   8'd2
+`define STL_RST_SCAN_INTVL  16'd16
+`define STL_RST_TEL_SCALE   5'd0
+`define STL_RST_PEND_SHIFT  4'd8
+`define STL_RST_TPEND_SHIFT 4'd2
+`define STL_RST_STALE_RATE  16'd16
+`define STL_RST_EVENT_MASK  6'h3E
+
+// ----------------------------------------------------------------------------
+// Pipeline depth
+// ----------------------------------------------------------------------------
+`define STL_LAT_DEFAULT     19
+`define STL_LAT_MINIMAL     15
+`define STL_DEC_FIFO_DEPTH  32
+`define STL_EV_FIFO_DEPTH   32
+
+`endif

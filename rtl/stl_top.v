@@ -1,0 +1,631 @@
+// ============================================================================
+// stl_top.v : Stilton-LB layer-4 load balancer top level
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_top #(
+    parameter HAS_TREE   = `STL_DEF_HAS_TREE,
+    parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    parameter HAS_ECC    = `STL_DEF_HAS_ECC,
+    parameter HAS_FTAB   = `STL_DEF_HAS_FTAB,
+    parameter SLOT_W     = `STL_DEF_SLOT_W,
+    parameter POOL_W     = `STL_DEF_POOL_W,
+    parameter BKT_W      = `STL_DEF_BKT_W
+) (
+    input  wire                         clk,
+    input  wire                         rst,
+
+    // AXI4-Lite registers
+    input  wire                         s_axil_awvalid,
+    output wire                         s_axil_awready,
+    input  wire [`STL_AXIL_ADDR_W-1:0]  s_axil_awaddr,
+    input  wire [2:0]                   s_axil_awprot,
+    input  wire                         s_axil_wvalid,
+    output wire                         s_axil_wready,
+    input  wire [31:0]                  s_axil_wdata,
+    input  wire [3:0]                   s_axil_wstrb,
+    output wire                         s_axil_bvalid,
+    input  wire                         s_axil_bready,
+    output wire [1:0]                   s_axil_bresp,
+    input  wire                         s_axil_arvalid,
+    output wire                         s_axil_arready,
+    input  wire [`STL_AXIL_ADDR_W-1:0]  s_axil_araddr,
+    input  wire [2:0]                   s_axil_arprot,
+    output wire                         s_axil_rvalid,
+    input  wire                         s_axil_rready,
+    output wire [31:0]                  s_axil_rdata,
+    output wire [1:0]                   s_axil_rresp,
+
+    // Lookup stream
+    input  wire                         s_lookup_tvalid,
+    output wire                         s_lookup_tready,
+    input  wire [`STL_LK_W-1:0]         s_lookup_tdata,
+
+    // Decision stream
+    output wire                         m_decision_tvalid,
+    input  wire                         m_decision_tready,
+    output wire [`STL_DEC_W-1:0]        m_decision_tdata,
+
+    // Telemetry stream
+    input  wire                         s_tel_tvalid,
+    output wire                         s_tel_tready,
+    input  wire [`STL_TEL_W-1:0]        s_tel_tdata,
+
+    // Event stream
+    output wire                         m_event_tvalid,
+    input  wire                         m_event_tready,
+    output wire [`STL_EV_W-1:0]         m_event_tdata
+);
+
+    localparam N_SLOTS = (1 << SLOT_W);
+    localparam N_POOLS = (1 << POOL_W);
+    localparam ROW_W   = SLOT_W - `STL_BANK_W;
+
+    // ------------------------------------------------------------------------
+    // Initialization
+    // ------------------------------------------------------------------------
+    wire csr_init_done;
+    wire ingress_init_done;
+    wire ftab_init_done;
+    wire tel_init_done;
+    wire load_init_done;
+    wire ttree_init_done;
+    wire out_init_done;
+    wire init_done;
+
+    assign init_done = csr_init_done && ingress_init_done && ftab_init_done &&
+                       tel_init_done && load_init_done && ttree_init_done &&
+                       out_init_done;
+
+    // ------------------------------------------------------------------------
+    // Configuration bus and tunables
+    // ------------------------------------------------------------------------
+    wire                          cfg_valid;
+    wire [`STL_CFG_KIND_W-1:0]    cfg_kind;
+    wire                          cfg_copy;
+    wire [`STL_CFG_ADDR_W-1:0]    cfg_addr;
+    wire [`STL_CFG_DATA_W-1:0]    cfg_data;
+
+    wire [31:0]                   tick_period;
+    wire [`STL_TICK_W-1:0]        idle_timeout;
+    wire [`STL_TICK_W-1:0]        close_timeout;
+    wire [15:0]                   scan_interval;
+    wire [4:0]                    tel_scale;
+    wire [3:0]                    pend_shift;
+    wire [3:0]                    tree_pend_shift;
+    wire [15:0]                   stale_rate;
+    wire [5:0]                    event_mask;
+
+    wire                          ecc_inject_arm;
+    wire [6:0]                    ecc_inject_bit_a;
+    wire [6:0]                    ecc_inject_bit_b;
+    wire                          ecc_inject_double;
+    wire                          ecc_inject_done;
+
+    wire [`STL_TICK_W-1:0]        tick;
+    wire [31:0]                   scan_passes;
+
+    // ------------------------------------------------------------------------
+    // Counters and snapshot
+    // ------------------------------------------------------------------------
+    wire [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat;
+    wire                          cnt_rd_valid;
+    wire [3:0]                    cnt_rd_group;
+    wire [11:0]                   cnt_rd_index;
+    wire                          cnt_rd_done;
+    wire [`STL_CNT_W-1:0]         cnt_rd_data;
+    wire                          snap_req;
+    wire                          snap_done;
+
+    // ------------------------------------------------------------------------
+    // Lookup pipeline
+    // ------------------------------------------------------------------------
+    wire                          credit_ok;
+    wire                          lookup_accept;
+    wire                          scan_req_valid;
+    wire [BKT_W-1:0]              scan_req_index;
+    wire                          scan_grant;
+
+    wire                          ing_valid;
+    wire [`STL_CTX_W-1:0]         ing_ctx;
+
+    wire                          ftab_valid;
+    wire [`STL_CTX_W-1:0]         ftab_ctx;
+    wire                          ftab_need_sel;
+
+    wire                          p2c_in_valid;
+    wire [`STL_CTX_W-1:0]         p2c_in_ctx;
+    wire                          p2c_in_need_sel;
+
+    wire                          p2c_valid;
+    wire [`STL_CTX_W-1:0]         p2c_ctx;
+    wire                          p2c_need_sel;
+    wire [2:0]                    p2c_sel_status;
+    wire [SLOT_W-1:0]             p2c_sel_slot;
+
+    wire                          dec_valid;
+    wire [`STL_DEC_W-1:0]         dec_data;
+
+    wire                          ftab_ev_valid;
+    wire [`STL_EV_W-1:0]          ftab_ev_data;
+    wire [3:0]                    ftab_ecc_corr_count;
+    wire                          sel_ev_valid;
+    wire [`STL_EV_W-1:0]          sel_ev_data;
+
+    wire                          cnt_valid;
+    wire [POOL_W-1:0]             cnt_pool;
+    wire [SLOT_W-1:0]             cnt_slot;
+    wire [`STL_CF_W-1:0]          cnt_flags;
+    wire                          gcnt_inserted;
+    wire [3:0]                    gcnt_aged;
+    wire [3:0]                    gcnt_closed;
+    wire                          gcnt_reset;
+    wire                          gcnt_evicted;
+    wire [3:0]                    gcnt_ecc_lost;
+    wire [3:0]                    gcnt_purged;
+    wire                          gcnt_scan;
+
+    wire                          tel_cnt_accept;
+    wire                          tel_cnt_old;
+    wire                          tel_cnt_unmapped;
+
+    // ------------------------------------------------------------------------
+    // Member state
+    // ------------------------------------------------------------------------
+    wire [N_SLOTS-1:0]            up_map0;
+    wire [N_SLOTS-1:0]            up_map1;
+    wire [N_SLOTS-1:0]            keep_map0;
+    wire [N_SLOTS-1:0]            keep_map1;
+    wire [N_SLOTS-1:0]            stale_map;
+
+    wire [`STL_BANKS-1:0]         list_rd_en;
+    wire                          list_rd_copy;
+    wire [`STL_BANKS*ROW_W-1:0]   list_rd_row;
+    wire [`STL_BANKS*ROW_W-1:0]   list_rd_data;
+    wire [`STL_BANKS-1:0]         state_rd_en;
+    wire                          state_rd_copy;
+    wire [`STL_BANKS*ROW_W-1:0]   state_rd_row;
+    wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_load;
+    wire [`STL_BANKS*`STL_PEND_W-1:0]   state_rd_pend;
+    wire [`STL_BANKS*`STL_WEIGHT_W-1:0] state_rd_weight;
+
+    wire                          pend_inc_valid;
+    wire [SLOT_W-1:0]             pend_inc_slot;
+
+    wire                          tel_wr_valid;
+    wire                          tel_wr_ready;
+    wire                          tel_wr_kind;
+    wire [SLOT_W-1:0]             tel_wr_slot;
+    wire                          tel_wr_load_en;
+    wire [`STL_LOAD_W-1:0]        tel_wr_load;
+
+    wire                          tree_upd_valid;
+    wire [SLOT_W-1:0]             tree_upd_slot;
+    wire [POOL_W-1:0]             tree_upd_pool;
+    wire                          tree_upd_root_en;
+    wire [`STL_LEVEL_W-1:0]       tree_upd_level;
+    wire [`STL_TVAL_W-1:0]        tree_upd_value;
+
+    wire [POOL_W-1:0]             root_pool;
+    wire [`STL_NODE_W-1:0]        root_value;
+
+    // ------------------------------------------------------------------------
+    // Flow table to selector
+    // ------------------------------------------------------------------------
+    // FTAB_SEL_WIRES_BEGIN
+    // FTAB_SEL_WIRES_END
+
+    // ------------------------------------------------------------------------
+    // Control and status registers
+    // ------------------------------------------------------------------------
+    stl_csr #(
+        .HAS_TREE   (HAS_TREE),
+        .HAS_WEIGHT (HAS_WEIGHT),
+        .HAS_ECC    (HAS_ECC),
+        .HAS_FTAB   (HAS_FTAB),
+        .SLOT_W     (SLOT_W),
+        .POOL_W     (POOL_W),
+        .BKT_W      (BKT_W)
+    ) u_csr (
+        .clk               (clk),
+        .rst               (rst),
+        .s_axil_awvalid    (s_axil_awvalid),
+        .s_axil_awready    (s_axil_awready),
+        .s_axil_awaddr     (s_axil_awaddr),
+        .s_axil_awprot     (s_axil_awprot),
+        .s_axil_wvalid     (s_axil_wvalid),
+        .s_axil_wready     (s_axil_wready),
+        .s_axil_wdata      (s_axil_wdata),
+        .s_axil_wstrb      (s_axil_wstrb),
+        .s_axil_bvalid     (s_axil_bvalid),
+        .s_axil_bready     (s_axil_bready),
+        .s_axil_bresp      (s_axil_bresp),
+        .s_axil_arvalid    (s_axil_arvalid),
+        .s_axil_arready    (s_axil_arready),
+        .s_axil_araddr     (s_axil_araddr),
+        .s_axil_arprot     (s_axil_arprot),
+        .s_axil_rvalid     (s_axil_rvalid),
+        .s_axil_rready     (s_axil_rready),
+        .s_axil_rdata      (s_axil_rdata),
+        .s_axil_rresp      (s_axil_rresp),
+        .init_done         (init_done),
+        .csr_init_done     (csr_init_done),
+        .cfg_valid         (cfg_valid),
+        .cfg_kind          (cfg_kind),
+        .cfg_copy          (cfg_copy),
+        .cfg_addr          (cfg_addr),
+        .cfg_data          (cfg_data),
+        .tick_period       (tick_period),
+        .idle_timeout      (idle_timeout),
+        .close_timeout     (close_timeout),
+        .scan_interval     (scan_interval),
+        .tel_scale         (tel_scale),
+        .pend_shift        (pend_shift),
+        .tree_pend_shift   (tree_pend_shift),
+        .stale_rate        (stale_rate),
+        .event_mask        (event_mask),
+        .ecc_inject_arm    (ecc_inject_arm),
+        .ecc_inject_bit_a  (ecc_inject_bit_a),
+        .ecc_inject_bit_b  (ecc_inject_bit_b),
+        .ecc_inject_double (ecc_inject_double),
+        .ecc_inject_done   (ecc_inject_done),
+        .tick              (tick),
+        .scan_passes       (scan_passes),
+        .gcnt_flat         (gcnt_flat),
+        .cnt_rd_valid      (cnt_rd_valid),
+        .cnt_rd_group      (cnt_rd_group),
+        .cnt_rd_index      (cnt_rd_index),
+        .cnt_rd_done       (cnt_rd_done),
+        .cnt_rd_data       (cnt_rd_data),
+        .snap_req          (snap_req),
+        .snap_done         (snap_done)
+    );
+
+    // ------------------------------------------------------------------------
+    // Ingress
+    // ------------------------------------------------------------------------
+    stl_ingress #(
+        .HAS_FTAB (HAS_FTAB),
+        .SLOT_W   (SLOT_W),
+        .POOL_W   (POOL_W),
+        .BKT_W    (BKT_W)
+    ) u_ingress (
+        .clk               (clk),
+        .rst               (rst),
+        .s_lookup_tvalid   (s_lookup_tvalid),
+        .s_lookup_tready   (s_lookup_tready),
+        .s_lookup_tdata    (s_lookup_tdata),
+        .init_done         (init_done),
+        .ingress_init_done (ingress_init_done),
+        .credit_ok         (credit_ok),
+        .cfg_valid         (cfg_valid),
+        .cfg_kind          (cfg_kind),
+        .cfg_copy          (cfg_copy),
+        .cfg_addr          (cfg_addr),
+        .cfg_data          (cfg_data),
+        .scan_req_valid    (scan_req_valid),
+        .scan_req_index    (scan_req_index),
+        .scan_grant        (scan_grant),
+        .lookup_accept     (lookup_accept),
+        .out_valid         (ing_valid),
+        .out_ctx           (ing_ctx)
+    );
+
+    // ------------------------------------------------------------------------
+    // Flow table and aging
+    // ------------------------------------------------------------------------
+    generate
+        if (HAS_FTAB != 0) begin : g_ftab
+            stl_age #(
+                .BKT_W (BKT_W)
+            ) u_age (
+                .clk            (clk),
+                .rst            (rst),
+                .init_done      (init_done),
+                .tick_period    (tick_period),
+                .scan_interval  (scan_interval),
+                .scan_req_valid (scan_req_valid),
+                .scan_req_index (scan_req_index),
+                .scan_grant     (scan_grant),
+                .tick           (tick),
+                .scan_passes    (scan_passes)
+            );
+
+            stl_ftab #(
+                .HAS_ECC (HAS_ECC),
+                .SLOT_W  (SLOT_W),
+                .POOL_W  (POOL_W),
+                .BKT_W   (BKT_W)
+            ) u_ftab (
+                .clk               (clk),
+                .rst               (rst),
+                .ftab_init_done    (ftab_init_done),
+                .in_valid          (ing_valid),
+                .in_ctx            (ing_ctx),
+                .keep_map0         (keep_map0),
+                .keep_map1         (keep_map1),
+                .tick              (tick),
+                .ecc_inject_arm    (ecc_inject_arm),
+                .ecc_inject_bit_a  (ecc_inject_bit_a),
+                .ecc_inject_bit_b  (ecc_inject_bit_b),
+                .ecc_inject_double (ecc_inject_double),
+                .ecc_inject_done   (ecc_inject_done),
+                .ev_valid          (ftab_ev_valid),
+                .ev_data           (ftab_ev_data),
+                .ecc_corr_count    (ftab_ecc_corr_count),
+                // FTAB_SEL_FTAB_PORTS_BEGIN
+                // FTAB_SEL_FTAB_PORTS_END
+                .out_valid         (ftab_valid),
+                .out_ctx           (ftab_ctx),
+                .out_need_sel      (ftab_need_sel)
+            );
+
+            assign p2c_in_valid    = ftab_valid;
+            assign p2c_in_ctx      = ftab_ctx;
+            assign p2c_in_need_sel = ftab_need_sel;
+        end else begin : g_no_ftab
+            assign scan_req_valid      = 1'b0;
+            assign scan_req_index      = {BKT_W{1'b0}};
+            assign tick                = {`STL_TICK_W{1'b0}};
+            assign scan_passes         = 32'd0;
+            assign ftab_init_done      = 1'b1;
+            assign ecc_inject_done     = ecc_inject_arm;
+            assign ftab_ev_valid       = 1'b0;
+            assign ftab_ev_data        = {`STL_EV_W{1'b0}};
+            assign ftab_ecc_corr_count = 4'd0;
+            assign ftab_valid          = 1'b0;
+            assign ftab_ctx            = {`STL_CTX_W{1'b0}};
+            assign ftab_need_sel       = 1'b0;
+
+            assign p2c_in_valid    = ing_valid;
+            assign p2c_in_ctx      = ing_ctx;
+            assign p2c_in_need_sel = ing_valid && !ing_ctx[`STL_CTX_SCAN] &&
+                                     ing_ctx[`STL_CTX_PVALID];
+            // FTAB_SEL_NO_FTAB_BEGIN
+            // FTAB_SEL_NO_FTAB_END
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Sampler
+    // ------------------------------------------------------------------------
+    stl_p2c #(
+        .HAS_TREE   (HAS_TREE),
+        .HAS_WEIGHT (HAS_WEIGHT),
+        .SLOT_W     (SLOT_W),
+        .POOL_W     (POOL_W)
+    ) u_p2c (
+        .clk             (clk),
+        .rst             (rst),
+        .in_valid        (p2c_in_valid),
+        .in_ctx          (p2c_in_ctx),
+        .in_need_sel     (p2c_in_need_sel),
+        .pend_shift      (pend_shift),
+        .list_rd_en      (list_rd_en),
+        .list_rd_copy    (list_rd_copy),
+        .list_rd_row     (list_rd_row),
+        .list_rd_data    (list_rd_data),
+        .state_rd_en     (state_rd_en),
+        .state_rd_copy   (state_rd_copy),
+        .state_rd_row    (state_rd_row),
+        .state_rd_load   (state_rd_load),
+        .state_rd_pend   (state_rd_pend),
+        .state_rd_weight (state_rd_weight),
+        .up_map0         (up_map0),
+        .up_map1         (up_map1),
+        .stale_map       (stale_map),
+        .root_pool       (root_pool),
+        .root_value      (root_value),
+        .out_valid       (p2c_valid),
+        .out_ctx         (p2c_ctx),
+        .out_need_sel    (p2c_need_sel),
+        .out_sel_status  (p2c_sel_status),
+        .out_sel_slot    (p2c_sel_slot)
+    );
+
+    // ------------------------------------------------------------------------
+    // Selector
+    // ------------------------------------------------------------------------
+    stl_sel #(
+        .HAS_TREE   (HAS_TREE),
+        .HAS_WEIGHT (HAS_WEIGHT),
+        .HAS_ECC    (HAS_ECC),
+        .HAS_FTAB   (HAS_FTAB),
+        .SLOT_W     (SLOT_W),
+        .POOL_W     (POOL_W),
+        .BKT_W      (BKT_W)
+    ) u_sel (
+        .clk            (clk),
+        .rst            (rst),
+        .in_valid       (p2c_valid),
+        .in_ctx         (p2c_ctx),
+        .in_need_sel    (p2c_need_sel),
+        .in_sel_status  (p2c_sel_status),
+        .in_sel_slot    (p2c_sel_slot),
+        .keep_map0      (keep_map0),
+        .keep_map1      (keep_map1),
+        .tick           (tick),
+        .idle_timeout   (idle_timeout),
+        .close_timeout  (close_timeout),
+        // FTAB_SEL_SEL_PORTS_BEGIN
+        // FTAB_SEL_SEL_PORTS_END
+        .dec_valid      (dec_valid),
+        .dec_data       (dec_data),
+        .ev_valid       (sel_ev_valid),
+        .ev_data        (sel_ev_data),
+        .pend_inc_valid (pend_inc_valid),
+        .pend_inc_slot  (pend_inc_slot),
+        .cnt_valid      (cnt_valid),
+        .cnt_pool       (cnt_pool),
+        .cnt_slot       (cnt_slot),
+        .cnt_flags      (cnt_flags),
+        .gcnt_inserted  (gcnt_inserted),
+        .gcnt_aged      (gcnt_aged),
+        .gcnt_closed    (gcnt_closed),
+        .gcnt_reset     (gcnt_reset),
+        .gcnt_evicted   (gcnt_evicted),
+        .gcnt_ecc_lost  (gcnt_ecc_lost),
+        .gcnt_purged    (gcnt_purged),
+        .gcnt_scan      (gcnt_scan)
+    );
+
+    // ------------------------------------------------------------------------
+    // Telemetry
+    // ------------------------------------------------------------------------
+    stl_tel #(
+        .SLOT_W (SLOT_W),
+        .POOL_W (POOL_W)
+    ) u_tel (
+        .clk              (clk),
+        .rst              (rst),
+        .s_tel_tvalid     (s_tel_tvalid),
+        .s_tel_tready     (s_tel_tready),
+        .s_tel_tdata      (s_tel_tdata),
+        .init_done        (init_done),
+        .tel_init_done    (tel_init_done),
+        .cfg_valid        (cfg_valid),
+        .cfg_kind         (cfg_kind),
+        .cfg_copy         (cfg_copy),
+        .cfg_addr         (cfg_addr),
+        .cfg_data         (cfg_data),
+        .tel_scale        (tel_scale),
+        .stale_rate       (stale_rate),
+        .tel_wr_valid     (tel_wr_valid),
+        .tel_wr_ready     (tel_wr_ready),
+        .tel_wr_kind      (tel_wr_kind),
+        .tel_wr_slot      (tel_wr_slot),
+        .tel_wr_load_en   (tel_wr_load_en),
+        .tel_wr_load      (tel_wr_load),
+        .cnt_tel_accept   (tel_cnt_accept),
+        .cnt_tel_old      (tel_cnt_old),
+        .cnt_tel_unmapped (tel_cnt_unmapped)
+    );
+
+    // ------------------------------------------------------------------------
+    // Load banks and member state
+    // ------------------------------------------------------------------------
+    stl_load #(
+        .HAS_TREE   (HAS_TREE),
+        .HAS_WEIGHT (HAS_WEIGHT),
+        .SLOT_W     (SLOT_W),
+        .POOL_W     (POOL_W)
+    ) u_load (
+        .clk              (clk),
+        .rst              (rst),
+        .load_init_done   (load_init_done),
+        .cfg_valid        (cfg_valid),
+        .cfg_kind         (cfg_kind),
+        .cfg_copy         (cfg_copy),
+        .cfg_addr         (cfg_addr),
+        .cfg_data         (cfg_data),
+        .tree_pend_shift  (tree_pend_shift),
+        .list_rd_en       (list_rd_en),
+        .list_rd_copy     (list_rd_copy),
+        .list_rd_row      (list_rd_row),
+        .list_rd_data     (list_rd_data),
+        .state_rd_en      (state_rd_en),
+        .state_rd_copy    (state_rd_copy),
+        .state_rd_row     (state_rd_row),
+        .state_rd_load    (state_rd_load),
+        .state_rd_pend    (state_rd_pend),
+        .state_rd_weight  (state_rd_weight),
+        .up_map0          (up_map0),
+        .up_map1          (up_map1),
+        .keep_map0        (keep_map0),
+        .keep_map1        (keep_map1),
+        .stale_map        (stale_map),
+        .pend_inc_valid   (pend_inc_valid),
+        .pend_inc_slot    (pend_inc_slot),
+        .tel_wr_valid     (tel_wr_valid),
+        .tel_wr_ready     (tel_wr_ready),
+        .tel_wr_kind      (tel_wr_kind),
+        .tel_wr_slot      (tel_wr_slot),
+        .tel_wr_load_en   (tel_wr_load_en),
+        .tel_wr_load      (tel_wr_load),
+        .tree_upd_valid   (tree_upd_valid),
+        .tree_upd_slot    (tree_upd_slot),
+        .tree_upd_pool    (tree_upd_pool),
+        .tree_upd_root_en (tree_upd_root_en),
+        .tree_upd_level   (tree_upd_level),
+        .tree_upd_value   (tree_upd_value)
+    );
+
+    // ------------------------------------------------------------------------
+    // Winner tree
+    // ------------------------------------------------------------------------
+    generate
+        if (HAS_TREE != 0) begin : g_tree
+            stl_ttree #(
+                .SLOT_W (SLOT_W),
+                .POOL_W (POOL_W)
+            ) u_ttree (
+                .clk             (clk),
+                .rst             (rst),
+                .ttree_init_done (ttree_init_done),
+                .upd_valid       (tree_upd_valid),
+                .upd_slot        (tree_upd_slot),
+                .upd_pool        (tree_upd_pool),
+                .upd_root_en     (tree_upd_root_en),
+                .upd_level       (tree_upd_level),
+                .upd_value       (tree_upd_value),
+                .root_pool       (root_pool),
+                .root_value      (root_value)
+            );
+        end else begin : g_no_tree
+            assign ttree_init_done = 1'b1;
+            assign root_value      = {`STL_CLASS_OUT, {`STL_LOAD_W{1'b1}}, {`STL_SLOT_MAX_W{1'b0}}};
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Output streams and counters
+    // ------------------------------------------------------------------------
+    stl_out #(
+        .SLOT_W (SLOT_W),
+        .POOL_W (POOL_W)
+    ) u_out (
+        .clk               (clk),
+        .rst               (rst),
+        .out_init_done     (out_init_done),
+        .m_decision_tvalid (m_decision_tvalid),
+        .m_decision_tready (m_decision_tready),
+        .m_decision_tdata  (m_decision_tdata),
+        .m_event_tvalid    (m_event_tvalid),
+        .m_event_tready    (m_event_tready),
+        .m_event_tdata     (m_event_tdata),
+        .lookup_accept     (lookup_accept),
+        .credit_ok         (credit_ok),
+        .dec_valid         (dec_valid),
+        .dec_data          (dec_data),
+        .ev0_valid         (ftab_ev_valid),
+        .ev0_data          (ftab_ev_data),
+        .ev1_valid         (sel_ev_valid),
+        .ev1_data          (sel_ev_data),
+        .event_mask        (event_mask),
+        .cnt_valid         (cnt_valid),
+        .cnt_pool          (cnt_pool),
+        .cnt_slot          (cnt_slot),
+        .cnt_flags         (cnt_flags),
+        .gcnt_inserted     (gcnt_inserted),
+        .gcnt_aged         (gcnt_aged),
+        .gcnt_closed       (gcnt_closed),
+        .gcnt_reset        (gcnt_reset),
+        .gcnt_evicted      (gcnt_evicted),
+        .gcnt_ecc_lost     (gcnt_ecc_lost),
+        .gcnt_purged       (gcnt_purged),
+        .gcnt_scan         (gcnt_scan),
+        .ecc_corr_count    (ftab_ecc_corr_count),
+        .tel_cnt_accept    (tel_cnt_accept),
+        .tel_cnt_old       (tel_cnt_old),
+        .tel_cnt_unmapped  (tel_cnt_unmapped),
+        .gcnt_flat         (gcnt_flat),
+        .cnt_rd_valid      (cnt_rd_valid),
+        .cnt_rd_group      (cnt_rd_group),
+        .cnt_rd_index      (cnt_rd_index),
+        .cnt_rd_done       (cnt_rd_done),
+        .cnt_rd_data       (cnt_rd_data),
+        .snap_req          (snap_req),
+        .snap_done         (snap_done)
+    );
+
+endmodule
