@@ -1,0 +1,101 @@
+# ============================================================================
+# tools.mk : tool commands and options of every make target
+# ============================================================================
+
+NPROC ?= $(shell nproc 2>/dev/null || echo 2)
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+VERILATOR          ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SLANG              ?= slang
+
+# $(call lint_verilator,BUILD)
+lint_verilator = $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+                 rtl/lint/waivers.vlt -f rtl/stl_$(1).f
+
+# $(call lint_slang,BUILD)
+lint_slang     = $(SLANG) --quiet --top $(TOP) -Wextra -Werror --error-limit 0 \
+                 -f rtl/lint/slang.f -f rtl/stl_$(1).f
+
+# ----------------------------------------------------------------------------
+# Simulation (Poppy with cocotb over VPI)
+# ----------------------------------------------------------------------------
+POPPY       ?= poppy
+COCOTB_VPI  := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
+COCOTB_LIBS := $(shell cocotb-config --lib-dir 2>/dev/null)
+COCOTB_MAIN := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilator.cpp
+
+# Placeholders {files} {top} {seed} {workdir} {params} {start} are filled per
+# list line. A line runs from a random two-state start of the toplevel unless
+# it asks for start=x, which keeps the four-state X start.
+SIM_RUN     = $(POPPY) sim -f {files} --top {top} --seed {seed} \
+              --timescale 1ns/1ps -vpi $(COCOTB_VPI) {start} {params}
+SIM_PARAM   = -G{name}={value}
+SIM_RANDOM  = --two-state=random:{seed} --two-state-module {top}
+
+# ----------------------------------------------------------------------------
+# Coverage (Verilator with cocotb over VPI)
+# ----------------------------------------------------------------------------
+COV_BUILD   = $(VERILATOR) --cc --exe --build -j $(NPROC) -Mdir {workdir}/obj \
+              --top-module {top} --vpi --public-flat-rw --prefix Vtop -o Vtop \
+              -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
+              --coverage-line --assert --timescale 1ns/1ps $(CURDIR)/dv/coverage.vlt \
+              --x-assign unique --x-initial unique \
+              -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+              -f {files} {params} $(COCOTB_MAIN)
+COV_RUN     = {workdir}/obj/Vtop +verilator+seed+{seed} {start}
+COV_PARAM   = -G{name}={value}
+COV_RANDOM  = +verilator+rand+reset+2
+
+# $(call cov_merge,OUTPUT,INPUTS) and $(call cov_report,INPUT,ANNOTATE_DIR)
+cov_merge   = $(VERILATOR_COVERAGE) --write $(1) $(2)
+cov_report  = $(VERILATOR_COVERAGE) --annotate $(2) $(1)
+
+# ----------------------------------------------------------------------------
+# Elaboration checks (synthesis reader)
+# ----------------------------------------------------------------------------
+GATESYN     ?= gatesyn
+
+# $(call elab_check,BUILD)
+elab_check  = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
+              --threads $(NPROC) $(ELAB_MACROS) -f rtl/stl_$(1).f
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+ASAP7       = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB   = $(ASAP7)/lib/NLDM
+SLOW_LIBS   = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+              $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+              $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+              $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+              $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS  = $(ASAP7_LIB)/fakeregfile_128x64.lib \
+              $(ASAP7_LIB)/fakeregfile_64x64.lib \
+              $(ASAP7_LIB)/fakeregfile_32x46.lib
+DONT_USE    = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+# The macro libraries are given last because the first library sets the time
+# unit (picoseconds for the cells, nanoseconds for the macros).
+# $(call synth_run,BUILD,NETLIST,STAT)
+synth_run   = $(GATESYN) --top $(TOP) \
+              $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(lib)) \
+              $(foreach cell,$(DONT_USE),--dont-use $(cell)) \
+              --threads $(NPROC) --sdc syn/stl_top.sdc --same-polarity \
+              --stat $(3) -o $(2) -f rtl/stl_$(1).f
+
+# Static timing of the netlist for the report script (OpenSTA)
+STA         ?= sta
+
+# ----------------------------------------------------------------------------
+# Place and route (OpenROAD-flow-scripts with the router in place of openroad)
+# ----------------------------------------------------------------------------
+LAYPNR      ?= $(shell command -v laypnr 2>/dev/null)
+
+# $(call pnr_flow,NETLIST,WORKDIR,TARGET)
+pnr_flow    = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(1) \
+              WORK_HOME=$(2) FLOW_VARIANT=layout NUM_CORES=$(NPROC) $(3)
