@@ -1,0 +1,125 @@
+# ============================================================================
+# Makefile : lint, test, elaboration, coverage, synthesis and layout
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+TOP         := stl_top
+BUILDS      := default minimal
+BUILD_DIR   ?= build
+PYTHON      ?= python3
+TEST_LIST   ?= dv/tests/list.txt
+TEST_JOBS   ?= $(NPROC)
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-lists test elab coverage synth pnr clean help
+
+all: ci
+
+help:
+	@echo "make ci        lint, test and elab, as CI runs them"
+	@echo "make lint      Verilator and slang on every shipped build"
+	@echo "make test      cocotb tests of $(TEST_LIST) in the simulator"
+	@echo "make elab      synthesis reader checks on every shipped build"
+	@echo "make coverage  top-level tests under Verilator with line and branch coverage"
+	@echo "make synth     synthesis of the full-size default build and its timing report"
+	@echo "make pnr       layout of the layout build (not part of CI)"
+	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+RTL_FILES := $(sort $(wildcard rtl/*.v))
+
+# Every build list must name every RTL file
+lint-lists:
+	@status=0; \
+	for list in rtl/stl_default.f rtl/stl_minimal.f rtl/stl_layout.f; do \
+	  for file in $(RTL_FILES); do \
+	    grep -qx "$$file" $$list || { echo "$$list lacks $$file"; status=1; }; \
+	  done; \
+	  for file in $$(grep -E '^rtl/.*\.v$$' $$list); do \
+	    [ -f $$file ] || { echo "$$list names missing $$file"; status=1; }; \
+	  done; \
+	done; exit $$status
+
+lint: lint-lists
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "== lint $$build: verilator"; \
+	  $(call lint_verilator,$$build) || status=1; \
+	  echo "== lint $$build: slang"; \
+	  $(call lint_slang,$$build) || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Simulation tests
+# ----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(BUILD_DIR)/test \
+	  --jobs $(TEST_JOBS) --run='$(SIM_RUN)' --param-format='$(SIM_PARAM)' \
+	  --random-start='$(SIM_RANDOM)' \
+	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
+
+# ----------------------------------------------------------------------------
+# Elaboration checks
+# ----------------------------------------------------------------------------
+elab:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "== elab $$build"; \
+	  $(call elab_check,$$build) || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab FAILED"; fi; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+COV_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	rm -rf $(COV_DIR)
+	-$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
+	  --jobs $(TEST_JOBS) --top-only $(TOP) --build='$(COV_BUILD)' \
+	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
+	  --random-start='$(COV_RANDOM)' \
+	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
+	@data=$$(ls $(COV_DIR)/runs/*/coverage.dat 2>/dev/null); \
+	if [ -z "$$data" ]; then echo "coverage FAILED: no coverage data"; exit 1; fi; \
+	$(call cov_merge,$(COV_DIR)/merged.dat,$$data) && \
+	$(call cov_report,$(COV_DIR)/merged.dat,$(COV_DIR)/annotate) > $(COV_DIR)/summary.txt && \
+	echo "coverage of $(TOP) over $$(echo $$data | wc -w) runs (goal 90%, not enforced)" && \
+	grep -E '^ +(line|branch) +:' $(COV_DIR)/summary.txt
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+SYN_DIR := $(BUILD_DIR)/synth
+
+synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_DIR)
+	$(call synth_run,default,$(SYN_DIR)/stl_top.v,$(SYN_DIR)/stat.txt) \
+	  2>&1 | tee $(SYN_DIR)/synth.log
+	$(PYTHON) syn/report.py --netlist $(SYN_DIR)/stl_top.v --top $(TOP) \
+	  --sdc syn/stl_top.sdc --sta $(STA) --out $(SYN_DIR) \
+	  --libs $(SLOW_LIBS) $(MACRO_LIBS)
+
+PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
+
+pnr:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	$(call synth_run,layout,$(PNR_DIR)/stl_top.v,$(PNR_DIR)/stat.txt) \
+	  2>&1 | tee $(PNR_DIR)/synth.log
+	$(call pnr_flow,$(PNR_DIR)/stl_top.v,$(PNR_DIR)/flow,finish)
+
+clean:
+	rm -rf $(BUILD_DIR)

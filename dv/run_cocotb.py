@@ -1,0 +1,331 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_cocotb.py : runs the cocotb test list and sums the results
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+DEFAULT_SEED = 1
+DEFAULT_TIMEOUT = 900
+
+
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+
+class Entry:
+    def __init__(self, line_number, build, module, toplevel, options):
+        self.line_number = line_number
+        self.build = build
+        self.module = module
+        self.toplevel = toplevel
+        self.sources = []
+        self.parameters = {}
+        self.seed = DEFAULT_SEED
+        self.timeout = DEFAULT_TIMEOUT
+        self.random_start = True
+        for option in options:
+            name, equals, value = option.partition("=")
+            if not equals:
+                self.sources.append(option)
+            elif name == "seed":
+                self.seed = int(value, 0)
+            elif name == "timeout":
+                self.timeout = int(value, 0)
+            elif name == "start":
+                if value not in ("random", "x"):
+                    raise SystemExit(f"line {line_number}: start must be random or x")
+                self.random_start = value == "random"
+            else:
+                self.parameters[name] = value
+
+    @property
+    def name(self):
+        label = f"{self.build}.{Path(self.module).stem}.{self.toplevel}"
+        if self.parameters:
+            label += "." + ".".join(f"{k}{v}" for k, v in self.parameters.items())
+        if self.seed != DEFAULT_SEED:
+            label += f".s{self.seed}"
+        if not self.random_start:
+            label += ".x"
+        return label
+
+
+def read_list(path):
+    entries = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 3:
+            raise SystemExit(f"{path}:{number}: expected 'build module toplevel [sources]'")
+        entries.append(Entry(number, words[0], words[1], words[2], words[3:]))
+    return entries
+
+
+# ----------------------------------------------------------------------------
+# File list of one run
+# ----------------------------------------------------------------------------
+
+def build_file_list(entry, workdir, with_checkers):
+    build_list = REPO / "rtl" / f"stl_{entry.build}.f"
+    if not build_list.is_file():
+        raise FileNotFoundError(f"no file list for build '{entry.build}' ({build_list})")
+
+    lines = []
+    for raw in build_list.read_text().splitlines():
+        word = raw.split("//", 1)[0].split("#", 1)[0].strip()
+        if not word:
+            continue
+        if word.startswith("+incdir+"):
+            lines.append("+incdir+" + str(REPO / word[len("+incdir+"):]))
+        elif word.startswith(("+", "-")):
+            lines.append(word)
+        else:
+            lines.append(str(REPO / word))
+
+    # Checkers go first in their own folder order so the bind file sees them
+    if with_checkers:
+        checkers = sorted((REPO / "dv" / "checkers").glob("*.sv"))
+        binds = [path for path in checkers if "bind" in path.stem]
+        lines += [str(path) for path in checkers if path not in binds]
+        lines += [str(path) for path in binds]
+
+    for source in entry.sources:
+        path = REPO / source
+        if not path.is_file():
+            raise FileNotFoundError(f"source {source} of list line {entry.line_number} is missing")
+        lines.append(str(path))
+
+    file_list = workdir / "files.f"
+    file_list.write_text("\n".join(lines) + "\n")
+    return file_list
+
+
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+
+class Outcome:
+    def __init__(self, entry):
+        self.entry = entry
+        self.passed = 0
+        self.failed = 0
+        self.skipped = 0
+        self.problems = []
+        self.seconds = 0.0
+        self.log = None
+
+    @property
+    def ok(self):
+        return not self.problems and self.failed == 0 and self.passed > 0
+
+
+def read_results(outcome, results_file):
+    if not results_file.is_file():
+        outcome.problems.append("no results file")
+        return
+    try:
+        root = ElementTree.parse(results_file).getroot()
+    except ElementTree.ParseError as error:
+        outcome.problems.append(f"unreadable results file ({error})")
+        return
+    cases = root.iter("testcase")
+    for case in cases:
+        if case.find("failure") is not None or case.find("error") is not None:
+            outcome.failed += 1
+        elif case.find("skipped") is not None:
+            outcome.skipped += 1
+        else:
+            outcome.passed += 1
+    if outcome.passed + outcome.failed == 0:
+        outcome.problems.append("no test ran")
+
+
+# ----------------------------------------------------------------------------
+# One run
+# ----------------------------------------------------------------------------
+
+def cocotb_environment(entry, workdir, results_file, extra_environment):
+    module_path = REPO / entry.module
+    environment = dict(os.environ)
+    environment.update(extra_environment)
+    python_path = [str(module_path.parent), str(REPO / "dv"), str(REPO)]
+    if environment.get("PYTHONPATH"):
+        python_path.append(environment["PYTHONPATH"])
+    environment["PYTHONPATH"] = os.pathsep.join(python_path)
+    environment["COCOTB_TEST_MODULES"] = module_path.stem
+    environment["COCOTB_TOPLEVEL"] = entry.toplevel
+    environment["TOPLEVEL_LANG"] = "verilog"
+    environment["COCOTB_RESULTS_FILE"] = str(results_file)
+    environment["COCOTB_RANDOM_SEED"] = str(entry.seed)
+    environment["PYGPI_PYTHON_BIN"] = sys.executable
+    if "GPI_USERS" not in environment:
+        import cocotb_tools.config
+        import find_libpython
+
+        library = find_libpython.find_libpython()
+        if library is None:
+            raise RuntimeError("libpython not found")
+        environment["GPI_USERS"] = ";".join([library, cocotb_tools.config.pygpi_entry_point()])
+    environment.setdefault("COCOTB_LOG_LEVEL", "INFO")
+    environment["STL_WORKDIR"] = str(workdir)
+    return environment
+
+
+def expand(template, fields):
+    words = []
+    for word in shlex.split(template):
+        if word in ("{params}", "{start}"):
+            words += fields[word[1:-1]]
+            continue
+        words.append(word.format(**{k: v for k, v in fields.items() if isinstance(v, str)}))
+    return words
+
+
+def run_entry(entry, arguments):
+    outcome = Outcome(entry)
+    workdir = Path(arguments.out).resolve() / entry.name
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
+    outcome.log = workdir / "run.log"
+    results_file = workdir / "results.xml"
+    started = time.monotonic()
+
+    try:
+        if not (REPO / entry.module).is_file():
+            raise FileNotFoundError(f"test module {entry.module} is missing")
+        file_list = build_file_list(entry, workdir, not arguments.no_checkers)
+        environment = cocotb_environment(entry, workdir, results_file, {})
+    except (FileNotFoundError, RuntimeError) as error:
+        outcome.problems.append(str(error))
+        outcome.log.write_text(str(error) + "\n")
+        return outcome
+
+    parameters = []
+    for name, value in entry.parameters.items():
+        parameters += expand(arguments.param_format, {"name": name, "value": value})
+    fields = {
+        "files": str(file_list),
+        "top": entry.toplevel,
+        "seed": str(entry.seed),
+        "workdir": str(workdir),
+        "params": parameters,
+        "start": [],
+    }
+    if entry.random_start and arguments.random_start:
+        fields["start"] = expand(arguments.random_start, fields)
+
+    steps = []
+    if arguments.build:
+        steps.append(("build", expand(arguments.build, fields)))
+    steps.append(("run", expand(arguments.run, fields)))
+
+    with open(outcome.log, "w") as log:
+        for step, command in steps:
+            log.write(f"$ {shlex.join(command)}\n")
+            log.flush()
+            remaining = entry.timeout - (time.monotonic() - started)
+            try:
+                finished = subprocess.run(
+                    command,
+                    cwd=workdir,
+                    env=environment,
+                    stdin=subprocess.DEVNULL,
+                    stdout=log,
+                    stderr=subprocess.STDOUT,
+                    timeout=max(remaining, 1),
+                )
+            except subprocess.TimeoutExpired:
+                outcome.problems.append(f"{step} timed out after {entry.timeout} s")
+                break
+            except OSError as error:
+                outcome.problems.append(f"{step} could not start ({error})")
+                break
+            if finished.returncode != 0:
+                outcome.problems.append(f"{step} exited with {finished.returncode}")
+                break
+
+    if step == "run" or not outcome.problems:
+        read_results(outcome, results_file)
+    outcome.seconds = time.monotonic() - started
+    return outcome
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="Run cocotb test modules from a list and sum the results.")
+    parser.add_argument("--list", required=True, help="test list: build module toplevel [sources] [NAME=VALUE]")
+    parser.add_argument("--out", required=True, help="folder for the runs")
+    parser.add_argument("--run", required=True, help="simulation command template")
+    parser.add_argument("--build", help="build command template run before --run")
+    parser.add_argument("--param-format", required=True, help="template of one parameter override")
+    parser.add_argument("--random-start", help="template of the options for a random start state")
+    parser.add_argument("--top-only", help="run only the lines with this toplevel")
+    parser.add_argument("--filter", help="run only the lines whose name contains this text")
+    parser.add_argument("--no-checkers", action="store_true", help="leave the bound checkers out")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    arguments = parser.parse_args()
+
+    entries = read_list(arguments.list)
+    if arguments.top_only:
+        entries = [entry for entry in entries if entry.toplevel == arguments.top_only]
+    if arguments.filter:
+        entries = [entry for entry in entries if arguments.filter in entry.name]
+    names = [entry.name for entry in entries]
+    duplicates = {name for name in names if names.count(name) > 1}
+    if duplicates:
+        raise SystemExit(f"duplicate list lines: {', '.join(sorted(duplicates))}")
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        for outcome in pool.map(lambda entry: run_entry(entry, arguments), entries):
+            status = "ok" if outcome.ok else "FAIL"
+            detail = "; ".join(outcome.problems)
+            print(
+                f"{status:4} {outcome.entry.name:60} {outcome.passed:3} passed {outcome.failed:3} failed"
+                f" {outcome.seconds:7.1f} s {detail}",
+                flush=True,
+            )
+            if not outcome.ok and outcome.log and outcome.log.is_file():
+                tail = outcome.log.read_text(errors="replace").splitlines()[-25:]
+                for line in tail:
+                    print(f"     | {line}")
+                print(f"     | log: {outcome.log}")
+            outcomes.append(outcome)
+
+    passed = sum(outcome.passed for outcome in outcomes)
+    failed = sum(outcome.failed for outcome in outcomes)
+    skipped = sum(outcome.skipped for outcome in outcomes)
+
+    # A run that produced no usable results counts as one failure
+    broken = sum(1 for outcome in outcomes if outcome.problems and outcome.failed == 0)
+    failed += broken
+
+    if not outcomes:
+        print("no test modules selected")
+    summary = f"{passed} passed, {failed} failed"
+    if skipped:
+        summary += f", {skipped} skipped"
+    print(summary)
+    return 0 if outcomes and failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

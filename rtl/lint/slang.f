@@ -1,0 +1,3 @@
+// ============================================================================
+// slang.f : slang lint waivers with their reasons
+// ============================================================================

@@ -1,0 +1,7 @@
+// ============================================================================
+// stl_default.f : file list of the default build
+// ============================================================================
++incdir+rtl
+rtl/stl_fifo.v
+rtl/stl_ram_1r1w.v
+rtl/stl_top.v

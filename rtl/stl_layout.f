@@ -1,0 +1,8 @@
+// ============================================================================
+// stl_layout.f : file list of the layout build
+// ============================================================================
++incdir+rtl
++define+STL_LAYOUT
+rtl/stl_fifo.v
+rtl/stl_ram_1r1w.v
+rtl/stl_top.v

@@ -1,0 +1,8 @@
+// ============================================================================
+// stl_minimal.f : file list of the minimal build
+// ============================================================================
++incdir+rtl
++define+STL_MINIMAL
+rtl/stl_fifo.v
+rtl/stl_ram_1r1w.v
+rtl/stl_top.v
