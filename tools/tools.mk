@@ -2,7 +2,8 @@
 # tools.mk : tool commands and options of every make target
 # ============================================================================
 
-NPROC ?= $(shell nproc 2>/dev/null || echo 2)
+NPROC  ?= $(shell nproc 2>/dev/null || echo 2)
+PYTHON ?= python3
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -23,9 +24,9 @@ lint_slang     = $(SLANG) --quiet --top $(TOP) -Wextra -Werror --error-limit 0 \
 # Simulation (Poppy with cocotb over VPI)
 # ----------------------------------------------------------------------------
 POPPY       ?= poppy
-COCOTB_VPI  := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
-COCOTB_LIBS := $(shell cocotb-config --lib-dir 2>/dev/null)
-COCOTB_MAIN := $(shell cocotb-config --share 2>/dev/null)/lib/verilator/verilator.cpp
+COCOTB_VPI  := $(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus 2>/dev/null)
+COCOTB_LIBS := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir 2>/dev/null)
+COCOTB_MAIN := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)/lib/verilator/verilator.cpp
 
 # Placeholders {files} {top} {seed} {workdir} {params} {start} are filled per
 # list line. A line runs from a random two-state start of the toplevel unless
