@@ -59,6 +59,10 @@ cov_report  = $(VERILATOR_COVERAGE) --annotate $(2) $(1)
 # ----------------------------------------------------------------------------
 GATESYN     ?= gatesyn
 
+# Port declarations of the register-file macros, which the RAM wrapper's
+# synthesis branch instantiates
+ELAB_MACROS = --ours syn/fakeregfile_ports.v --empty-blackboxes
+
 # $(call elab_check,BUILD)
 elab_check  = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
               --threads $(NPROC) $(ELAB_MACROS) -f rtl/stl_$(1).f
