@@ -120,6 +120,11 @@ pnr:
 	$(call synth_run,layout,$(PNR_DIR)/stl_top.v,$(PNR_DIR)/stat.txt) \
 	  2>&1 | tee $(PNR_DIR)/synth.log
 	$(call pnr_flow,$(PNR_DIR)/stl_top.v,$(PNR_DIR)/flow,finish)
+	@report=$(PNR_DIR)/flow/reports/asap7/$(TOP)/layout; \
+	grep -A2 -E '^finish (report_tns|report_wns|report_worst_slack)' $$report/6_finish.rpt | grep -E '^(tns|wns|worst)'; \
+	count=$$(grep -c violation $$report/5_route_drc.rpt 2>/dev/null); \
+	echo "router DRC violations: $${count:-no report}"; \
+	echo "reports in $$report"
 
 clean:
 	rm -rf $(BUILD_DIR)
