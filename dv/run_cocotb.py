@@ -9,6 +9,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -234,29 +235,35 @@ def run_entry(entry, arguments):
         steps.append(("build", expand(arguments.build, fields)))
     steps.append(("run", expand(arguments.run, fields)))
 
+    step = None
     with open(outcome.log, "w") as log:
         for step, command in steps:
             log.write(f"$ {shlex.join(command)}\n")
             log.flush()
             remaining = entry.timeout - (time.monotonic() - started)
             try:
-                finished = subprocess.run(
+                process = subprocess.Popen(
                     command,
                     cwd=workdir,
                     env=environment,
                     stdin=subprocess.DEVNULL,
                     stdout=log,
                     stderr=subprocess.STDOUT,
-                    timeout=max(remaining, 1),
+                    start_new_session=True,
                 )
-            except subprocess.TimeoutExpired:
-                outcome.problems.append(f"{step} timed out after {entry.timeout} s")
-                break
             except OSError as error:
                 outcome.problems.append(f"{step} could not start ({error})")
                 break
-            if finished.returncode != 0:
-                outcome.problems.append(f"{step} exited with {finished.returncode}")
+            try:
+                returncode = process.wait(timeout=max(remaining, 1))
+            except subprocess.TimeoutExpired:
+                # The simulator may have children of its own, so end the group
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                outcome.problems.append(f"{step} timed out after {entry.timeout} s")
+                break
+            if returncode != 0:
+                outcome.problems.append(f"{step} exited with {returncode}")
                 break
 
     if step == "run" or not outcome.problems:
