@@ -1,0 +1,963 @@
+# ============================================================================
+# stl_model.py : reference model of lookups, commands and telemetry
+# ============================================================================
+
+import bisect
+import copy
+
+from . import fields as F
+from .ftab import CORRECTABLE, LOST, OK, FlowTable
+from .hashes import flow_hash, flow_key, lookup_flags
+
+INFINITY = float("inf")
+
+BANK_ORDERS = [
+    "01234567", "20134567", "03456712", "40123567", "05671234", "60123457", "07123456", "21345670",
+    "13456702", "41235670", "15670234", "61234570", "17023456", "32456701", "24567013", "52346701",
+    "26701345", "72345601", "34567012", "53467012", "36701245", "73456012", "45670123", "64570123",
+    "47012356", "65701234", "57012346", "76012345", "16702345", "34567012", "52346701", "70123456",
+]
+BANK_ORDERS = [[int(char) for char in row] for row in BANK_ORDERS]
+
+# Visibility bounds, in clocks
+TEL_VISIBLE = 40
+SELECT_VISIBLE = 12
+STALE_VISIBLE = 8
+SINGLE_TREE_CHANGE = 96
+
+REG_RESET = {
+    F.REG_TICK_PERIOD: 0x10000,
+    F.REG_IDLE_TMO: 0x40,
+    F.REG_CLOSE_TMO: 0x02,
+    F.REG_SCAN_INTVL: 0x10,
+    F.REG_TEL_SCALE: 0,
+    F.REG_PEND_SHIFT: 8,
+    F.REG_TPEND_SHIFT: 2,
+    F.REG_STALE_RATE: 0x10,
+    F.REG_EVENT_MASK: 0x3E,
+    F.REG_ECC_INJECT: 0,
+    F.REG_CNT_SELECT: 0,
+}
+REG_MASK = {
+    F.REG_TICK_PERIOD: 0xFFFFFFFF,
+    F.REG_IDLE_TMO: 0xFF,
+    F.REG_CLOSE_TMO: 0xFF,
+    F.REG_SCAN_INTVL: 0xFFFF,
+    F.REG_TEL_SCALE: 0x1F,
+    F.REG_PEND_SHIFT: 0xF,
+    F.REG_TPEND_SHIFT: 0xF,
+    F.REG_STALE_RATE: 0xFFFF,
+    F.REG_EVENT_MASK: 0x3F,
+    F.REG_CNT_SELECT: 0xFFFF,
+}
+
+
+def sat16(value):
+    return min(value, 0xFFFF)
+
+
+def weigh(key, weighted, weight):
+    if not weighted:
+        return key
+    return (key * (65536 // weight)) >> 16
+
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+
+class Build:
+    def __init__(self, has_tree=1, has_weight=1, has_ecc=1, has_ftab=1, slot_w=12, bkt_w=13, pool_w=8):
+        self.has_tree = has_tree
+        self.has_weight = has_weight
+        self.has_ecc = has_ecc
+        self.has_ftab = has_ftab
+        self.slot_w = slot_w
+        self.bkt_w = bkt_w
+        self.pool_w = pool_w
+
+    @classmethod
+    def from_register(cls, value):
+        return cls(
+            has_tree=value & 1,
+            has_weight=(value >> 1) & 1,
+            has_ecc=(value >> 2) & 1,
+            has_ftab=(value >> 3) & 1,
+            slot_w=(value >> 8) & 0xF,
+            bkt_w=(value >> 16) & 0xF,
+            pool_w=(value >> 24) & 0xF,
+        )
+
+    @property
+    def name(self):
+        return "default" if self.has_ftab else "minimal"
+
+    @property
+    def slots(self):
+        return 1 << self.slot_w
+
+    def tree_window(self):
+        return 2 * self.slots + 256 + SINGLE_TREE_CHANGE + TEL_VISIBLE
+
+
+# ----------------------------------------------------------------------------
+# Configuration
+# ----------------------------------------------------------------------------
+
+class PoolDesc:
+    def __init__(self, command):
+        self.base = (command >> 8) & 0xFFF
+        self.size_log = (command >> 20) & 0xF
+        self.policy = (command >> 24) & 1
+        self.d_code = (command >> 25) & 3
+        self.weighted = (command >> 27) & 1
+        self.alpha = (command >> 28) & 0xF
+        self.hyst = (command >> 32) & 0xF
+        self.stale = (command >> 36) & 0xFFFF
+
+    @property
+    def size(self):
+        return 1 << self.size_log
+
+    @property
+    def d(self):
+        return 2 << self.d_code
+
+    def contains(self, slot):
+        return self.base <= slot < self.base + self.size
+
+    def slots(self):
+        return range(self.base, self.base + self.size)
+
+
+class Epoch:
+    """Active state of one pool after one commit."""
+
+    def __init__(self, index, value, desc, admin, weight, issue):
+        self.index = index
+        self.value = value
+        self.desc = desc
+        self.admin = admin
+        self.weight = weight
+        self.issue = issue
+        self.done = INFINITY
+        self.lists = [[] for _ in range(8)]
+        for slot in desc.slots():
+            if admin.get(slot, F.ABSENT) == F.UP:
+                self.lists[slot % 8].append(slot)
+        self.up_count = sum(len(bank) for bank in self.lists)
+
+    def state(self, slot):
+        if not self.desc.contains(slot):
+            return F.ABSENT
+        return self.admin.get(slot, F.ABSENT)
+
+
+class SlotShadow:
+    def __init__(self):
+        self.admin = F.ABSENT
+        self.pool = None
+        self.weight = 1
+        self.retire_passes = None
+        self.retiring = False
+
+
+# ----------------------------------------------------------------------------
+# Load, pending and stale state of one slot
+# ----------------------------------------------------------------------------
+
+class SlotDynamics:
+    def __init__(self):
+        self.load_cycles = [-INFINITY]
+        self.load_values = [(0, 0)]
+        self.pend_cycles = [-INFINITY]
+        self.pend_values = [0]
+        self.select_cycles = []
+        self.stamps = []
+        self.ewma = 0
+        self.seeded = False
+        self.ewma_known = True
+
+    @property
+    def load(self):
+        return self.load_values[-1]
+
+    @property
+    def pend(self):
+        return self.pend_values[-1]
+
+    def set_load(self, cycle, low, high):
+        self.load_cycles.append(cycle)
+        self.load_values.append((low, high))
+
+    def set_pend(self, cycle, value):
+        self.pend_cycles.append(cycle)
+        self.pend_values.append(value)
+
+    @staticmethod
+    def _window(cycles, values, start, end):
+        first = max(bisect.bisect_right(cycles, start) - 1, 0)
+        last = bisect.bisect_left(cycles, end)
+        return values[first:max(last, first + 1)]
+
+    def load_range(self, cycle, window):
+        values = self._window(self.load_cycles, self.load_values, cycle - window, cycle)
+        return min(low for low, _ in values), max(high for _, high in values)
+
+    def pend_range(self, cycle, window):
+        values = self._window(self.pend_cycles, self.pend_values, cycle - window, cycle)
+        start = bisect.bisect_right(self.select_cycles, cycle - window)
+        end = bisect.bisect_left(self.select_cycles, cycle)
+        return min(values), min(255, max(values) + (end - start))
+
+
+# ----------------------------------------------------------------------------
+# Model
+# ----------------------------------------------------------------------------
+
+class ModelError(Exception):
+    pass
+
+
+class StlModel:
+    def __init__(self, build):
+        self.build = build
+        self.tree_window = build.tree_window()
+        self.reset()
+
+    # ------------------------------------------------------------------
+    # Reset
+    # ------------------------------------------------------------------
+    def reset(self):
+        build = self.build
+        self.regs = dict(REG_RESET)
+        self.tick = 0
+        self.scan_passes = 0
+        self.shadow_desc = {}
+        self.slots = [SlotShadow() for _ in range(build.slots)]
+        self.dynamics = {}
+        self.sources = {}
+        self.source_last = {}
+        self.epochs = {}
+        self.last_epoch_index = {}
+        self.pool_had_member = {}
+        self.commands = []
+        self.table = FlowTable(build.bkt_w) if build.has_ftab else None
+        self.gcnt = [0] * 16
+        self.active_bank = {}
+        self.frozen_bank = {}
+        self.snap_count = 0
+        self.events = []
+        self.operation = 0
+        self.err_info = 0
+        self.err_cmd = 0
+        self.err_count = 0
+        self.done_count = 0
+
+    # ------------------------------------------------------------------
+    # Counters
+    # ------------------------------------------------------------------
+    def count(self, index, amount=1):
+        self.gcnt[index] = min(self.gcnt[index] + amount, 0xFFFFFFFF)
+
+    def snap_count_up(self, group, index):
+        key = (group, index)
+        self.active_bank[key] = min(self.active_bank.get(key, 0) + 1, 0xFFFFFFFF)
+
+    def counter_value(self, select):
+        return self.frozen_bank.get(((select >> 12) & 0xF, select & 0xFFF), 0)
+
+    def snapshot(self):
+        self.frozen_bank = self.active_bank
+        self.active_bank = {}
+        self.snap_count += 1
+
+    # ------------------------------------------------------------------
+    # Events
+    # ------------------------------------------------------------------
+    def emit(self, kind, mask=(1 << 128) - 1, **fields):
+        if (self.regs[F.REG_EVENT_MASK] >> kind) & 1:
+            self.events.append((self.operation, F.pack_event(kind, **fields), mask))
+
+    # ------------------------------------------------------------------
+    # Registers
+    # ------------------------------------------------------------------
+    def write_register(self, address, value):
+        address &= 0xFFC
+        if address in REG_MASK:
+            self.regs[address] = value & REG_MASK[address]
+        elif address == F.REG_ECC_INJECT:
+            self.regs[address] = value & 0x17F7F01
+        elif address == F.REG_ERR_CLEAR:
+            self.err_info = 0
+            self.err_cmd = 0
+            self.err_count = 0
+
+    def slot_dynamics(self, slot):
+        state = self.dynamics.get(slot)
+        if state is None:
+            state = SlotDynamics()
+            self.dynamics[slot] = state
+        return state
+
+    # ------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------
+    def check_command(self, command):
+        build = self.build
+        opcode = command >> 60
+        if opcode == 0 or opcode >= 7:
+            return F.ERR_OPCODE
+
+        if opcode == F.OP_POOL_SET:
+            pool = command & 0xFF
+            desc = PoolDesc(command)
+            if pool >= (1 << build.pool_w):
+                return F.ERR_POOL
+            if desc.size_log > build.slot_w or desc.base % desc.size:
+                return F.ERR_ALIGN
+            for other, other_desc in self.shadow_desc.items():
+                if other == pool:
+                    continue
+                if desc.base < other_desc.base + other_desc.size and other_desc.base < desc.base + desc.size:
+                    return F.ERR_OVERLAP
+            if desc.policy and not build.has_tree:
+                return F.ERR_UNSUPPORTED
+            if desc.weighted and not build.has_weight:
+                return F.ERR_UNSUPPORTED
+            if desc.d_code == 3 or desc.stale > 32767:
+                return F.ERR_UNSUPPORTED
+            return F.ERR_NONE
+
+        if opcode == F.OP_EPOCH_COMMIT:
+            pool = command & 0xFF
+            if pool >= (1 << build.pool_w) or pool not in self.shadow_desc:
+                return F.ERR_POOL
+            return F.ERR_NONE
+
+        if opcode == F.OP_SNAPSHOT:
+            return F.ERR_NONE
+
+        slot = command & 0xFFF
+        if opcode == F.OP_MEMBER_ADD:
+            pool = (command >> 12) & 0xFF
+            weight = (command >> 20) & 0xFF
+            source = (command >> 28) & 0xFFF
+            source_valid = (command >> 40) & 1
+            if pool >= (1 << build.pool_w):
+                return F.ERR_POOL
+            desc = self.shadow_desc.get(pool)
+            if slot >= build.slots or desc is None or not desc.contains(slot):
+                return F.ERR_SLOT_RANGE
+            if weight == 0:
+                return F.ERR_WEIGHT
+            if source_valid and len(self.sources.get(source, [])) >= 4:
+                return F.ERR_SOURCE_FULL
+            shadow = self.slots[slot]
+            if shadow.admin == F.DOWN and self.retiring(slot):
+                return F.ERR_RETIRING
+            if shadow.admin in (F.UP, F.DRAIN):
+                return F.ERR_EXISTS
+            return F.ERR_NONE
+
+        if slot >= build.slots:
+            return F.ERR_SLOT_RANGE
+        if self.slots[slot].admin in (F.ABSENT, F.DOWN):
+            return F.ERR_NOT_MEMBER
+        return F.ERR_NONE
+
+    def retiring(self, slot):
+        if not self.build.has_ftab:
+            return False
+        shadow = self.slots[slot]
+        if not shadow.retiring:
+            return False
+        if shadow.retire_passes is None:
+            return True
+        return self.scan_passes - shadow.retire_passes < 2
+
+    def command(self, command, cycle):
+        """Apply a command as the engine takes it and return its error code."""
+        error = self.check_command(command)
+        record = {"command": command, "issue": cycle, "done": None, "error": error, "epoch": None}
+        self.commands.append(record)
+        if error:
+            self.count_error(command, error)
+            return error
+
+        opcode = command >> 60
+        if opcode == F.OP_POOL_SET:
+            self.shadow_desc[command & 0xFF] = PoolDesc(command)
+        elif opcode == F.OP_MEMBER_ADD:
+            self.member_add(command, cycle)
+        elif opcode == F.OP_MEMBER_DRAIN:
+            self.slots[command & 0xFFF].admin = F.DRAIN
+        elif opcode == F.OP_MEMBER_DOWN:
+            slot = command & 0xFFF
+            self.slots[slot].admin = F.DOWN
+            self.slots[slot].retiring = True
+            self.slots[slot].retire_passes = None
+            self.unmap_slot(slot)
+        elif opcode == F.OP_EPOCH_COMMIT:
+            record["epoch"] = self.commit(command & 0xFF, cycle)
+        elif opcode == F.OP_SNAPSHOT:
+            self.snapshot()
+        return error
+
+    def count_error(self, command, error):
+        self.err_count = min(self.err_count + 1, 0xFFFFFFFF)
+        if not self.err_info >> 31:
+            self.err_info = 1 << 31 | ((command >> 60) & 0xF) << 8 | error
+            self.err_cmd = command
+
+    def command_done(self, cycle, scan_passes=None):
+        """The bench has seen DONE_COUNT count the oldest open command."""
+        for record in self.commands:
+            if record["done"] is None:
+                record["done"] = cycle
+                epoch = record["epoch"]
+                if epoch is not None:
+                    epoch.done = cycle
+                    if scan_passes is not None:
+                        for slot in epoch.desc.slots():
+                            shadow = self.slots[slot]
+                            if shadow.retiring and shadow.retire_passes is None and shadow.admin == F.DOWN:
+                                shadow.retire_passes = scan_passes
+                self.done_count += 1
+                return record
+        raise ModelError("DONE_COUNT counted a command that was never issued")
+
+    def member_add(self, command, cycle):
+        slot = command & 0xFFF
+        shadow = self.slots[slot]
+        shadow.admin = F.UP
+        shadow.pool = (command >> 12) & 0xFF
+        shadow.weight = (command >> 20) & 0xFF
+        shadow.retiring = False
+        shadow.retire_passes = None
+        dynamics = self.slot_dynamics(slot)
+        dynamics.seeded = False
+        dynamics.ewma_known = True
+        dynamics.stamps.append((cycle, None))
+        if (command >> 40) & 1:
+            source = (command >> 28) & 0xFFF
+            mapped = self.sources.setdefault(source, [])
+            if not mapped:
+                self.source_last.pop(source, None)
+            mapped.append(slot)
+
+    def unmap_slot(self, slot):
+        for mapped in self.sources.values():
+            if slot in mapped:
+                mapped.remove(slot)
+
+    def commit(self, pool, cycle):
+        desc = copy.copy(self.shadow_desc[pool])
+        history = self.epochs.setdefault(pool, [])
+        previous = history[-1] if history else None
+        if previous is not None:
+            for slot in previous.desc.slots():
+                shadow = self.slots[slot]
+                if not desc.contains(slot) and shadow.pool == pool:
+                    shadow.admin = F.ABSENT
+                    shadow.pool = None
+                    self.unmap_slot(slot)
+        admin = {}
+        weight = {}
+        for slot in desc.slots():
+            shadow = self.slots[slot]
+            if shadow.pool == pool and shadow.admin != F.ABSENT:
+                admin[slot] = shadow.admin
+                weight[slot] = shadow.weight
+        value = (previous.value % 255) + 1 if previous else 1
+        epoch = Epoch(len(history), value, desc, admin, weight, cycle)
+        history.append(epoch)
+        return epoch
+
+    def stamp_done(self, record):
+        """Fix the stamp of a MEMBER_ADD once its end has been seen."""
+        command = record["command"]
+        if command >> 60 == F.OP_MEMBER_ADD and not record["error"]:
+            stamps = self.slot_dynamics(command & 0xFFF).stamps
+            for number, (start, end) in enumerate(stamps):
+                if start == record["issue"] and end is None:
+                    stamps[number] = (start, record["done"])
+
+    # ------------------------------------------------------------------
+    # Epoch views
+    # ------------------------------------------------------------------
+    def possible_epochs(self, pool, cycle):
+        """Commit indices a lookup accepted at this cycle may carry, -1 for none."""
+        history = self.epochs.get(pool, [])
+        possible = []
+        floor = self.last_epoch_index.get(pool, -1)
+        for index in range(-1, len(history)):
+            if index >= 0 and history[index].issue > cycle:
+                break
+            following = history[index + 1] if index + 1 < len(history) else None
+            if following is not None and following.done < cycle:
+                continue
+            if index < floor:
+                continue
+            possible.append(index)
+        return possible
+
+    def epochs_in_window(self, pool, cycle, window):
+        history = self.epochs.get(pool, [])
+        result = []
+        for index, epoch in enumerate(history):
+            if epoch.issue > cycle:
+                break
+            following = history[index + 1] if index + 1 < len(history) else None
+            if following is not None and following.done < cycle - window:
+                continue
+            result.append(epoch)
+        return result
+
+    def pool_desc_now(self, pool):
+        history = self.epochs.get(pool)
+        if history:
+            return history[-1].desc
+        return self.shadow_desc.get(pool)
+
+    # ------------------------------------------------------------------
+    # Stale marks
+    # ------------------------------------------------------------------
+    def stale_range(self, slot, cycle, window=0):
+        """Return (surely stale, possibly stale) for the sampler at this cycle."""
+        shadow = self.slots[slot]
+        desc = self.pool_desc_now(shadow.pool) if shadow.pool is not None else None
+        if desc is None or desc.stale == 0:
+            return 0, 0
+        dynamics = self.slot_dynamics(slot)
+        limit = desc.stale * 64
+        rate = self.regs[F.REG_STALE_RATE]
+        sweep = self.build.slots * rate if rate else INFINITY
+        stamps = [stamp for stamp in dynamics.stamps if stamp[0] <= cycle]
+        if not stamps:
+            return 0, 1
+        start, end = stamps[-1]
+        end = cycle if end is None else end
+
+        possible = cycle >= start + limit - 64
+        sure = cycle - window >= end + limit + 128 + sweep + STALE_VISIBLE and start <= cycle - window - TEL_VISIBLE
+        if start > cycle - window - TEL_VISIBLE and len(stamps) > 1:
+            previous_start = stamps[-2][0]
+            if start >= previous_start + limit - 64:
+                possible = True
+        return int(sure), int(possible or sure)
+
+    # ------------------------------------------------------------------
+    # Telemetry
+    # ------------------------------------------------------------------
+    def telemetry(self, record, cycle):
+        self.operation += 1
+        source = record & 0xFFF
+        seq = (record >> 16) & 0xFFFF
+        depth = (record >> 32) & 0xFFFFFFFF
+        mapped = self.sources.get(source, [])
+        if not mapped:
+            self.count(F.GC_TEL_UNMAPPED)
+            return "unmapped"
+        last = self.source_last.get(source)
+        if last is not None and not 1 <= (seq - last) % 65536 <= 32767:
+            self.count(F.GC_TEL_OLD)
+            return "old"
+        self.source_last[source] = seq
+        self.count(F.GC_TEL_ACCEPT)
+
+        sample = min(65535, depth >> self.regs[F.REG_TEL_SCALE])
+        for slot in mapped:
+            shadow = self.slots[slot]
+            desc = self.pool_desc_now(shadow.pool)
+            alpha = desc.alpha if desc else 0
+            hyst = desc.hyst if desc else 0
+            dynamics = self.slot_dynamics(slot)
+            sure, possible = self.stale_range(slot, cycle)
+            low, high = dynamics.load
+            if not dynamics.seeded or sure:
+                dynamics.ewma = sample << 8
+                dynamics.ewma_known = True
+                low = high = dynamics.ewma >> 8
+            elif possible or not dynamics.ewma_known:
+                # The stale mark may or may not be set, so the load is unknown
+                dynamics.ewma_known = False
+                low, high = 0, 0xFFFF
+            else:
+                dynamics.ewma += ((sample << 8) - dynamics.ewma) >> alpha
+                if low != high:
+                    low = high = dynamics.ewma >> 8
+                elif abs((dynamics.ewma >> 8) - low) >= (1 << hyst):
+                    low = high = dynamics.ewma >> 8
+            dynamics.seeded = True
+            if (low, high) != dynamics.load:
+                dynamics.set_load(cycle, low, high)
+            if dynamics.pend:
+                dynamics.set_pend(cycle, 0)
+            dynamics.stamps.append((cycle, cycle))
+        return "accepted"
+
+    def raise_pending(self, slot, cycle):
+        dynamics = self.slot_dynamics(slot)
+        dynamics.select_cycles.append(cycle)
+        dynamics.set_pend(cycle, min(dynamics.pend + 1, 255))
+
+    # ------------------------------------------------------------------
+    # Keys
+    # ------------------------------------------------------------------
+    def slot_class(self, epoch, slot, cycle, window=0):
+        if epoch.state(slot) != F.UP:
+            return 2, 2
+        sure, possible = self.stale_range(slot, cycle, window)
+        return sure, possible
+
+    def sampler_key(self, epoch, slot, cycle):
+        dynamics = self.slot_dynamics(slot)
+        load_low, load_high = dynamics.load_range(cycle, TEL_VISIBLE)
+        pend_low, pend_high = dynamics.pend_range(cycle, TEL_VISIBLE)
+        shift = self.regs[F.REG_PEND_SHIFT]
+        weighted = epoch.desc.weighted and self.build.has_weight
+        weight = epoch.weight.get(slot, 1)
+        low = weigh(sat16(load_low + (pend_low << shift)), weighted, weight)
+        high = weigh(sat16(load_high + (pend_high << shift)), weighted, weight)
+        return low, high
+
+    def tree_key(self, epochs, slot, cycle):
+        dynamics = self.slot_dynamics(slot)
+        window = self.tree_window
+        load_low, load_high = dynamics.load_range(cycle, window)
+        pend_low, pend_high = dynamics.pend_range(cycle, window)
+        shift = self.regs[F.REG_TPEND_SHIFT]
+        lows = []
+        highs = []
+        for epoch in epochs:
+            weighted = epoch.desc.weighted and self.build.has_weight
+            weight = epoch.weight.get(slot, 1)
+            if epoch.desc.policy == 1:
+                lows.append(weigh(sat16(load_low + (pend_low >> shift)), weighted, weight))
+                highs.append(weigh(sat16(load_high + (pend_high >> shift)), weighted, weight))
+            else:
+                lows.append(weigh(load_low, weighted, weight))
+                highs.append(weigh(load_high, weighted, weight))
+        return min(lows), max(highs)
+
+    # ------------------------------------------------------------------
+    # Selection
+    # ------------------------------------------------------------------
+    def candidate_banks(self, epoch, fp):
+        order = BANK_ORDERS[fp >> 59]
+        banks = [bank for bank in order if epoch.lists[bank]]
+        return banks[:min(epoch.desc.d, len(banks))]
+
+    def ring(self, epoch, fp):
+        desc = epoch.desc
+        offset = fp & (desc.size - 1)
+        for step in range(desc.size):
+            slot = desc.base + (offset + step) % desc.size
+            if epoch.state(slot) == F.UP:
+                return slot
+        return None
+
+    def possible_roots(self, pool, cycle):
+        epochs = self.epochs_in_window(pool, cycle, self.tree_window)
+        slots = set()
+        for epoch in epochs:
+            slots.update(epoch.desc.slots())
+        if not slots:
+            return set()
+        low = {}
+        high = {}
+        for slot in slots:
+            classes = [self.slot_class(epoch, slot, cycle, self.tree_window) for epoch in epochs]
+            class_low = min(pair[0] for pair in classes)
+            class_high = max(pair[1] for pair in classes)
+            key_low, key_high = self.tree_key(epochs, slot, cycle)
+            low[slot] = (class_low, key_low, slot)
+            high[slot] = (class_high, key_high, slot)
+        bound = min(high.values())
+        return {slot for slot in slots if low[slot] <= bound}
+
+    def selection(self, pool, epoch, fp, cycle):
+        """Possible outcomes of a selection: (P2C winners, root winners, ring member or None)."""
+        desc = epoch.desc
+        p2c = set()
+        to_root = True
+        if desc.policy == 0:
+            banks = self.candidate_banks(epoch, fp)
+            low = {}
+            high = {}
+            for bank in banks:
+                for slot in epoch.lists[bank]:
+                    class_low, class_high = self.slot_class(epoch, slot, cycle)
+                    key_low, key_high = self.sampler_key(epoch, slot, cycle)
+                    low[slot] = (class_low, key_low, slot)
+                    high[slot] = (class_high, key_high, slot)
+            for bank in banks:
+                for slot in epoch.lists[bank]:
+                    if low[slot][0] != 0:
+                        continue
+                    beaten = all(
+                        any(high[other] > low[slot] for other in epoch.lists[other_bank])
+                        for other_bank in banks if other_bank != bank
+                    )
+                    if beaten:
+                        p2c.add(slot)
+            to_root = all(any(high[slot][0] >= 1 for slot in epoch.lists[bank]) for bank in banks)
+
+        roots = set()
+        ring_possible = to_root
+        if to_root and self.build.has_tree:
+            ring_possible = False
+            for slot in self.possible_roots(pool, cycle):
+                class_low, class_high = self.slot_class(epoch, slot, cycle)
+                if class_low == 0:
+                    roots.add(slot)
+                if class_high != 0:
+                    ring_possible = True
+        ring = self.ring(epoch, fp) if ring_possible else None
+        return p2c, roots, ring
+
+    # ------------------------------------------------------------------
+    # Flow table reads
+    # ------------------------------------------------------------------
+    def read_locations(self, locations, pool):
+        """ECC handling of one operation, returns the readable locations."""
+        lost_event = None
+        corr_event = None
+        for location in locations:
+            entry = self.table.entry(location)
+            if entry.error == LOST:
+                if entry.valid:
+                    self.count(F.GC_ECC_LOST)
+                    self.count(F.GC_LIVE, -1)
+                entry.clear()
+                if lost_event is None:
+                    lost_event = location
+            elif entry.error == CORRECTABLE:
+                self.count(F.GC_ECC_CORR)
+                if corr_event is None:
+                    corr_event = location
+        syndrome_free = ~(0xFF << 64) & ((1 << 128) - 1)
+        for kind, location in ((F.EV_ECC_LOST, lost_event), (F.EV_ECC_CORR, corr_event)):
+            if location is not None:
+                self.emit(kind, mask=syndrome_free, pool=pool, stash=location.stash, sub=location.sub,
+                          way=location.way, index=location.index)
+                break
+
+    def write_way(self, location, fp, member, closing, new_flow):
+        entry = self.table.entry(location)
+        entry.write(fp, member, self.tick, closing)
+        inject = self.regs[F.REG_ECC_INJECT]
+        if new_flow and not location.stash and inject & 1 and self.build.has_ecc:
+            entry.error = LOST if (inject >> 24) & 1 and ((inject >> 8) & 0x7F) != ((inject >> 16) & 0x7F) else CORRECTABLE
+            self.regs[F.REG_ECC_INJECT] = inject & ~1
+
+    # ------------------------------------------------------------------
+    # Lookup
+    # ------------------------------------------------------------------
+    def lookup(self, cycle, data, decision):
+        """Resolve one lookup against the decision the block gave, return mismatches."""
+        self.operation += 1
+        problems = []
+        pool = data & 0xFF
+        key = flow_key(data)
+        flags = lookup_flags(data)
+        digest = flow_hash(key, self.build.bkt_w)
+        self.count(F.GC_LOOKUPS)
+        self.snap_count_up(F.CG_POOL_LOOKUP, pool)
+
+        expect = {"member": 0, "hit": 0, "status": None, "epoch": 0, "pool": pool, "rehome": 0,
+                  "insert": 0, "delete": 0, "closing": 0, "reserved": 0}
+
+        # Epoch
+        possible = self.possible_epochs(pool, cycle)
+        history = self.epochs.get(pool, [])
+        chosen = None
+        if decision.status == F.NOPOOL and -1 in possible:
+            chosen = -1
+        else:
+            for index in possible:
+                if index >= 0 and history[index].value == decision.epoch:
+                    chosen = index
+            if chosen is None:
+                values = [history[index].value if index >= 0 else 0 for index in possible]
+                problems.append(f"epoch {decision.epoch} (status {decision.status}) not among {values}")
+                chosen = possible[-1] if possible else -1
+        self.last_epoch_index[pool] = chosen
+        if chosen < 0:
+            expect["status"] = F.NOPOOL
+            return self.compare(decision, expect, problems)
+
+        epoch = history[chosen]
+        desc = epoch.desc
+        expect["epoch"] = epoch.value
+        fin = bool(flags & F.FIN)
+        rst = bool(flags & F.RST)
+        syn = bool(flags & F.SYN)
+
+        match = None
+        if self.table is not None:
+            locations = self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
+            self.read_locations(locations, pool)
+            for location in locations:
+                entry = self.table.entry(location)
+                if entry.valid and entry.fp == digest.fp:
+                    match = location
+                    break
+
+        # Rule 2
+        if match is not None:
+            entry = self.table.entry(match)
+            old_member = entry.member
+            if desc.contains(old_member) and epoch.state(old_member) in (F.UP, F.DRAIN):
+                expect.update(status=F.HIT, member=old_member, hit=1)
+                if rst:
+                    entry.clear()
+                    self.count(F.GC_RESET)
+                    self.count(F.GC_LIVE, -1)
+                    expect["delete"] = 1
+                else:
+                    closing = entry.closing
+                    if fin:
+                        closing = 1
+                        expect["closing"] = 1
+                    elif syn:
+                        closing = 0
+                    if closing != entry.closing or entry.last_seen != self.tick:
+                        entry.write(entry.fp, entry.member, self.tick, closing)
+                self.pool_had_member[pool] = True
+                self.count_decision(pool, expect)
+                return self.compare(decision, expect, problems)
+
+        # Rules 3 and 4
+        if epoch.up_count == 0:
+            expect["status"] = F.EMPTY
+            if self.pool_had_member.get(pool, True):
+                self.emit(F.EV_POOL_EMPTY, pool=pool)
+            self.pool_had_member[pool] = False
+            self.count_decision(pool, expect)
+            return self.compare(decision, expect, problems)
+
+        member = self.select(pool, epoch, digest.fp, cycle, decision, expect, problems)
+        self.raise_pending(member, cycle)
+        self.pool_had_member[pool] = True
+
+        if match is not None:
+            entry = self.table.entry(match)
+            if rst:
+                entry.clear()
+                self.count(F.GC_RESET)
+                self.count(F.GC_LIVE, -1)
+                expect["delete"] = 1
+            else:
+                closing = entry.closing
+                if fin:
+                    closing = 1
+                    expect["closing"] = 1
+                elif syn:
+                    closing = 0
+                self.emit(F.EV_REHOMED, pool=pool, slot=old_member, slot2=member, fp=digest.fp)
+                self.write_way(match, digest.fp, member, closing, True)
+                expect["rehome"] = 1
+        elif self.table is not None and not fin and not rst:
+            location, victim = self.table.place(digest.bucket_a, digest.bucket_b, self.tick)
+            if victim is not None:
+                old = self.table.entry(victim)
+                self.emit(F.EV_EVICTED, pool=pool, slot=old.member, slot2=member, stash=0, sub=victim.sub,
+                          way=victim.way, index=victim.index, fp=old.fp)
+                self.count(F.GC_EVICTED)
+                self.count(F.GC_LIVE, -1)
+            self.write_way(location, digest.fp, member, 0, True)
+            self.count(F.GC_INSERTED)
+            self.count(F.GC_LIVE)
+            expect["insert"] = 1
+        self.count_decision(pool, expect)
+        return self.compare(decision, expect, problems)
+
+    def select(self, pool, epoch, fp, cycle, decision, expect, problems):
+        p2c, roots, ring = self.selection(pool, epoch, fp, cycle)
+        allowed = {}
+        for slot in p2c:
+            allowed[(F.P2C, slot)] = True
+        for slot in roots:
+            allowed[(F.ROOT, slot)] = True
+        if ring is not None:
+            allowed[(F.FALLBACK, ring)] = True
+        seen = (decision.status, decision.member)
+        if seen in allowed:
+            status, member = seen
+        else:
+            options = sorted(allowed)
+            problems.append(
+                f"selection {F.STATUS_NAMES.get(decision.status, decision.status)}/{decision.member} "
+                f"not among {[(F.STATUS_NAMES[s], m) for s, m in options]}")
+            status, member = options[0]
+        expect["status"] = status
+        expect["member"] = member
+        return member
+
+    def count_decision(self, pool, expect):
+        status = expect["status"]
+        member = expect["member"]
+        if status in (F.HIT, F.P2C, F.ROOT, F.FALLBACK):
+            self.snap_count_up(F.CG_SLOT_DEC, member)
+        if expect["insert"]:
+            self.snap_count_up(F.CG_SLOT_NEW, member)
+            self.snap_count_up(F.CG_POOL_NEW, pool)
+        if expect["hit"]:
+            self.snap_count_up(F.CG_POOL_HIT, pool)
+        if expect["rehome"]:
+            self.snap_count_up(F.CG_POOL_REHOME, pool)
+        if status == F.FALLBACK:
+            self.snap_count_up(F.CG_POOL_FALLBK, pool)
+        if status == F.EMPTY:
+            self.snap_count_up(F.CG_POOL_EMPTY, pool)
+
+    @staticmethod
+    def compare(decision, expect, problems):
+        for name, value in expect.items():
+            seen = getattr(decision, name)
+            if seen != value:
+                problems.append(f"{name} {seen}, expected {value}")
+        return problems, expect
+
+    # ------------------------------------------------------------------
+    # Scan ops
+    # ------------------------------------------------------------------
+    def slot_retired(self, slot):
+        shadow = self.slots[slot]
+        if shadow.pool is None:
+            return True
+        history = self.epochs.get(shadow.pool)
+        if not history:
+            return True
+        return history[-1].state(slot) in (F.ABSENT, F.DOWN)
+
+    def scan_op(self, index):
+        self.operation += 1
+        locations = self.table.scan_locations(index)
+        self.read_locations(locations, 0)
+        for location in locations:
+            entry = self.table.entry(location)
+            if entry.error == CORRECTABLE:
+                entry.error = OK
+            if not entry.valid:
+                continue
+            age = (self.tick - entry.last_seen) % 256
+            if self.slot_retired(entry.member):
+                counter = F.GC_PURGED
+            elif entry.closing and age >= self.regs[F.REG_CLOSE_TMO]:
+                counter = F.GC_CLOSED
+            elif self.regs[F.REG_IDLE_TMO] and age >= self.regs[F.REG_IDLE_TMO]:
+                counter = F.GC_AGED
+            else:
+                continue
+            entry.clear()
+            self.count(counter)
+            self.count(F.GC_LIVE, -1)
+        self.count(F.GC_SCAN_OPS)
+
+    def scan_pass(self):
+        """A whole scanner pass with nothing else in between."""
+        for index in range(1 << self.build.bkt_w):
+            self.scan_op(index)

@@ -1,0 +1,155 @@
+# ============================================================================
+# test_model.py : unit checks of the reference model (pytest)
+# ============================================================================
+
+from model import fields as F
+from model.hashes import crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, keys_for_buckets, pack_lookup
+from model.stl_model import Build, StlModel
+
+CHECK_STRING = int.from_bytes(b"123456789", "big")
+
+
+class FakeDecision:
+    def __init__(self, **values):
+        self.member = 0
+        self.hit = 0
+        self.status = F.NOPOOL
+        self.epoch = 0
+        self.pool = 0
+        self.rehome = 0
+        self.insert = 0
+        self.delete = 0
+        self.closing = 0
+        self.reserved = 0
+        self.__dict__.update(values)
+
+
+# ----------------------------------------------------------------------------
+# Hashes
+# ----------------------------------------------------------------------------
+
+def test_crc_catalogue_values():
+    # CRC-64/ECMA-182 has the same form (zero start, no reflection, no xor out)
+    assert crc_bitwise(CHECK_STRING, 72, 64, 0x42F0E1EBA9EA3693) == 0x6C40DF5F0B497347
+    # CRC-32/POSIX differs only by its final inversion
+    assert crc_bitwise(CHECK_STRING, 72, 32, 0x04C11DB7) ^ 0xFFFFFFFF == 0x765E7680
+
+
+def test_table_crc_matches_bitwise():
+    key = pack_lookup(12, 0x20010DB8 << 96 | 0x1234, 0x20010DB8 << 96 | 0x99, 40000, 443, 6)
+    assert crc_fp(key) == crc_bitwise(key, 304, 64, F_POLY_FP())
+    assert crc_bkt_a(key) == crc_bitwise(key, 304, 32, 0x1EDC6F41)
+    assert crc_bkt_b(key) == crc_bitwise(key, 304, 32, 0x04C11DB7)
+
+
+def F_POLY_FP():
+    return 0x42F0E1EBA9EA3693
+
+
+def test_keys_for_buckets():
+    base = pack_lookup(3, 0xA, 0xB, 1, 2, 17)
+    keys = keys_for_buckets(base, 13, 77, 4000, count=30)
+    assert len(set(keys)) == 30
+    for key in keys:
+        digest = flow_hash(key, 13)
+        assert (digest.bucket_a, digest.bucket_b) == (77, 4000)
+
+
+# ----------------------------------------------------------------------------
+# Commands
+# ----------------------------------------------------------------------------
+
+def configured(build=None, members=(256, 257, 258, 259), policy=0, d_code=0):
+    model = StlModel(build or Build())
+    cycle = 0
+    commands = [F.cmd_pool_set(12, 256, 6, policy=policy, d_code=d_code)]
+    commands += [F.cmd_member_add(slot, 12, 1) for slot in members]
+    commands.append(F.cmd_epoch_commit(12))
+    for command in commands:
+        assert model.command(command, cycle) == F.ERR_NONE
+        cycle += 10
+        model.command_done(cycle)
+    return model, cycle
+
+
+def test_command_errors():
+    model = StlModel(Build())
+    assert model.command(0, 0) == F.ERR_OPCODE
+    assert model.command(7 << 60, 0) == F.ERR_OPCODE
+    assert model.command(F.cmd_epoch_commit(5), 0) == F.ERR_POOL
+    assert model.command(F.cmd_pool_set(1, 8, 4), 0) == F.ERR_ALIGN
+    assert model.command(F.cmd_pool_set(1, 0, 13), 0) == F.ERR_ALIGN
+    assert model.command(F.cmd_pool_set(1, 0, 4), 0) == F.ERR_NONE
+    assert model.command(F.cmd_pool_set(2, 0, 5), 0) == F.ERR_OVERLAP
+    assert model.command(F.cmd_pool_set(2, 32, 5, d_code=3), 0) == F.ERR_UNSUPPORTED
+    assert model.command(F.cmd_pool_set(2, 32, 5, stale=32768), 0) == F.ERR_UNSUPPORTED
+    assert model.command(F.cmd_member_add(20, 1), 0) == F.ERR_SLOT_RANGE
+    assert model.command(F.cmd_member_add(3, 1, weight=0), 0) == F.ERR_WEIGHT
+    assert model.command(F.cmd_member_drain(3), 0) == F.ERR_NOT_MEMBER
+    for slot in range(4):
+        assert model.command(F.cmd_member_add(slot, 1, source=9), 0) == F.ERR_NONE
+    assert model.command(F.cmd_member_add(4, 1, source=9), 0) == F.ERR_SOURCE_FULL
+    assert model.command(F.cmd_member_add(3, 1), 0) == F.ERR_EXISTS
+    assert model.command(F.cmd_member_down(3), 0) == F.ERR_NONE
+    assert model.command(F.cmd_member_add(3, 1), 0) == F.ERR_RETIRING
+    minimal = StlModel(Build(0, 0, 0, 0))
+    assert minimal.command(F.cmd_pool_set(1, 0, 4, policy=1), 0) == F.ERR_UNSUPPORTED
+    assert minimal.command(F.cmd_pool_set(1, 0, 4, weighted=1), 0) == F.ERR_UNSUPPORTED
+    assert model.err_count == 14
+    assert model.err_info == (1 << 31) | (0 << 8) | F.ERR_OPCODE
+
+
+# ----------------------------------------------------------------------------
+# Lookups
+# ----------------------------------------------------------------------------
+
+def test_miss_then_hit_and_placement():
+    model, cycle = configured()
+    base = pack_lookup(12, 0x11, 0x22, 1000, 80, 6)
+    keys = keys_for_buckets(base, 13, 500, 600, count=17)
+    choices = {}
+    for number, key in enumerate(keys):
+        now = cycle + 1000 + number * 100
+        p2c, roots, ring = model.selection(12, model.epochs[12][-1], flow_hash(key, 13).fp, now)
+        assert len(p2c) == 1 and not roots and ring is None
+        member = sorted(p2c)[0]
+        choices[key] = member
+        decision = FakeDecision(status=F.P2C, member=member, epoch=1, pool=12, insert=1)
+        problems, _ = model.lookup(now, key, decision)
+        assert not problems, problems
+    # The first eight alternate between the buckets, then the stash, then an eviction
+    assert model.table.bucket(0, 500)[0].fp == flow_hash(keys[16], 13).fp
+    assert model.gcnt[F.GC_EVICTED] == 1
+    assert model.gcnt[F.GC_LIVE] == 16
+    assert model.events[-1][1] & 0xF == F.EV_EVICTED
+    hit = FakeDecision(status=F.HIT, member=choices[keys[1]], hit=1, epoch=1, pool=12)
+    problems, _ = model.lookup(cycle + 5000, keys[1], hit)
+    assert not problems, problems
+
+
+def test_sampler_banks_and_ring():
+    model, cycle = configured(members=(256, 257, 258, 259, 265))
+    epoch = model.epochs[12][-1]
+    fp = 0x0123456789ABCDEF
+    assert model.candidate_banks(epoch, fp) == [0, 1]
+    fp = 3 << 59
+    assert model.candidate_banks(epoch, fp) == [0, 1]
+    fp = 1 << 59
+    assert model.candidate_banks(epoch, fp) == [2, 0]
+    assert model.ring(epoch, 5) == 265
+    assert model.ring(epoch, 10) == 256
+
+
+def test_ewma_and_hysteresis():
+    model = StlModel(Build())
+    model.command(F.cmd_pool_set(1, 0, 3, alpha=2, hyst=3), 0)
+    model.command(F.cmd_member_add(2, 1, source=7), 0)
+    model.command(F.cmd_epoch_commit(1), 0)
+    model.telemetry(F.pack_telemetry(7, 1, 1000), 100)
+    assert model.slot_dynamics(2).load == (1000, 1000)
+    model.telemetry(F.pack_telemetry(7, 2, 1020), 200)
+    assert model.slot_dynamics(2).load == (1000, 1000)
+    model.telemetry(F.pack_telemetry(7, 3, 1100), 300)
+    assert model.slot_dynamics(2).ewma == (1005 << 8) + ((1100 << 8) - (1005 << 8)) // 4
+    assert model.telemetry(F.pack_telemetry(7, 3, 1100), 400) == "old"
+    assert model.telemetry(F.pack_telemetry(8, 3, 1100), 400) == "unmapped"
