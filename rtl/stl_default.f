@@ -3,5 +3,7 @@
 // ============================================================================
 +incdir+rtl
 rtl/stl_fifo.v
+rtl/stl_hash.v
+rtl/stl_ingress.v
 rtl/stl_ram_1r1w.v
 rtl/stl_top.v

@@ -1,0 +1,314 @@
+// ============================================================================
+// stl_ingress.v : lookup port, descriptor read, hashes and scan insertion
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_ingress #(
+    parameter HAS_FTAB = `STL_DEF_HAS_FTAB,
+    // Slot width is kept for a uniform parameter set and not used here
+    // verilator lint_off UNUSEDPARAM
+    parameter SLOT_W   = `STL_DEF_SLOT_W,
+    // verilator lint_on UNUSEDPARAM
+    parameter POOL_W   = `STL_DEF_POOL_W,
+    parameter BKT_W    = `STL_DEF_BKT_W
+) (
+    input  wire                       clk,
+    input  wire                       rst,
+
+    input  wire                       s_lookup_tvalid,
+    output wire                       s_lookup_tready,
+    input  wire [`STL_LK_W-1:0]       s_lookup_tdata,
+
+    input  wire                       init_done,
+    output wire                       ingress_init_done,
+    input  wire                       credit_ok,
+
+    input  wire                       cfg_valid,
+    input  wire [`STL_CFG_KIND_W-1:0] cfg_kind,
+    input  wire                       cfg_copy,
+    input  wire [`STL_CFG_ADDR_W-1:0] cfg_addr,
+    input  wire [`STL_CFG_DATA_W-1:0] cfg_data,
+
+    input  wire                       scan_req_valid,
+    input  wire [BKT_W-1:0]           scan_req_index,
+    output wire                       scan_grant,
+
+    output wire                       lookup_accept,
+    output wire                       out_valid,
+    output wire [`STL_CTX_W-1:0]      out_ctx
+);
+
+    localparam KEY_W = `STL_KEY_W;
+    localparam DESC_W = `STL_DESC_W;
+
+    // ------------------------------------------------------------------------
+    // Initialization sweep
+    // ------------------------------------------------------------------------
+    reg [POOL_W-1:0] sweep_pool_reg;
+    reg              init_done_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            sweep_pool_reg <= {POOL_W{1'b0}};
+            init_done_reg  <= 1'b0;
+        end else if (!init_done_reg) begin
+            sweep_pool_reg <= sweep_pool_reg + 1'b1;
+            if (&sweep_pool_reg) begin
+                init_done_reg <= 1'b1;
+            end
+        end
+    end
+
+    assign ingress_init_done = init_done_reg;
+
+    // ------------------------------------------------------------------------
+    // Acceptance and scan grant
+    // ------------------------------------------------------------------------
+    wire accept;
+    wire scan_take;
+
+    assign s_lookup_tready = !rst && init_done && credit_ok;
+    assign accept          = s_lookup_tvalid && s_lookup_tready;
+    assign scan_take       = (HAS_FTAB != 0) && !rst && init_done &&
+                             scan_req_valid && !accept;
+
+    assign lookup_accept = accept;
+    assign scan_grant    = scan_take;
+
+    // ------------------------------------------------------------------------
+    // L0 input register
+    // ------------------------------------------------------------------------
+    wire is_tcp = (s_lookup_tdata[`STL_LK_PROTO] == `STL_PROTO_TCP);
+    wire [7:0] flags = s_lookup_tdata[`STL_LK_FLAGS];
+
+    reg                    l0_valid_reg;
+    reg                    l0_scan_reg;
+    reg                    l0_fin_reg;
+    reg                    l0_syn_reg;
+    reg                    l0_rst_reg;
+    reg  [`STL_SEQ_W-1:0]  l0_seq_reg;
+    reg  [KEY_W-1:0]       l0_key_reg;
+    reg  [BKT_W-1:0]       l0_index_reg;
+    reg  [`STL_SEQ_W-1:0]  seq_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            l0_valid_reg <= 1'b0;
+            l0_scan_reg  <= 1'b0;
+            seq_reg      <= {`STL_SEQ_W{1'b0}};
+        end else begin
+            l0_valid_reg <= accept || scan_take;
+            l0_scan_reg  <= scan_take;
+            if (accept) begin
+                seq_reg <= seq_reg + 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (accept) begin
+            l0_key_reg <= s_lookup_tdata[`STL_LK_KEY];
+            l0_seq_reg <= seq_reg;
+            l0_fin_reg <= is_tcp && flags[`STL_TCP_FIN];
+            l0_syn_reg <= is_tcp && flags[`STL_TCP_SYN];
+            l0_rst_reg <= is_tcp && flags[`STL_TCP_RST];
+        end
+        if (scan_take) begin
+            l0_index_reg <= scan_req_index;
+        end
+    end
+
+    wire                        l0_lookup = l0_valid_reg && !l0_scan_reg;
+    wire [`STL_POOL_MAX_W-1:0]  l0_pool   = l0_key_reg[`STL_LK_POOL];
+    wire                        l0_pool_fits;
+
+    // Pool numbers past 2^POOL_W have no descriptor row
+    generate
+        if (POOL_W < `STL_POOL_MAX_W) begin : g_pool_check
+            assign l0_pool_fits = (l0_pool[`STL_POOL_MAX_W-1:POOL_W] == 0);
+        end else begin : g_pool_all
+            assign l0_pool_fits = 1'b1;
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Active descriptors
+    // ------------------------------------------------------------------------
+    wire              desc_cfg = cfg_valid && (cfg_kind == `STL_CFG_DESC);
+    wire              desc_wr_en;
+    wire [POOL_W-1:0] desc_wr_addr;
+    wire [DESC_W-1:0] desc_wr_data;
+    wire [DESC_W-1:0] desc;
+
+    assign desc_wr_en   = !init_done_reg || desc_cfg;
+    assign desc_wr_addr = init_done_reg ? cfg_addr[POOL_W-1:0] : sweep_pool_reg;
+    assign desc_wr_data = init_done_reg ? cfg_data[DESC_W-1:0] : {DESC_W{1'b0}};
+
+    stl_ram_1r1w #(
+        .WIDTH  (DESC_W),
+        .ADDR_W (POOL_W)
+    ) u_desc_ram (
+        .clk     (clk),
+        .wr_en   (desc_wr_en),
+        .wr_addr (desc_wr_addr),
+        .wr_data (desc_wr_data),
+        .rd_en   (l0_lookup),
+        .rd_addr (l0_pool[POOL_W-1:0]),
+        .rd_data (desc)
+    );
+
+    // ------------------------------------------------------------------------
+    // Hashes
+    // ------------------------------------------------------------------------
+    wire [`STL_FP_W-1:0] fp;
+    wire [31:0]          bucket_a;
+    wire [31:0]          bucket_b;
+
+    stl_hash #(
+        .WIDTH (`STL_FP_W),
+        .POLY  (`STL_POLY_FP)
+    ) u_hash_fp (
+        .clk  (clk),
+        .load (l0_lookup),
+        .key  (l0_key_reg),
+        .hash (fp)
+    );
+
+    stl_hash #(
+        .WIDTH (32),
+        .POLY  ({32'd0, `STL_POLY_BKT_A})
+    ) u_hash_a (
+        .clk  (clk),
+        .load (l0_lookup),
+        .key  (l0_key_reg),
+        .hash (bucket_a)
+    );
+
+    stl_hash #(
+        .WIDTH (32),
+        .POLY  ({32'd0, `STL_POLY_BKT_B})
+    ) u_hash_b (
+        .clk  (clk),
+        .load (l0_lookup),
+        .key  (l0_key_reg),
+        .hash (bucket_b)
+    );
+
+    // ------------------------------------------------------------------------
+    // L1 register
+    // ------------------------------------------------------------------------
+    reg                        l1_valid_reg;
+    reg                        l1_scan_reg;
+    reg                        l1_fin_reg;
+    reg                        l1_syn_reg;
+    reg                        l1_rst_reg;
+    reg  [`STL_SEQ_W-1:0]      l1_seq_reg;
+    reg  [`STL_POOL_MAX_W-1:0] l1_pool_reg;
+    reg                        l1_pool_fits_reg;
+    reg  [BKT_W-1:0]           l1_index_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            l1_valid_reg <= 1'b0;
+        end else begin
+            l1_valid_reg <= l0_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (l0_valid_reg) begin
+            l1_scan_reg      <= l0_scan_reg;
+            l1_fin_reg       <= l0_fin_reg;
+            l1_syn_reg       <= l0_syn_reg;
+            l1_rst_reg       <= l0_rst_reg;
+            l1_seq_reg       <= l0_seq_reg;
+            l1_pool_reg      <= l0_pool;
+            l1_pool_fits_reg <= l0_pool_fits;
+            l1_index_reg     <= l0_index_reg;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // L2 context
+    // ------------------------------------------------------------------------
+    wire [`STL_BKT_MAX_W-1:0] scan_bucket;
+    wire [`STL_BKT_MAX_W-1:0] bucket_a_index;
+    wire [`STL_BKT_MAX_W-1:0] bucket_b_index;
+
+    generate
+        if (BKT_W < `STL_BKT_MAX_W) begin : g_bucket_pad
+            assign scan_bucket    = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, l1_index_reg};
+            assign bucket_a_index = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, bucket_a[BKT_W-1:0]};
+            assign bucket_b_index = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, bucket_b[BKT_W-1:0]};
+        end else begin : g_bucket_full
+            assign scan_bucket    = l1_index_reg;
+            assign bucket_a_index = bucket_a[BKT_W-1:0];
+            assign bucket_b_index = bucket_b[BKT_W-1:0];
+        end
+    endgenerate
+
+    reg [`STL_CTX_W-1:0] ctx_next;
+
+    always @(*) begin
+        ctx_next = {`STL_CTX_W{1'b0}};
+        ctx_next[`STL_CTX_SCAN] = l1_scan_reg;
+        if (l1_scan_reg) begin
+            ctx_next[`STL_CTX_BKT_A] = scan_bucket;
+            ctx_next[`STL_CTX_BKT_B] = scan_bucket;
+        end else begin
+            ctx_next[`STL_CTX_FIN]      = l1_fin_reg;
+            ctx_next[`STL_CTX_RST]      = l1_rst_reg;
+            ctx_next[`STL_CTX_SYN]      = l1_syn_reg;
+            ctx_next[`STL_CTX_SEQ]      = l1_seq_reg;
+            ctx_next[`STL_CTX_POOL]     = l1_pool_reg;
+            ctx_next[`STL_CTX_EPOCH]    = desc[`STL_DESC_EPOCH];
+            ctx_next[`STL_CTX_PVALID]   = desc[`STL_DESC_VALID] && l1_pool_fits_reg;
+            ctx_next[`STL_CTX_BASE]     = desc[`STL_DESC_BASE];
+            ctx_next[`STL_CTX_SIZE_LOG] = desc[`STL_DESC_SIZE_LOG];
+            ctx_next[`STL_CTX_POLICY]   = desc[`STL_DESC_POLICY];
+            ctx_next[`STL_CTX_DSEL]     = desc[`STL_DESC_DSEL];
+            ctx_next[`STL_CTX_WEIGHTED] = desc[`STL_DESC_WEIGHTED];
+            ctx_next[`STL_CTX_UPCNT]    = desc[`STL_DESC_UPCNT];
+            ctx_next[`STL_CTX_LENS]     = desc[`STL_DESC_LENS];
+            ctx_next[`STL_CTX_FP]       = fp;
+            ctx_next[`STL_CTX_BKT_A]    = bucket_a_index;
+            ctx_next[`STL_CTX_BKT_B]    = bucket_b_index;
+        end
+    end
+
+    reg                  l2_valid_reg;
+    reg [`STL_CTX_W-1:0] l2_ctx_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            l2_valid_reg <= 1'b0;
+        end else begin
+            l2_valid_reg <= l1_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (l1_valid_reg) begin
+            l2_ctx_reg <= ctx_next;
+        end
+    end
+
+    assign out_valid = l2_valid_reg;
+    assign out_ctx   = l2_ctx_reg;
+
+    // ------------------------------------------------------------------------
+    // Unused inputs
+    // ------------------------------------------------------------------------
+    wire unused_inputs = &{1'b0,
+                           cfg_copy,
+                           cfg_addr,
+                           cfg_data,
+                           flags,
+                           s_lookup_tdata[`STL_LK_W-1:`STL_KEY_W],
+                           desc[`STL_DESC_ALPHA],
+                           desc[`STL_DESC_HYST],
+                           desc[`STL_DESC_STALE],
+                           bucket_a,
+                           bucket_b};
+
+endmodule
