@@ -6,4 +6,5 @@ rtl/stl_fifo.v
 rtl/stl_hash.v
 rtl/stl_ingress.v
 rtl/stl_ram_1r1w.v
+rtl/stl_recip.v
 rtl/stl_top.v
