@@ -1,0 +1,5 @@
+# ============================================================================
+# __init__.py : cocotb environment of stl_top
+# ============================================================================
+
+from .bench import Bench, BenchError, burst_pause, random_pause  # noqa: F401

@@ -1,0 +1,386 @@
+# ============================================================================
+# bench.py : top-level testbench of stl_top
+# ============================================================================
+
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
+                           AxiStreamSource)
+from cocotbext.axi.constants import AxiResp
+
+from model import fields as F
+from model.hashes import pack_lookup
+from model.stl_model import Build, StlModel
+
+from .scoreboard import Scoreboard
+
+CLOCK_NS = 2
+INIT_LIMIT = 8192 + 64 + 200
+
+
+class BenchError(AssertionError):
+    pass
+
+
+# ----------------------------------------------------------------------------
+# Backpressure patterns
+# ----------------------------------------------------------------------------
+
+def random_pause(seed, busy_percent):
+    rng = random.Random(seed)
+    while True:
+        yield rng.randrange(100) < busy_percent
+
+
+def burst_pause(seed, mean_run=20):
+    rng = random.Random(seed)
+    while True:
+        stalled = rng.random() < 0.3
+        for _ in range(rng.randrange(1, 2 * mean_run)):
+            yield stalled
+
+
+# ----------------------------------------------------------------------------
+# Monitor of every port, one sample per clock edge
+# ----------------------------------------------------------------------------
+
+class Monitor:
+    def __init__(self, bench):
+        self.bench = bench
+        self.cycle = 0
+        self.decision_ready = []
+        self.lookup_stalls = 0
+        self.lookup_valid_cycles = 0
+        self.watch = {}
+        self.watch_counts = {}
+        self.limit = None
+        self.on_cycle = []
+
+    def watch_signal(self, name, handle):
+        self.watch[name] = handle
+        self.watch_counts[name] = 0
+
+    async def run(self):
+        dut = self.bench.dut
+        scoreboard = self.bench.scoreboard
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            if int(dut.rst.value):
+                self.decision_ready.append(0)
+                continue
+
+            # Telemetry goes ahead of a lookup of the same edge
+            if int(dut.s_tel_tvalid.value) and int(dut.s_tel_tready.value):
+                scoreboard.telemetry(cycle, int(dut.s_tel_tdata.value))
+
+            lookup_valid = int(dut.s_lookup_tvalid.value)
+            lookup_ready = int(dut.s_lookup_tready.value)
+            if lookup_valid:
+                self.lookup_valid_cycles += 1
+                if lookup_ready:
+                    scoreboard.lookup(cycle, int(dut.s_lookup_tdata.value))
+                else:
+                    self.lookup_stalls += 1
+
+            ready = int(dut.m_decision_tready.value)
+            self.decision_ready.append(ready)
+            if ready and int(dut.m_decision_tvalid.value):
+                scoreboard.decision(cycle, int(dut.m_decision_tdata.value))
+
+            if int(dut.m_event_tvalid.value) and int(dut.m_event_tready.value):
+                scoreboard.event(cycle, int(dut.m_event_tdata.value))
+
+            for name, handle in self.watch.items():
+                if int(handle.value):
+                    self.watch_counts[name] += 1
+
+            for hook in self.on_cycle:
+                hook(cycle)
+
+            scoreboard.process()
+            if self.limit is not None and cycle > self.limit:
+                raise BenchError(f"watchdog: test ran past cycle {self.limit}")
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+class Bench:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.log = logging.getLogger("bench")
+        self.log.setLevel(logging.INFO)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
+        self.lookups = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_lookup"), dut.clk, dut.rst)
+        self.tel = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_tel"), dut.clk, dut.rst)
+        self.decisions = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_decision"), dut.clk, dut.rst)
+        self.events = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_event"), dut.clk, dut.rst)
+        for name in ("cocotbext.axi", "cocotb.s_axil", "cocotb.s_lookup", "cocotb.s_tel",
+                     "cocotb.m_decision", "cocotb.m_event"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+        for source in (self.axil.write_if, self.axil.read_if):
+            source.log.setLevel(logging.WARNING)
+        for stream in (self.lookups, self.tel, self.decisions, self.events):
+            stream.log.setLevel(logging.WARNING)
+
+        self.build = None
+        self.model = None
+        self.scoreboard = Scoreboard(self)
+        self.monitor = Monitor(self)
+        self.pushed = 0
+        self.latency = None
+        self.tel_seq = {}
+        cocotb.start_soon(self.monitor.run())
+        cocotb.start_soon(self._drain_sinks())
+
+    @property
+    def cycle(self):
+        return self.monitor.cycle
+
+    async def _drain_sinks(self):
+        while True:
+            await ClockCycles(self.dut.clk, 256)
+            while not self.decisions.empty():
+                self.decisions.recv_nowait()
+            while not self.events.empty():
+                self.events.recv_nowait()
+
+    # ------------------------------------------------------------------
+    # Reset and start-up
+    # ------------------------------------------------------------------
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst.value = 1
+        await ClockCycles(dut.clk, cycles)
+        dut.rst.value = 0
+        self.scoreboard.reset()
+        self.pushed = 0
+        self.tel_seq = {}
+        if self.model is not None:
+            self.model.reset()
+
+    def check_quiet_in_reset(self):
+        dut = self.dut
+        for name in ("s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+                     "s_lookup_tready", "m_decision_tvalid", "s_tel_tready", "m_event_tvalid"):
+            if int(getattr(dut, name).value):
+                raise BenchError(f"{name} is high during reset")
+
+    async def start(self, quiet=True, decision_pause=None, event_pause=None):
+        """Reset, wait for the sweep, read BUILD and build the model."""
+        self.dut.s_lookup_tvalid.value = 0
+        self.dut.s_tel_tvalid.value = 0
+        await self.reset()
+        await self.wait_init()
+        build = Build.from_register(await self.read(F.REG_BUILD))
+        self.build = build
+        self.latency = F.LATENCY[build.name]
+        if self.model is None or self.model.build.__dict__ != build.__dict__:
+            self.model = StlModel(build)
+        expected = os.environ.get("STL_BUILD")
+        if expected and expected != build.name:
+            raise BenchError(f"BUILD reads {build.name}, list line asked for {expected}")
+        self.log.info("build %s, latency %d, init done at cycle %d", build.name, self.latency, self.cycle)
+        if quiet:
+            await self.write(F.REG_SCAN_INTVL, 0)
+            await self.write(F.REG_TICK_PERIOD, 0)
+        await self.sync_scanner()
+        if decision_pause is not None:
+            self.decisions.set_pause_generator(decision_pause)
+        if event_pause is not None:
+            self.events.set_pause_generator(event_pause)
+        return build
+
+    async def wait_init(self):
+        start = self.cycle
+        while True:
+            status = await self.read(F.REG_STATUS)
+            if status & 1:
+                return self.cycle - start
+            if self.cycle - start > INIT_LIMIT:
+                raise BenchError(f"INIT_DONE still low {self.cycle - start} clocks after reset")
+            await ClockCycles(self.dut.clk, 64)
+
+    async def sync_scanner(self):
+        self.model.tick = await self.read(F.REG_TICK)
+        self.model.scan_passes = await self.read(F.REG_SCAN_PASSES)
+        self.scoreboard.scan_ops_base = await self.read(F.REG_GCNT_BASE + 4 * F.GC_SCAN_OPS) - self.model.gcnt[F.GC_SCAN_OPS]
+
+    # ------------------------------------------------------------------
+    # Registers
+    # ------------------------------------------------------------------
+    async def write(self, address, value, expect=AxiResp.OKAY):
+        response = await self.axil.write(address, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+        if self.model is not None:
+            self.scoreboard.call(self.cycle, self.model.write_register, address, value)
+        if expect is not None and response.resp != expect:
+            raise BenchError(f"write {address:#05x} got {response.resp.name}, expected {expect.name}")
+        return response.resp
+
+    async def read(self, address):
+        response = await self.axil.read(address, 4)
+        if response.resp != AxiResp.OKAY:
+            raise BenchError(f"read {address:#05x} got {response.resp.name}")
+        return int.from_bytes(response.data, "little")
+
+    async def gcnt(self, index):
+        return await self.read(F.REG_GCNT_BASE + 4 * index)
+
+    # ------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------
+    async def push(self, command, expect_slverr=False):
+        """Write one command, return the bus response of the CMD_HI write."""
+        await self.write(F.REG_CMD_LO, command & 0xFFFFFFFF)
+        expect = AxiResp.SLVERR if expect_slverr else AxiResp.OKAY
+        response = await self.axil.write(F.REG_CMD_HI, (command >> 32).to_bytes(4, "little"))
+        if response.resp == AxiResp.OKAY:
+            self.pushed += 1
+            self.scoreboard.command(self.cycle, command)
+        if response.resp != expect:
+            raise BenchError(f"push of {command:#018x} got {response.resp.name}, expected {expect.name}")
+        return response.resp
+
+    async def wait_done(self, limit=20000):
+        start = self.cycle
+        while True:
+            done = await self.read(F.REG_DONE_COUNT)
+            seen = self.scoreboard.commands_done
+            while (done - seen) % (1 << 32) and seen < self.pushed:
+                passes = await self.read(F.REG_SCAN_PASSES)
+                self.scoreboard.command_done(self.cycle, passes)
+                seen += 1
+            if seen >= self.pushed:
+                return
+            if self.cycle - start > limit:
+                raise BenchError(f"DONE_COUNT {done} stuck below {self.pushed} for {limit} clocks")
+            await ClockCycles(self.dut.clk, 4)
+
+    async def command(self, command, expect=F.ERR_NONE):
+        await self.push(command)
+        await self.wait_done()
+        await self.settle()
+        error = self.scoreboard.last_command_error
+        if error != expect:
+            raise BenchError(f"model gives error {error} for {command:#018x}, test expected {expect}")
+        return error
+
+    async def commands(self, commands):
+        for command in commands:
+            await self.command(command)
+
+    async def pool(self, pool, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
+                   stale=0, weights=None, sources=None, commit=True):
+        await self.command(F.cmd_pool_set(pool, base, size_log, policy, d_code, weighted, alpha, hyst, stale))
+        for number, slot in enumerate(members):
+            weight = weights[number] if weights else 1
+            source = sources[number] if sources else None
+            await self.command(F.cmd_member_add(slot, pool, weight, source))
+        if commit:
+            await self.command(F.cmd_epoch_commit(pool))
+
+    # ------------------------------------------------------------------
+    # Streams
+    # ------------------------------------------------------------------
+    def send_lookup(self, lookup):
+        self.lookups.send_nowait(AxiStreamFrame(lookup.to_bytes(40, "little")))
+
+    async def send_lookups(self, lookups):
+        for lookup in lookups:
+            self.send_lookup(lookup)
+        await self.lookups.wait()
+
+    def send_telemetry(self, source, depth, seq=None):
+        if seq is None:
+            seq = (self.tel_seq.get(source, 0) + 1) & 0xFFFF
+        self.tel_seq[source] = seq
+        record = F.pack_telemetry(source, seq, depth)
+        self.tel.send_nowait(AxiStreamFrame(record.to_bytes(8, "little")))
+
+    def random_flow(self, pool, proto=6, flags=0, rng=None):
+        rng = rng or self.rng
+        return pack_lookup(pool, (0xFFFF << 32) | rng.getrandbits(32), rng.getrandbits(128),
+                           rng.getrandbits(16), rng.choice((80, 443, 8080)), proto, flags)
+
+    # ------------------------------------------------------------------
+    # Waiting and checking
+    # ------------------------------------------------------------------
+    async def clocks(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    async def settle(self, extra=8):
+        """Wait until every accepted lookup has its decision and the model has caught up."""
+        await self.lookups.wait()
+        await self.tel.wait()
+        start = self.cycle
+        while not self.scoreboard.idle():
+            if self.cycle - start > 4 * self.latency + 20000:
+                raise BenchError(f"{self.scoreboard.waiting()} lookups have no decision after "
+                                 f"{self.cycle - start} clocks")
+            await ClockCycles(self.dut.clk, 1)
+        await ClockCycles(self.dut.clk, extra)
+        self.scoreboard.process()
+
+    async def check_counters(self, names=None, exact_scan_ops=False):
+        """Compare the global counters with the model at a quiet point."""
+        await self.settle(extra=self.latency + 16)
+        model = self.model
+        for index, name in enumerate(F.GCNT_NAMES):
+            if names is not None and name not in names:
+                continue
+            value = await self.gcnt(index)
+            if index == F.GC_EVENT_DROP:
+                expected = self.scoreboard.expected_drops()
+                if expected is None:
+                    continue
+            elif index == F.GC_DECISIONS:
+                expected = self.scoreboard.decisions_seen
+            elif index == F.GC_SCAN_OPS:
+                if not exact_scan_ops:
+                    continue
+                expected = model.gcnt[index] + self.scoreboard.scan_ops_base
+            else:
+                expected = model.gcnt[index]
+            self.scoreboard.expect_equal(f"GCNT {name}", value, expected & 0xFFFFFFFF)
+
+        # Flow count invariant of the block's own counters
+        if names is None and self.build.has_ftab:
+            values = [await self.gcnt(index) for index in range(9)]
+            removed = sum(values[index] for index in (F.GC_AGED, F.GC_CLOSED, F.GC_RESET, F.GC_EVICTED,
+                                                      F.GC_ECC_LOST, F.GC_PURGED))
+            self.scoreboard.expect_equal("INSERTED = LIVE + removed", values[F.GC_INSERTED],
+                                         values[F.GC_LIVE] + removed)
+
+    async def check_errors(self):
+        model = self.model
+        self.scoreboard.expect_equal("ERR_COUNT", await self.read(F.REG_ERR_COUNT), model.err_count)
+        self.scoreboard.expect_equal("ERR_INFO", await self.read(F.REG_ERR_INFO), model.err_info)
+        command = (await self.read(F.REG_ERR_CMD_HI)) << 32 | await self.read(F.REG_ERR_CMD_LO)
+        self.scoreboard.expect_equal("ERR_CMD", command, model.err_cmd)
+
+    def release_sinks(self):
+        for sink in (self.decisions, self.events):
+            sink.clear_pause_generator()
+            sink.pause = False
+
+    async def finish(self, counters=True):
+        self.release_sinks()
+        await self.settle(extra=self.latency + 64)
+        if counters:
+            await self.check_counters()
+            await self.check_errors()
+        await self.clocks(200)
+        self.scoreboard.check_events()
+        self.scoreboard.report()
