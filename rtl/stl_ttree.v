@@ -1,0 +1,253 @@
+// ============================================================================
+// stl_ttree.v : level-banked winner tree with pool roots
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_ttree #(
+    parameter SLOT_W = `STL_DEF_SLOT_W,
+    parameter POOL_W = `STL_DEF_POOL_W
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    output wire                    ttree_init_done,
+
+    input  wire                    upd_valid,
+    input  wire [SLOT_W-1:0]       upd_slot,
+    input  wire [POOL_W-1:0]       upd_pool,
+    input  wire                    upd_root_en,
+    input  wire [`STL_LEVEL_W-1:0] upd_level,
+    input  wire [`STL_TVAL_W-1:0]  upd_value,
+
+    input  wire [POOL_W-1:0]       root_pool,
+    output wire [`STL_NODE_W-1:0]  root_value
+);
+
+    localparam N_POOLS  = (1 << POOL_W);
+    localparam NODE_W   = `STL_NODE_W;
+    localparam TVAL_W   = `STL_TVAL_W;
+    localparam SLOT_F   = `STL_SLOT_MAX_W;
+    localparam LEVEL_W  = `STL_LEVEL_W;
+    localparam STAGES   = 2 * SLOT_W + 2;
+    localparam LAST     = STAGES - 1;
+    localparam WORK     = STAGES - 2;
+
+    // Value of a node nobody has written: class OUT, key all ones
+    localparam [TVAL_W-1:0] IDLE_VALUE = {`STL_CLASS_OUT, {`STL_LOAD_W{1'b1}}};
+
+    wire update_accept;
+
+    assign update_accept = upd_valid;
+
+    // ------------------------------------------------------------------------
+    // Initialization sweep
+    // ------------------------------------------------------------------------
+    reg [SLOT_W-1:0] sweep_index_reg;
+    reg              init_done_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            sweep_index_reg <= {SLOT_W{1'b0}};
+            init_done_reg   <= 1'b0;
+        end else if (!init_done_reg) begin
+            sweep_index_reg <= sweep_index_reg + 1'b1;
+            if (&sweep_index_reg) begin
+                init_done_reg <= 1'b1;
+            end
+        end
+    end
+
+    assign ttree_init_done = init_done_reg;
+
+    // ------------------------------------------------------------------------
+    // Update pipeline
+    // ------------------------------------------------------------------------
+    // Stage j of an update at level k does tree work while j <= 2k+1. The
+    // update then rides on to the last stage, so every pool root is written
+    // from one place and in arrival order. The path needs no slot register
+    // because the upper slot bits of a node's winner are the node's index.
+    reg  [STAGES-1:0]         stage_valid;
+    reg  [STAGES*POOL_W-1:0]  stage_pool;
+    reg  [STAGES-1:0]         stage_root_en;
+    reg  [STAGES*NODE_W-1:0]  stage_node;
+    reg  [WORK*LEVEL_W-1:0]   stage_level;
+    reg  [LAST-1:0]           stage_active;
+    wire [LAST*NODE_W-1:0]    stage_node_next;
+
+    // Sibling per level
+    reg  [SLOT_W-1:0]         sibling_fwd;
+    reg  [SLOT_W*NODE_W-1:0]  sibling_fwd_node;
+    reg  [SLOT_W*NODE_W-1:0]  sibling;
+
+    // Input stage
+    always @(posedge clk) begin
+        if (rst) begin
+            stage_valid[0]  <= 1'b0;
+            stage_active[0] <= 1'b0;
+        end else begin
+            stage_valid[0]  <= update_accept && init_done_reg;
+            stage_active[0] <= update_accept && init_done_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (upd_valid) begin
+            stage_pool[0 +: POOL_W]   <= upd_pool;
+            stage_root_en[0]          <= upd_root_en;
+            stage_level[0 +: LEVEL_W] <= upd_level;
+            stage_node[0 +: NODE_W]   <= {upd_value, {(SLOT_F-SLOT_W){1'b0}}, upd_slot};
+        end
+    end
+
+    genvar j;
+    generate
+        for (j = 1; j < STAGES; j = j + 1) begin : g_shift
+            always @(posedge clk) begin
+                if (rst) begin
+                    stage_valid[j] <= 1'b0;
+                end else begin
+                    stage_valid[j] <= stage_valid[j-1];
+                end
+            end
+
+            always @(posedge clk) begin
+                if (stage_valid[j-1]) begin
+                    stage_pool[j*POOL_W +: POOL_W] <= stage_pool[(j-1)*POOL_W +: POOL_W];
+                    stage_root_en[j]               <= stage_root_en[j-1];
+                    stage_node[j*NODE_W +: NODE_W] <= stage_node_next[(j-1)*NODE_W +: NODE_W];
+                end
+            end
+
+            if (j < LAST) begin : g_path
+                wire [LEVEL_W:0] level = {1'b0, stage_level[(j-1)*LEVEL_W +: LEVEL_W]};
+
+                always @(posedge clk) begin
+                    if (rst) begin
+                        stage_active[j] <= 1'b0;
+                    end else begin
+                        stage_active[j] <= stage_active[j-1] && (2 * level + 1 >= j);
+                    end
+                end
+
+                if (j < WORK) begin : g_depth
+                    always @(posedge clk) begin
+                        if (stage_active[j-1]) begin
+                            stage_level[j*LEVEL_W +: LEVEL_W] <= stage_level[(j-1)*LEVEL_W +: LEVEL_W];
+                        end
+                    end
+                end
+            end
+        end
+
+        for (j = 0; j < LAST; j = j + 1) begin : g_stage
+            // Compare stages 2l+2 replace the node by its parent
+            if (j >= 2 && j % 2 == 0) begin : g_compare
+                wire [NODE_W-1:0] node         = stage_node[j*NODE_W +: NODE_W];
+                wire [NODE_W-1:0] sibling_node = sibling[(j/2-1)*NODE_W +: NODE_W];
+
+                assign stage_node_next[j*NODE_W +: NODE_W] =
+                    (stage_active[j] && sibling_node < node) ? sibling_node : node;
+            end else begin : g_carry
+                assign stage_node_next[j*NODE_W +: NODE_W] = stage_node[j*NODE_W +: NODE_W];
+            end
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Levels
+    // ------------------------------------------------------------------------
+    // Level l reads its sibling in stage 2l, registers it in stage 2l+1 and
+    // compares in stage 2l+2. The path node of level l is written in stage
+    // 2l+1, so the one update ahead can write the node being read in the same
+    // clock. That write is forwarded rather than left to the RAM, whose read
+    // may return the old word.
+    genvar l;
+    generate
+        for (l = 0; l < SLOT_W; l = l + 1) begin : g_level
+            localparam ADDR_W  = SLOT_W - l;
+            localparam WIDTH   = TVAL_W + l;
+            localparam RD      = 2 * l;
+            localparam WR      = 2 * l + 1;
+
+            wire [ADDR_W-1:0] read_path  = stage_node[RD*NODE_W + l +: ADDR_W];
+            wire [NODE_W-1:0] write_node = stage_node[WR*NODE_W +: NODE_W];
+            wire [ADDR_W-1:0] upd_addr   = write_node[l +: ADDR_W];
+            wire [ADDR_W-1:0] rd_addr    = read_path ^ {{(ADDR_W-1){1'b0}}, 1'b1};
+            wire [ADDR_W-1:0] sib_addr   = upd_addr ^ {{(ADDR_W-1){1'b0}}, 1'b1};
+            wire              rd_en      = stage_active[RD] &&
+                                           (stage_level[RD*LEVEL_W +: LEVEL_W] > l);
+            wire              upd_wr     = stage_active[WR];
+            wire              sweep_wr;
+            wire [ADDR_W-1:0] sweep_addr = sweep_index_reg[ADDR_W-1:0];
+
+            wire              wr_en      = sweep_wr || upd_wr;
+            wire [ADDR_W-1:0] wr_addr    = init_done_reg ? upd_addr : sweep_addr;
+            wire [WIDTH-1:0]  wr_data;
+            wire [WIDTH-1:0]  rd_data;
+            wire [NODE_W-1:0] rd_node;
+
+            // Sweep writes the lowest leaf of each subtree
+            if (l == 0) begin : g_leaf
+                assign sweep_wr = !init_done_reg;
+                assign wr_data = init_done_reg ? write_node[NODE_W-1:SLOT_F] : IDLE_VALUE;
+                assign rd_node = {rd_data, {(SLOT_F-SLOT_W){1'b0}}, sib_addr};
+            end else begin : g_inner
+                assign sweep_wr = !init_done_reg && sweep_index_reg[SLOT_W-1:ADDR_W] == {l{1'b0}};
+                assign wr_data = init_done_reg ? {write_node[NODE_W-1:SLOT_F], write_node[l-1:0]}
+                                               : {IDLE_VALUE, {l{1'b0}}};
+                assign rd_node = {rd_data[WIDTH-1:l], {(SLOT_F-SLOT_W){1'b0}},
+                                  sib_addr, rd_data[l-1:0]};
+            end
+
+            stl_ram_1r1w #(
+                .WIDTH  (WIDTH),
+                .ADDR_W (ADDR_W)
+            ) u_level (
+                .clk     (clk),
+                .wr_en   (wr_en),
+                .wr_addr (wr_addr),
+                .wr_data (wr_data),
+                .rd_en   (rd_en),
+                .rd_addr (rd_addr),
+                .rd_data (rd_data)
+            );
+
+            // Forward from the update one stage ahead
+            always @(posedge clk) begin
+                if (rd_en) begin
+                    sibling_fwd[l]                       <= upd_wr && (upd_addr == rd_addr);
+                    sibling_fwd_node[l*NODE_W +: NODE_W] <= write_node;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (stage_active[WR] && stage_level[WR*LEVEL_W +: LEVEL_W] > l) begin
+                    sibling[l*NODE_W +: NODE_W] <= sibling_fwd[l] ? sibling_fwd_node[l*NODE_W +: NODE_W]
+                                                                  : rd_node;
+                end
+            end
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Pool roots
+    // ------------------------------------------------------------------------
+    reg  [NODE_W-1:0] root_reg [0:N_POOLS-1];
+    wire              root_wr_en   = stage_valid[LAST] && stage_root_en[LAST];
+    wire [POOL_W-1:0] root_wr_pool = stage_pool[LAST*POOL_W +: POOL_W];
+    wire [NODE_W-1:0] root_wr_node = stage_node[LAST*NODE_W +: NODE_W];
+
+    integer p;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            for (p = 0; p < N_POOLS; p = p + 1) begin
+                root_reg[p] <= {IDLE_VALUE, {SLOT_F{1'b0}}};
+            end
+        end else if (root_wr_en) begin
+            root_reg[root_wr_pool] <= root_wr_node;
+        end
+    end
+
+    assign root_value = root_reg[root_pool];
+
+endmodule
