@@ -9,3 +9,4 @@ rtl/stl_ingress.v
 rtl/stl_ram_1r1w.v
 rtl/stl_recip.v
 rtl/stl_top.v
+rtl/stl_ttree.v
