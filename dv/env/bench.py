@@ -21,6 +21,7 @@ from .scoreboard import Scoreboard
 
 CLOCK_NS = 2
 INIT_LIMIT = 8192 + 64 + 200
+FILLER_POOL = 255
 
 
 class BenchError(AssertionError):
@@ -213,6 +214,45 @@ class Bench:
                 raise BenchError(f"INIT_DONE still low {self.cycle - start} clocks after reset")
             await ClockCycles(self.dut.clk, 64)
 
+    async def sync_tick(self):
+        tick = await self.read(F.REG_TICK)
+        self.scoreboard.call(self.cycle, setattr, self.model, "tick", tick)
+        return tick
+
+    async def advance_tick(self, ticks, period=256):
+        """Run the aging tick for a number of ticks, then stop it again."""
+        start = await self.read(F.REG_TICK)
+        await self.write(F.REG_TICK_PERIOD, period)
+        while (await self.read(F.REG_TICK) - start) % 256 < ticks:
+            await self.clocks(4)
+        await self.write(F.REG_TICK_PERIOD, 0)
+        await self.clocks(4)
+        return await self.sync_tick()
+
+    async def run_scanner(self, passes, interval=1, limit=200000):
+        """Let the scanner make whole passes, then stop it and bring the model along."""
+        self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", True)
+        start = await self.read(F.REG_SCAN_PASSES)
+        await self.write(F.REG_SCAN_INTVL, interval)
+        begin = self.cycle
+        while (await self.read(F.REG_SCAN_PASSES) - start) % (1 << 32) < passes:
+            if self.cycle - begin > limit:
+                raise BenchError(f"SCAN_PASSES moved less than {passes} in {limit} clocks")
+            await self.clocks(256)
+        await self.write(F.REG_SCAN_INTVL, 0)
+        await self.settle(extra=self.latency + 32)
+        passes_now = await self.read(F.REG_SCAN_PASSES)
+        self.scoreboard.call(self.cycle, self.model.scan_pass)
+        self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", False)
+        self.scoreboard.call(self.cycle, setattr, self.model, "scan_passes", passes_now)
+        await self.clocks(2)
+        return passes_now
+
+    async def in_flight_command(self, command):
+        """Push a command and wait for it without waiting for the lookup stream."""
+        await self.push(command)
+        await self.wait_done()
+
     async def sync_scanner(self):
         self.model.tick = await self.read(F.REG_TICK)
         self.model.scan_passes = await self.read(F.REG_SCAN_PASSES)
@@ -245,10 +285,11 @@ class Bench:
         """Write one command, return the bus response of the CMD_HI write."""
         await self.write(F.REG_CMD_LO, command & 0xFFFFFFFF)
         expect = AxiResp.SLVERR if expect_slverr else AxiResp.OKAY
+        issue = self.cycle
         response = await self.axil.write(F.REG_CMD_HI, (command >> 32).to_bytes(4, "little"))
         if response.resp == AxiResp.OKAY:
             self.pushed += 1
-            self.scoreboard.command(self.cycle, command)
+            self.scoreboard.command(issue, command)
         if response.resp != expect:
             raise BenchError(f"push of {command:#018x} got {response.resp.name}, expected {expect.name}")
         return response.resp
@@ -301,6 +342,18 @@ class Bench:
         for lookup in lookups:
             self.send_lookup(lookup)
         await self.lookups.wait()
+
+    async def run_lookups(self, lookups):
+        """Send lookups back to back and return their (accepted, lookup, decision) records."""
+        await self.settle(extra=0)
+        first = len(self.scoreboard.outcomes)
+        await self.send_lookups(lookups)
+        await self.settle()
+        return self.scoreboard.outcomes[first:first + len(lookups)]
+
+    def filler(self, count):
+        """Lookups of a pool that is never configured, to space other lookups."""
+        return [pack_lookup(FILLER_POOL, 0xF111, number, 1, 1, 17) for number in range(count)]
 
     def send_telemetry(self, source, depth, seq=None):
         if seq is None:

@@ -27,11 +27,9 @@ class Scoreboard:
         self.last_command_error = None
         self.last_transfer = 0
         self.scan_ops_base = 0
-        self.selection_log = []
-        self.record_selections = False
         self.outcomes = []
-        self.record_outcomes = False
         self.lookups_checked = 0
+        self.lookups_checked_cycle = 0
 
     # ------------------------------------------------------------------
     # Inputs in acceptance order
@@ -44,7 +42,14 @@ class Scoreboard:
         self.inputs.append((cycle, "tel", record))
 
     def command(self, cycle, command):
-        self.inputs.append((cycle, "cmd", command))
+        # The engine may take the command before the bus response is seen
+        position = len(self.inputs)
+        while position and self.inputs[position - 1][0] > cycle:
+            position -= 1
+        self.inputs.insert(position, (cycle, "cmd", command))
+        if self.lookups_checked_cycle > cycle:
+            self.log.warning("command issued at %d after a lookup of cycle %d was checked",
+                             cycle, self.lookups_checked_cycle)
 
     def command_done(self, cycle, scan_passes):
         self.inputs.append((cycle, "done", scan_passes))
@@ -102,6 +107,7 @@ class Scoreboard:
         bench = self.bench
         decision = F.Decision(raw)
         sequence = self.lookups_checked
+        self.lookups_checked_cycle = accepted
         self.lookups_checked += 1
         problems, expect = bench.model.lookup(accepted, data, decision)
         if decision.seq != sequence & 0xFFFF:
@@ -116,10 +122,7 @@ class Scoreboard:
             problems.append(f"transferred at {transferred}, accepted at {accepted}, expected {due}")
         self.last_transfer = transferred
 
-        if self.record_selections and decision.status in (F.P2C, F.ROOT, F.FALLBACK):
-            self.selection_log.append((accepted, data, decision))
-        if self.record_outcomes:
-            self.outcomes.append((accepted, data, decision))
+        self.outcomes.append((accepted, data, decision))
         if problems:
             self.fail(f"lookup accepted at {accepted} ({data:#x}): {decision}: " + "; ".join(problems))
 

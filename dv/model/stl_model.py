@@ -253,6 +253,7 @@ class StlModel:
         self.err_cmd = 0
         self.err_count = 0
         self.done_count = 0
+        self.scan_unknown = False
 
     # ------------------------------------------------------------------
     # Counters
@@ -805,6 +806,17 @@ class StlModel:
                     match = location
                     break
 
+        # While the scanner runs its ops are not seen, so an entry it could remove
+        # is taken as removed when the decision shows a miss
+        if match is not None and self.scan_unknown:
+            counter = self.removal_reason(self.table.entry(match))
+            if counter is not None and (decision.insert or (not decision.hit and not decision.rehome
+                                                             and not (rst and decision.delete))):
+                self.table.entry(match).clear()
+                self.count(counter)
+                self.count(F.GC_LIVE, -1)
+                match = None
+
         # Rule 2
         if match is not None:
             entry = self.table.entry(match)
@@ -933,6 +945,16 @@ class StlModel:
             return True
         return history[-1].state(slot) in (F.ABSENT, F.DOWN)
 
+    def removal_reason(self, entry):
+        age = (self.tick - entry.last_seen) % 256
+        if self.slot_retired(entry.member):
+            return F.GC_PURGED
+        if entry.closing and age >= self.regs[F.REG_CLOSE_TMO]:
+            return F.GC_CLOSED
+        if self.regs[F.REG_IDLE_TMO] and age >= self.regs[F.REG_IDLE_TMO]:
+            return F.GC_AGED
+        return None
+
     def scan_op(self, index):
         self.operation += 1
         locations = self.table.scan_locations(index)
@@ -943,14 +965,8 @@ class StlModel:
                 entry.error = OK
             if not entry.valid:
                 continue
-            age = (self.tick - entry.last_seen) % 256
-            if self.slot_retired(entry.member):
-                counter = F.GC_PURGED
-            elif entry.closing and age >= self.regs[F.REG_CLOSE_TMO]:
-                counter = F.GC_CLOSED
-            elif self.regs[F.REG_IDLE_TMO] and age >= self.regs[F.REG_IDLE_TMO]:
-                counter = F.GC_AGED
-            else:
+            counter = self.removal_reason(entry)
+            if counter is None:
                 continue
             entry.clear()
             self.count(counter)
@@ -959,5 +975,10 @@ class StlModel:
 
     def scan_pass(self):
         """A whole scanner pass with nothing else in between."""
-        for index in range(1 << self.build.bkt_w):
+        indices = {location.index % (1 << self.build.bkt_w) for location, _ in self.table.valid_entries()}
+        for sub in (0, 1):
+            for index, row in self.table.sub[sub].items():
+                if any(entry.error for entry in row):
+                    indices.add(index)
+        for index in sorted(indices):
             self.scan_op(index)

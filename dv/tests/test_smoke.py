@@ -55,3 +55,21 @@ async def test_smoke(dut):
     await bench.finish()
     dut._log.info("%d lookups checked, %d events", bench.scoreboard.lookups_checked,
                   len(bench.scoreboard.received_events))
+
+
+# ----------------------------------------------------------------------------
+# R4: sparse pool, 5 members in 64 slots
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_sparse_pool(dut):
+    bench = Bench(dut, seed=34)
+    await bench.start()
+    pool = 12
+    members = [256 + 3, 256 + 17, 256 + 30, 256 + 41, 256 + 60]
+    await bench.pool(pool, 256, 6, members)
+    records = await bench.run_lookups([bench.random_flow(pool) for _ in range(400)])
+    for _, _, decision in records:
+        assert decision.status in (F.P2C, F.HIT), str(decision)
+        assert decision.member in members
+    await bench.finish()

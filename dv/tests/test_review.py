@@ -1,0 +1,326 @@
+# ============================================================================
+# test_review.py : cases found in the design reviews
+# ============================================================================
+
+import cocotb
+
+from env import Bench
+from model import fields as F
+from model.hashes import flow_hash, keys_for_buckets, pack_lookup, with_flags
+
+
+def flow(pool, number, flags=0):
+    return pack_lookup(pool, 0xAC100000 + number, 0x0A000002, 2048 + number, 80, 6, flags)
+
+
+# ----------------------------------------------------------------------------
+# R1: a write followed by the same flow at every distance from 1 to 16
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_write_then_same_flow(dut):
+    bench = Bench(dut, seed=31)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 10
+    await bench.pool(pool, 640, 4, [640, 641, 642, 643, 644, 645])
+
+    # FIN and RST, then a plain packet of the same flow
+    for flags in (F.FIN, F.RST):
+        for distance in range(1, 17):
+            lookup = flow(pool, 100 * flags + distance)
+            await bench.run_lookups([lookup])
+            records = await bench.run_lookups([with_flags(lookup, flags)] + bench.filler(distance - 1) + [lookup])
+            last = records[-1][2]
+            if flags == F.FIN:
+                assert last.hit == 1 and last.closing == 0, f"distance {distance}: {last}"
+            else:
+                assert last.hit == 0 and last.insert == 1, f"distance {distance}: {last}"
+
+    # Rehome, then the same flow again
+    rehomed = [flow(pool, 1000 + number) for number in range(16)]
+    records = await bench.run_lookups(rehomed)
+    victim = 640
+    await bench.command(F.cmd_member_down(victim))
+    await bench.command(F.cmd_epoch_commit(pool))
+    for distance in range(1, 17):
+        lookup = rehomed[distance - 1]
+        records = await bench.run_lookups([lookup] + bench.filler(distance - 1) + [lookup])
+        first, last = records[0][2], records[-1][2]
+        if first.rehome:
+            assert last.hit == 1 and last.member == first.member, f"distance {distance}: {last}"
+
+    # Eviction, then the victim again
+    keys = keys_for_buckets(flow(pool, 5000), build.bkt_w, 4000, 4001, count=40)
+    await bench.run_lookups(keys[:16])
+    for distance in range(1, 17):
+        newcomer = keys[16 + distance]
+        records = await bench.run_lookups([newcomer] + bench.filler(distance - 1))
+        evictions = [event for event in bench.model.events if event[1] & 0xF == F.EV_EVICTED]
+        victim_fp = evictions[-1][1] >> 64
+        victim_key = next(key for key in keys if flow_hash(key, build.bkt_w).fp == victim_fp)
+        records = await bench.run_lookups([victim_key])
+        assert records[0][2].insert == 1 and records[0][2].hit == 0
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# R3: tick advance, a burst of refreshing hits, then a multi-way scan delete
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_refresh_burst_and_scan(dut):
+    bench = Bench(dut, seed=33)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 11
+    await bench.pool(pool, 704, 3, [704, 705, 706, 707])
+    await bench.write(F.REG_IDLE_TMO, 2)
+    keys = keys_for_buckets(flow(pool, 9), build.bkt_w, 77, 78, count=8)
+    others = [flow(pool, 200 + number) for number in range(12)]
+    await bench.run_lookups(keys + others)
+
+    # Twelve refreshing hits right after the tick moves
+    await bench.advance_tick(2)
+    await bench.run_lookups(others + keys[:2])
+
+    # The scanner removes the six idle ways of the shared buckets
+    await bench.run_scanner(2)
+    await bench.check_counters(["AGED", "LIVE", "INSERTED"])
+    assert bench.model.gcnt[F.GC_AGED] == 6
+    records = await bench.run_lookups(keys)
+    for number, (_, _, decision) in enumerate(records):
+        assert decision.hit == (1 if number < 2 else 0), f"key {number}: {decision}"
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# R6: commit between two packets of a new flow whose member goes down
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_commit_between_packets(dut):
+    bench = Bench(dut, seed=36)
+    await bench.start()
+    pool = 13
+    await bench.pool(pool, 832, 3, [832, 833])
+    await bench.command(F.cmd_member_down(832))
+
+    # Pairs of packets of new flows stream while the commit lands
+    stream = []
+    for number in range(1500):
+        lookup = flow(pool, 3000 + number)
+        stream += [lookup, lookup]
+    first = len(bench.scoreboard.outcomes)
+    for lookup in stream:
+        bench.send_lookup(lookup)
+    await bench.clocks(600)
+    await bench.in_flight_command(F.cmd_epoch_commit(pool))
+    await bench.settle()
+
+    records = bench.scoreboard.outcomes[first:]
+    late = [decision for _, _, decision in records if decision.epoch == records[-1][2].epoch]
+    assert late and all(decision.member == 833 for decision in late)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# R7: measured delay from a telemetry record to the tree root
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_root_convergence(dut):
+    bench = Bench(dut, seed=37)
+    build = await bench.start()
+    if not build.has_tree:
+        raise AssertionError("this test needs the winner tree, run it in the default build")
+    pool = 14
+    members = list(range(896, 896 + 16))
+
+    # Pending counts stay out of the tree key, so the record is the only change
+    await bench.write(F.REG_TPEND_SHIFT, 15)
+    await bench.pool(pool, 896, 4, members, policy=1, sources=[0x400 + slot for slot in members])
+    for slot in members:
+        bench.send_telemetry(0x400 + slot, 1000)
+    await bench.settle()
+    await bench.clocks(bench.model.tree_window)
+
+    # One slot drops, lookups every clock show when the root follows
+    bench.send_telemetry(0x400 + 905, 10)
+    await bench.tel.wait()
+    sent = bench.cycle
+    records = await bench.run_lookups([flow(pool, 7000 + number) for number in range(200)])
+    switched = next((accepted for accepted, _, decision in records if decision.member == 905), None)
+    assert switched is not None, "the root never moved to the slot whose load dropped"
+    delay = switched - sent
+    dut._log.info("record to root: %d clocks (bound %d)", delay, 40 + 96)
+    assert delay <= 40 + 96 + 8
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# FIN keeps the flow on its member until the close timeout
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_fin_until_close_timeout(dut):
+    bench = Bench(dut, seed=38)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 15
+    await bench.pool(pool, 960, 3, [960, 961, 962, 963])
+    await bench.write(F.REG_CLOSE_TMO, 2)
+    flows = [flow(pool, 400 + number) for number in range(8)]
+    first = await bench.run_lookups(flows)
+    await bench.run_lookups([with_flags(lookup, F.FIN) for lookup in flows])
+
+    # One tick later the closing flows are still kept
+    await bench.advance_tick(1)
+    await bench.run_scanner(2)
+    records = await bench.run_lookups(flows[:4])
+    for (_, _, decision), (_, _, before) in zip(records, first):
+        assert decision.hit == 1 and decision.member == before.member, str(decision)
+
+    # Past the close timeout every closing flow is removed
+    await bench.advance_tick(2)
+    await bench.run_scanner(2)
+    assert bench.model.gcnt[F.GC_CLOSED] == 8
+    await bench.check_counters(["CLOSED", "LIVE"])
+    records = await bench.run_lookups(flows)
+    assert all(record[2].insert == 1 for record in records)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# A slot taken down and added again gets none of its old flows
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_readd_after_down(dut):
+    bench = Bench(dut, seed=39)
+    build = await bench.start()
+    pool = 16
+    members = [1024, 1025, 1026, 1027]
+    await bench.pool(pool, 1024, 3, members)
+    flows = [flow(pool, 600 + number) for number in range(64)]
+    first = await bench.run_lookups(flows)
+    old = {record[1] for record in first if record[2].member == 1024}
+    assert old, "no flow went to the slot under test"
+
+    await bench.command(F.cmd_member_down(1024))
+    await bench.command(F.cmd_epoch_commit(pool))
+    if build.has_ftab:
+        await bench.command(F.cmd_member_add(1024, pool), expect=F.ERR_RETIRING)
+        await bench.run_scanner(3)
+    await bench.command(F.cmd_member_add(1024, pool))
+    await bench.command(F.cmd_epoch_commit(pool))
+
+    records = await bench.run_lookups(sorted(old))
+    for _, _, decision in records:
+        assert not (decision.hit and decision.member == 1024), str(decision)
+    await bench.check_errors()
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# A stash hit whose entry a scan op deletes one clock ahead
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_stash_hit_scan_delete(dut):
+    bench = Bench(dut, seed=41)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 18
+    await bench.pool(pool, 1152, 3, [1152, 1153])
+    keys = keys_for_buckets(flow(pool, 11), build.bkt_w, 9, 10, count=16)
+
+    # Bucket flows stay on draining members, stash flows go to the two new ones
+    await bench.run_lookups(keys[:8])
+    for command in (F.cmd_member_drain(1152), F.cmd_member_drain(1153), F.cmd_member_add(1154, pool),
+                    F.cmd_member_add(1155, pool), F.cmd_epoch_commit(pool)):
+        await bench.command(command)
+    await bench.run_lookups(keys[8:])
+
+    # One stash member goes down, its flows are looked up while the scanner runs
+    await bench.command(F.cmd_member_down(1154))
+    await bench.command(F.cmd_epoch_commit(pool))
+    bench.scoreboard.call(bench.cycle, setattr, bench.model, "scan_unknown", True)
+    await bench.write(F.REG_SCAN_INTVL, 1)
+    for _ in range(6):
+        for key in keys[8:]:
+            bench.send_lookup(key)
+            await bench.lookups.wait()
+            await bench.clocks(bench.rng.randrange(0, 3))
+    await bench.run_scanner(2)
+    records = await bench.run_lookups(keys[8:])
+    assert all(record[2].member == 1155 for record in records)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# A commit that changes only the descriptor
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_descriptor_only_commit(dut):
+    bench = Bench(dut, seed=42)
+    build = await bench.start()
+    if not build.has_tree:
+        raise AssertionError("this test needs the winner tree, run it in the default build")
+    pool = 19
+    members = list(range(1216, 1232))
+    loads = {slot: 1000 - 10 * (slot - 1216) for slot in members}
+    await bench.pool(pool, 1216, 4, members, policy=1, sources=[0x600 + slot for slot in members],
+                     weights=[4 if slot == 1216 else 1 for slot in members])
+    for slot in members:
+        bench.send_telemetry(0x600 + slot, loads[slot])
+    await bench.settle()
+    await bench.clocks(bench.model.tree_window)
+    records = await bench.run_lookups([flow(pool, 9000)])
+    assert records[0][2].member == 1231
+
+    # Shrink the range to its lower half
+    await bench.command(F.cmd_pool_set(pool, 1216, 3, policy=1))
+    await bench.command(F.cmd_epoch_commit(pool))
+    await bench.clocks(bench.model.tree_window)
+    records = await bench.run_lookups([flow(pool, 9001)])
+    assert records[0][2].status == F.ROOT and records[0][2].member == 1223
+
+    # Weighted, with the weights kept from MEMBER_ADD
+    await bench.command(F.cmd_pool_set(pool, 1216, 3, policy=1, weighted=1))
+    await bench.command(F.cmd_epoch_commit(pool))
+    await bench.clocks(bench.model.tree_window)
+    records = await bench.run_lookups([flow(pool, 9002)])
+    assert records[0][2].status == F.ROOT and records[0][2].member == 1216
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Eight busy flows at 95% hits keep the sampler quiet
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_busy_flows_sampler(dut):
+    bench = Bench(dut, seed=43)
+    await bench.start()
+    pool = 20
+    await bench.pool(pool, 1280, 3, [1280, 1281, 1282, 1283])
+    busy = [flow(pool, 50 + number) for number in range(8)]
+    await bench.run_lookups(busy)
+    bench.monitor.watch_signal("sample_start", bench.dut.u_p2c.sample_start)
+    start = bench.cycle
+    stream = []
+    for number in range(4000):
+        stream.append(bench.rng.choice(busy) if bench.rng.random() < 0.95 else flow(pool, 10000 + number))
+    await bench.send_lookups(stream)
+    clocks = bench.cycle - start
+    count = bench.monitor.watch_counts["sample_start"]
+    rate = count / clocks
+    dut._log.info("sampler enable high in %d of %d clocks (%.1f%%)", count, clocks, 100 * rate)
+    assert rate < 0.10
+    await bench.finish()
