@@ -3,9 +3,15 @@
 // ============================================================================
 +incdir+rtl
 +define+STL_LAYOUT
+rtl/stl_age.v
 rtl/stl_fifo.v
 rtl/stl_hash.v
 rtl/stl_ingress.v
+rtl/stl_out.v
+rtl/stl_out_cbank.v
+rtl/stl_out_evq.v
+rtl/stl_out_gcnt.v
+rtl/stl_out_snap.v
 rtl/stl_ram_1r1w.v
 rtl/stl_recip.v
 rtl/stl_top.v

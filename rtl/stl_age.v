@@ -1,0 +1,124 @@
+// ============================================================================
+// stl_age.v : aging tick and idle scanner
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_age #(
+    parameter BKT_W = `STL_DEF_BKT_W
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   init_done,
+
+    input  wire [31:0]            tick_period,
+    input  wire [15:0]            scan_interval,
+
+    output wire                   scan_req_valid,
+    output wire [BKT_W-1:0]       scan_req_index,
+    input  wire                   scan_grant,
+
+    output wire [`STL_TICK_W-1:0] tick,
+    output wire [31:0]            scan_passes
+);
+
+    localparam PASS_DELAY = `STL_LAT_DEFAULT;
+
+    // ------------------------------------------------------------------------
+    // Tick
+    // ------------------------------------------------------------------------
+    // The period is registered less one so the wrap test is a plain compare.
+    // A period lowered below the running count ends the current tick at once.
+    reg                   period_on_reg;
+    reg [31:0]            period_last_reg;
+    reg [31:0]            period_count_reg;
+    reg [`STL_TICK_W-1:0] tick_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            period_on_reg    <= 1'b0;
+            period_last_reg  <= 32'd0;
+            period_count_reg <= 32'd0;
+            tick_reg         <= {`STL_TICK_W{1'b0}};
+        end else begin
+            period_on_reg   <= (tick_period != 32'd0);
+            period_last_reg <= tick_period - 32'd1;
+            if (period_on_reg) begin
+                if (period_count_reg >= period_last_reg) begin
+                    period_count_reg <= 32'd0;
+                    tick_reg         <= tick_reg + 1'b1;
+                end else begin
+                    period_count_reg <= period_count_reg + 32'd1;
+                end
+            end
+        end
+    end
+
+    assign tick = tick_reg;
+
+    // ------------------------------------------------------------------------
+    // Scan requests
+    // ------------------------------------------------------------------------
+    // A request made at one edge is granted at the next at the earliest, so
+    // it is raised two clocks short of the interval. since_grant_reg counts
+    // the clocks after the last grant and saturates.
+    reg             interval_on_reg;
+    reg             interval_one_reg;
+    reg [15:0]      threshold_reg;
+    reg [15:0]      since_grant_reg;
+    reg             request_reg;
+    reg [BKT_W-1:0] index_reg;
+
+    wire request_next = scan_grant ? interval_one_reg :
+                                     (since_grant_reg >= threshold_reg);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            interval_on_reg  <= 1'b0;
+            interval_one_reg <= 1'b0;
+            threshold_reg    <= 16'd0;
+            since_grant_reg  <= 16'd0;
+            request_reg      <= 1'b0;
+            index_reg        <= {BKT_W{1'b0}};
+        end else begin
+            interval_on_reg  <= (scan_interval != 16'd0);
+            interval_one_reg <= (scan_interval == 16'd1);
+            threshold_reg    <= (scan_interval > 16'd2) ? scan_interval - 16'd2 : 16'd0;
+
+            if (scan_grant) begin
+                since_grant_reg <= 16'd0;
+                index_reg       <= index_reg + 1'b1;
+            end else if (since_grant_reg != 16'hFFFF) begin
+                since_grant_reg <= since_grant_reg + 16'd1;
+            end
+
+            request_reg <= init_done && interval_on_reg && request_next;
+        end
+    end
+
+    assign scan_req_valid = request_reg;
+    assign scan_req_index = index_reg;
+
+    // ------------------------------------------------------------------------
+    // Completed passes
+    // ------------------------------------------------------------------------
+    // A pass counts once its last op has run the whole pipeline. The delay
+    // line holds one bit per clock, so passes closer together than the
+    // pipeline depth still count.
+    reg [PASS_DELAY-1:0] pass_delay_reg;
+    reg [31:0]           passes_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            pass_delay_reg <= {PASS_DELAY{1'b0}};
+            passes_reg     <= 32'd0;
+        end else begin
+            pass_delay_reg <= {pass_delay_reg[PASS_DELAY-2:0], scan_grant && (&index_reg)};
+            if (pass_delay_reg[PASS_DELAY-1]) begin
+                passes_reg <= passes_reg + 32'd1;
+            end
+        end
+    end
+
+    assign scan_passes = passes_reg;
+
+endmodule

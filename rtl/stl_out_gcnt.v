@@ -1,0 +1,108 @@
+// ============================================================================
+// stl_out_gcnt.v : global saturating counters
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_out_gcnt (
+    input  wire                            clk,
+    input  wire                            rst,
+
+    input  wire                            inserted,
+    input  wire [3:0]                      aged,
+    input  wire [3:0]                      closed,
+    input  wire                            reset_deleted,
+    input  wire                            evicted,
+    input  wire [3:0]                      ecc_lost,
+    input  wire [3:0]                      ecc_corr,
+    input  wire [3:0]                      purged,
+    input  wire                            tel_accept,
+    input  wire                            tel_old,
+    input  wire                            tel_unmapped,
+    input  wire [1:0]                      event_drop,
+    input  wire                            lookup,
+    input  wire                            decision,
+    input  wire                            scan,
+
+    output wire [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat
+);
+
+    localparam CNT_W = `STL_CNT_W;
+    localparam INC_W = 4;
+
+    // ------------------------------------------------------------------------
+    // Input stage
+    // ------------------------------------------------------------------------
+    // The live step is summed here so the next stage holds a single add
+    reg [`STL_GCNT*INC_W-1:0] inc_reg;
+    reg signed [6:0]          live_step_reg;
+
+    wire [5:0] removed = {2'b00, aged} + {2'b00, closed} + {5'b0, reset_deleted} +
+                         {5'b0, evicted} + {2'b00, ecc_lost} + {2'b00, purged};
+    wire signed [6:0] live_step = $signed({6'd0, inserted}) - $signed({1'b0, removed});
+
+    always @(posedge clk) begin
+        if (rst) begin
+            inc_reg       <= {(`STL_GCNT * INC_W){1'b0}};
+            live_step_reg <= 7'sd0;
+        end else begin
+            inc_reg                                   <= {(`STL_GCNT * INC_W){1'b0}};
+            inc_reg[`STL_GC_INSERTED*INC_W +: INC_W]   <= {3'b0, inserted};
+            inc_reg[`STL_GC_AGED*INC_W +: INC_W]       <= aged;
+            inc_reg[`STL_GC_CLOSED*INC_W +: INC_W]     <= closed;
+            inc_reg[`STL_GC_RESET*INC_W +: INC_W]      <= {3'b0, reset_deleted};
+            inc_reg[`STL_GC_EVICTED*INC_W +: INC_W]    <= {3'b0, evicted};
+            inc_reg[`STL_GC_ECC_LOST*INC_W +: INC_W]   <= ecc_lost;
+            inc_reg[`STL_GC_ECC_CORR*INC_W +: INC_W]   <= ecc_corr;
+            inc_reg[`STL_GC_PURGED*INC_W +: INC_W]     <= purged;
+            inc_reg[`STL_GC_TEL_ACCEPT*INC_W +: INC_W] <= {3'b0, tel_accept};
+            inc_reg[`STL_GC_TEL_OLD*INC_W +: INC_W]    <= {3'b0, tel_old};
+            inc_reg[`STL_GC_TEL_UNMAPPED*INC_W +: INC_W] <= {3'b0, tel_unmapped};
+            inc_reg[`STL_GC_EVENT_DROP*INC_W +: INC_W] <= {2'b0, event_drop};
+            inc_reg[`STL_GC_LOOKUPS*INC_W +: INC_W]    <= {3'b0, lookup};
+            inc_reg[`STL_GC_DECISIONS*INC_W +: INC_W]  <= {3'b0, decision};
+            inc_reg[`STL_GC_SCAN_OPS*INC_W +: INC_W]   <= {3'b0, scan};
+            live_step_reg                             <= live_step;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Counters
+    // ------------------------------------------------------------------------
+    reg  [`STL_GCNT*CNT_W-1:0] count_reg;
+    wire [`STL_GCNT*CNT_W-1:0] count_next;
+
+    genvar index;
+    generate
+        for (index = 0; index < `STL_GCNT; index = index + 1) begin : g_count
+            wire [CNT_W-1:0] count = count_reg[index * CNT_W +: CNT_W];
+
+            if (index == `STL_GC_LIVE) begin : g_live
+                // Held at zero below and at all ones above
+                wire signed [CNT_W+1:0] step  = {{(CNT_W - 5){live_step_reg[6]}}, live_step_reg};
+                wire signed [CNT_W+1:0] total = $signed({2'b00, count}) + step;
+                wire                    unused_inc = &{1'b0, inc_reg[index * INC_W +: INC_W]};
+
+                assign count_next[index * CNT_W +: CNT_W] =
+                    total[CNT_W+1] ? {CNT_W{1'b0}} :
+                    total[CNT_W]   ? {CNT_W{1'b1}} : total[CNT_W-1:0];
+            end else begin : g_plain
+                wire [INC_W-1:0] inc   = inc_reg[index * INC_W +: INC_W];
+                wire [CNT_W:0]   total = {1'b0, count} + {{(CNT_W - INC_W + 1){1'b0}}, inc};
+
+                assign count_next[index * CNT_W +: CNT_W] =
+                    total[CNT_W] ? {CNT_W{1'b1}} : total[CNT_W-1:0];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (rst) begin
+            count_reg <= {(`STL_GCNT * CNT_W){1'b0}};
+        end else begin
+            count_reg <= count_next;
+        end
+    end
+
+    assign gcnt_flat = count_reg;
+
+endmodule
