@@ -4,6 +4,10 @@
 +incdir+rtl
 +define+STL_LAYOUT
 rtl/stl_age.v
+rtl/stl_csr.v
+rtl/stl_csr_axil.v
+rtl/stl_csr_engine.v
+rtl/stl_csr_pools.v
 rtl/stl_fifo.v
 rtl/stl_hash.v
 rtl/stl_ingress.v

@@ -1,0 +1,954 @@
+// ============================================================================
+// stl_csr_engine.v : command engine, shadow state and configuration bus
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_csr_engine #(
+    parameter HAS_TREE   = 1,
+    parameter HAS_WEIGHT = 1,
+    parameter HAS_FTAB   = 1,
+    parameter SLOT_W     = 12,
+    parameter POOL_W     = 8
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        init_done,
+    output reg                         csr_init_done,
+
+    // Command queue head
+    input  wire                        cmd_valid,
+    input  wire [63:0]                 cmd_data,
+    output wire                        cmd_pop,
+
+    // Completion
+    output wire                        busy,
+    output wire                        done_valid,
+    output wire                        err_valid,
+    output wire [7:0]                  err_code,
+    output wire [63:0]                 err_command,
+
+    // Configuration bus
+    output reg                         cfg_valid,
+    output reg  [`STL_CFG_KIND_W-1:0]  cfg_kind,
+    output reg                         cfg_copy,
+    output reg  [`STL_CFG_ADDR_W-1:0]  cfg_addr,
+    output reg  [`STL_CFG_DATA_W-1:0]  cfg_data,
+
+    // Scanner and snapshot
+    input  wire [31:0]                 scan_passes,
+    output reg                         snap_req,
+    input  wire                        snap_done
+);
+
+    localparam ROW_W       = SLOT_W - `STL_BANK_W;
+    localparam SRC_ROW_W   = 9;
+    localparam SRC_COL_W   = 12 - SRC_ROW_W;
+    localparam SRC_ENTRY_W = `STL_CFGR_ENTRY_W;
+    localparam SRC_W       = 4 * SRC_ENTRY_W;
+    localparam SRC_ROW_BITS = (1 << SRC_COL_W) * SRC_W;
+    localparam SWEEP_W     = (SLOT_W > SRC_ROW_W) ? SLOT_W : SRC_ROW_W;
+    localparam [5:0] FOLD_WAIT = 6'd32;
+
+    // Slot record
+    localparam SR_ADMIN  = 0;
+    localparam SR_WEIGHT = 2;
+    localparam SR_POOL   = 10;
+    localparam SR_SRC    = SR_POOL + POOL_W;
+    localparam SR_SRCV   = SR_SRC + 12;
+    localparam SR_STV    = SR_SRCV + 1;
+    localparam SR_STP    = SR_STV + 1;
+    localparam SR_STAMP  = SR_STP + 1;
+    localparam SR_W      = SR_STAMP + 32;
+
+    // Pool state record
+    localparam PS_VALID  = 0;
+    localparam PS_EPOCH  = 1;
+    localparam PS_BASE   = 9;
+    localparam PS_SIZE   = PS_BASE + SLOT_W;
+    localparam PS_STAMP  = PS_SIZE + 4;
+    localparam PS_W      = PS_STAMP + 32;
+
+    // Pool parameters, kept as command bits 51:24
+    localparam PP_W      = 28;
+    localparam PP_POLICY = `STL_PS_POLICY - 24;
+    localparam PP_DSEL   = PP_POLICY + 1;
+    localparam PP_WEIGHTED = PP_DSEL + 2;
+    localparam PP_ALPHA  = PP_WEIGHTED + 1;
+    localparam PP_HYST   = PP_ALPHA + 4;
+    localparam PP_STALE  = PP_HYST + 4;
+
+    // ------------------------------------------------------------------------
+    // States
+    // ------------------------------------------------------------------------
+    localparam [4:0] S_SWEEP      = 5'd0,
+                     S_IDLE       = 5'd1,
+                     S_FETCH      = 5'd2,
+                     S_READ1      = 5'd3,
+                     S_READ2      = 5'd4,
+                     S_CHECK      = 5'd5,
+                     S_DECIDE     = 5'd6,
+                     S_POOL_SET   = 5'd7,
+                     S_ADD_SLOT   = 5'd8,
+                     S_ADD_TSLOT  = 5'd9,
+                     S_ADD_SRC    = 5'd10,
+                     S_MEMBER     = 5'd11,
+                     S_DOWN_SRC   = 5'd12,
+                     S_SNAP       = 5'd13,
+                     S_SNAP_WAIT  = 5'd14,
+                     S_CM_SETUP   = 5'd15,
+                     S_CM_REBUILD = 5'd16,
+                     S_CM_DESC    = 5'd17,
+                     S_CM_DIRTY   = 5'd18,
+                     S_CM_FOLD    = 5'd19,
+                     S_CM_END     = 5'd20,
+                     S_DONE       = 5'd21;
+
+    reg [4:0] state_reg;
+    reg [4:0] state_next;
+
+    // ------------------------------------------------------------------------
+    // Helpers
+    // ------------------------------------------------------------------------
+    function [SLOT_W-1:0] size_mask;
+        input [3:0] size;
+        begin
+            size_mask = ~({SLOT_W{1'b1}} << size);
+        end
+    endfunction
+
+    function in_range;
+        input [SLOT_W-1:0] slot;
+        input [SLOT_W-1:0] base;
+        input [3:0]        size;
+        begin
+            in_range = ((slot ^ base) & ~size_mask(size)) == {SLOT_W{1'b0}};
+        end
+    endfunction
+
+    // Epochs count modulo 256 and skip zero
+    function [7:0] epoch_after;
+        input [7:0] epoch;
+        begin
+            epoch_after = (epoch == 8'd255) ? 8'd1 : epoch + 8'd1;
+        end
+    endfunction
+
+    function [`STL_CFG_ADDR_W-1:0] slot_addr;
+        input [SLOT_W-1:0] slot;
+        begin
+            slot_addr = {`STL_CFG_ADDR_W{1'b0}};
+            slot_addr[SLOT_W-1:0] = slot;
+        end
+    endfunction
+
+    function [SRC_ENTRY_W-1:0] source_entry;
+        input [SLOT_W-1:0] slot;
+        begin
+            source_entry = {SRC_ENTRY_W{1'b0}};
+            source_entry[SRC_ENTRY_W-1] = 1'b1;
+            source_entry[SLOT_W-1:0]    = slot;
+        end
+    endfunction
+
+    function [`STL_CFG_DATA_W-1:0] slot_word;
+        input [1:0]        admin;
+        input [7:0]        weight;
+        input [POOL_W-1:0] pool;
+        input              reset;
+        input              inpool;
+        begin
+            slot_word = {`STL_CFG_DATA_W{1'b0}};
+            slot_word[`STL_CFGS_ADMIN]  = admin;
+            slot_word[`STL_CFGS_WEIGHT] = weight;
+            slot_word[`STL_CFGS_POOL]   = 8'd0;
+            slot_word[10 +: POOL_W]     = pool;
+            slot_word[`STL_CFGS_RESET]  = reset;
+            slot_word[`STL_CFGS_INPOOL] = inpool;
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Command fields
+    // ------------------------------------------------------------------------
+    reg  [63:0]       cmd_reg;
+    reg  [7:0]        err_reg;
+
+    wire [3:0]        op          = cmd_reg[`STL_CMD_OP];
+    wire              op_pool_set = (op == `STL_OP_POOL_SET);
+    wire              op_add      = (op == `STL_OP_MEMBER_ADD);
+    wire              op_drain    = (op == `STL_OP_MEMBER_DRAIN);
+    wire              op_down     = (op == `STL_OP_MEMBER_DOWN);
+    wire              op_commit   = (op == `STL_OP_EPOCH_COMMIT);
+    wire              op_snapshot = (op == `STL_OP_SNAPSHOT);
+    wire              op_member   = op_add || op_drain || op_down;
+
+    wire [7:0]        pool_field  = op_add ? cmd_reg[`STL_MA_POOL] : cmd_reg[`STL_PS_POOL];
+    wire [11:0]       slot_field  = cmd_reg[`STL_MA_SLOT];
+    wire              pool_high   = ({24'd0, pool_field} >= (1 << POOL_W));
+    wire              slot_high   = ({20'd0, slot_field} >= (1 << SLOT_W));
+    wire [POOL_W-1:0] cmd_pool    = pool_field[POOL_W-1:0];
+    wire [SLOT_W-1:0] cmd_slot    = slot_field[SLOT_W-1:0];
+
+    wire [11:0]       ps_base_field = cmd_reg[`STL_PS_BASE];
+    wire              ps_base_high  = ({20'd0, ps_base_field} >= (1 << SLOT_W));
+    wire [SLOT_W-1:0] ps_base     = ps_base_field[SLOT_W-1:0];
+    wire [3:0]        ps_size     = cmd_reg[`STL_PS_SIZE_LOG];
+    wire [PP_W-1:0]   ps_params   = cmd_reg[51:24];
+
+    wire [7:0]        ma_weight   = cmd_reg[`STL_MA_WEIGHT];
+    wire [11:0]       ma_src      = cmd_reg[`STL_MA_SRC];
+    wire              ma_src_valid = cmd_reg[`STL_MA_SRC_VALID];
+
+    // ------------------------------------------------------------------------
+    // Shadow stores
+    // ------------------------------------------------------------------------
+    reg                     slot_rd_en;
+    reg  [SLOT_W-1:0]       slot_rd_addr;
+    wire [SR_W-1:0]         slot_rd_data;
+    reg                     slot_wr_en;
+    reg  [SLOT_W-1:0]       slot_wr_addr;
+    reg  [SR_W-1:0]         slot_wr_data;
+
+    reg                     state_rd_en;
+    reg  [POOL_W-1:0]       state_rd_addr;
+    wire [PS_W-1:0]         state_rd_data;
+    reg                     state_wr_en;
+    reg  [POOL_W-1:0]       state_wr_addr;
+    reg  [PS_W-1:0]         state_wr_data;
+
+    reg                     param_wr_en;
+    reg  [POOL_W-1:0]       param_wr_addr;
+    reg  [PP_W-1:0]         param_wr_data;
+    wire [PP_W-1:0]         param_rd_data;
+
+    reg                     src_rd_en;
+    reg  [SRC_ROW_W-1:0]    src_rd_addr;
+    wire [SRC_ROW_BITS-1:0] src_rd_data;
+    reg                     src_wr_en;
+    reg  [SRC_ROW_W-1:0]    src_wr_addr;
+    reg  [SRC_ROW_BITS-1:0] src_wr_data;
+
+    stl_ram_1r1w #(
+        .WIDTH  (SR_W),
+        .ADDR_W (SLOT_W)
+    ) u_slot_ram (
+        .clk     (clk),
+        .wr_en   (slot_wr_en),
+        .wr_addr (slot_wr_addr),
+        .wr_data (slot_wr_data),
+        .rd_en   (slot_rd_en),
+        .rd_addr (slot_rd_addr),
+        .rd_data (slot_rd_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (PS_W),
+        .ADDR_W (POOL_W)
+    ) u_state_ram (
+        .clk     (clk),
+        .wr_en   (state_wr_en),
+        .wr_addr (state_wr_addr),
+        .wr_data (state_wr_data),
+        .rd_en   (state_rd_en),
+        .rd_addr (state_rd_addr),
+        .rd_data (state_rd_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (PP_W),
+        .ADDR_W (POOL_W)
+    ) u_param_ram (
+        .clk     (clk),
+        .wr_en   (param_wr_en),
+        .wr_addr (param_wr_addr),
+        .wr_data (param_wr_data),
+        .rd_en   (state_rd_en),
+        .rd_addr (state_rd_addr),
+        .rd_data (param_rd_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (SRC_ROW_BITS),
+        .ADDR_W (SRC_ROW_W)
+    ) u_src_ram (
+        .clk     (clk),
+        .wr_en   (src_wr_en),
+        .wr_addr (src_wr_addr),
+        .wr_data (src_wr_data),
+        .rd_en   (src_rd_en),
+        .rd_addr (src_rd_addr),
+        .rd_data (src_rd_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Shadow ranges
+    // ------------------------------------------------------------------------
+    wire              range_set;
+    wire [SLOT_W-1:0] range_base;
+    wire [3:0]        range_size;
+    wire              range_overlap;
+
+    stl_csr_pools #(
+        .SLOT_W (SLOT_W),
+        .POOL_W (POOL_W)
+    ) u_pools (
+        .clk               (clk),
+        .rst               (rst),
+        .set_en            (state_reg == S_POOL_SET),
+        .set_pool          (cmd_pool),
+        .set_base          (ps_base),
+        .set_size          (ps_size),
+        .query_en          (state_reg == S_FETCH),
+        .query_pool        (cmd_pool),
+        .query_base        (ps_base),
+        .query_size        (ps_size),
+        .query_set         (range_set),
+        .query_shadow_base (range_base),
+        .query_shadow_size (range_size),
+        .query_overlap     (range_overlap)
+    );
+
+    // ------------------------------------------------------------------------
+    // Initialization sweep
+    // ------------------------------------------------------------------------
+    reg  [SWEEP_W-1:0] sweep_reg;
+    wire               sweep_last = (sweep_reg == {SWEEP_W{1'b1}});
+
+    always @(posedge clk) begin
+        if (rst) begin
+            sweep_reg     <= {SWEEP_W{1'b0}};
+            csr_init_done <= 1'b0;
+        end else if (state_reg == S_SWEEP) begin
+            sweep_reg     <= sweep_reg + 1'b1;
+            csr_init_done <= sweep_last;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Command records
+    // ------------------------------------------------------------------------
+    reg [SR_W-1:0]         slot_rec_reg;
+    reg [PS_W-1:0]         pool_rec_reg;
+    reg [7:0]              owner_epoch_reg;
+    reg [31:0]             owner_stamp_reg;
+    reg [PP_W-1:0]         param_reg;
+    reg [SRC_ROW_BITS-1:0] src_row_reg;
+
+    wire [1:0]        rec_admin  = slot_rec_reg[SR_ADMIN +: 2];
+    wire [7:0]        rec_weight = slot_rec_reg[SR_WEIGHT +: 8];
+    wire [POOL_W-1:0] rec_pool   = slot_rec_reg[SR_POOL +: POOL_W];
+    wire [11:0]       rec_src    = slot_rec_reg[SR_SRC +: 12];
+    wire              rec_srcv   = slot_rec_reg[SR_SRCV];
+    wire              rec_stv    = slot_rec_reg[SR_STV];
+    wire              rec_stp    = slot_rec_reg[SR_STP];
+    wire [31:0]       rec_stamp  = slot_rec_reg[SR_STAMP +: 32];
+
+    // Source entry of the command (MEMBER_ADD) or of the slot (MEMBER_DOWN)
+    wire [SRC_COL_W-1:0] src_col   = op_add ? ma_src[SRC_COL_W-1:0] : rec_src[SRC_COL_W-1:0];
+    wire [SRC_ROW_W-1:0] src_row   = op_add ? ma_src[11:SRC_COL_W] : rec_src[11:SRC_COL_W];
+    wire [SRC_W-1:0]     src_entry = src_row_reg[src_col * SRC_W +: SRC_W];
+
+    reg  [SRC_W-1:0] src_entry_added;
+    reg  [SRC_W-1:0] src_entry_removed;
+    reg              src_free;
+    integer e;
+
+    always @(*) begin
+        src_entry_added   = src_entry;
+        src_entry_removed = src_entry;
+        src_free          = 1'b0;
+        for (e = 0; e < 4; e = e + 1) begin
+            if (!src_entry[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] && !src_free) begin
+                src_entry_added[e * SRC_ENTRY_W +: SRC_ENTRY_W] = source_entry(cmd_slot);
+                src_free = 1'b1;
+            end
+            if (src_entry[e * SRC_ENTRY_W +: SRC_ENTRY_W] == source_entry(cmd_slot)) begin
+                src_entry_removed[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] = 1'b0;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Checks
+    // ------------------------------------------------------------------------
+    reg        bad_opcode_reg;
+    reg        bad_pool_reg;
+    reg        bad_align_reg;
+    reg        bad_unsupported_reg;
+    reg        bad_slot_reg;
+    reg        bad_weight_reg;
+    reg        bad_source_reg;
+    reg        bad_member_reg;
+    reg        down_unfolded_reg;
+    reg        bad_exists_reg;
+    reg [31:0] passes_since_reg;
+
+    wire [31:0] retire_stamp = rec_stp ? owner_stamp_reg : rec_stamp;
+
+    always @(posedge clk) begin
+        if (state_reg == S_CHECK) begin
+            bad_opcode_reg      <= (op == 4'd0) || (op > `STL_OP_SNAPSHOT);
+            bad_pool_reg        <= (op_pool_set || op_add || op_commit) && pool_high ||
+                                   op_commit && !range_set;
+            bad_align_reg       <= op_pool_set &&
+                                   (({28'd0, ps_size} > SLOT_W) || ps_base_high ||
+                                    ((ps_base & size_mask(ps_size)) != {SLOT_W{1'b0}}));
+            bad_unsupported_reg <= op_pool_set &&
+                                   ((cmd_reg[`STL_PS_POLICY] == `STL_POLICY_LL) && (HAS_TREE == 0) ||
+                                    cmd_reg[`STL_PS_WEIGHTED] && (HAS_WEIGHT == 0) ||
+                                    (cmd_reg[`STL_PS_DSEL] == 2'd3) ||
+                                    cmd_reg[51]);
+            bad_slot_reg        <= op_member && slot_high ||
+                                   op_add && !(range_set && in_range(cmd_slot, range_base, range_size));
+            bad_weight_reg      <= op_add && (ma_weight == 8'd0);
+            bad_source_reg      <= op_add && ma_src_valid && !src_free;
+            bad_member_reg      <= (op_drain || op_down) &&
+                                   ((rec_admin == `STL_ADMIN_ABSENT) || (rec_admin == `STL_ADMIN_DOWN));
+            down_unfolded_reg   <= (rec_admin == `STL_ADMIN_DOWN) && !rec_stv && !rec_stp;
+            bad_exists_reg      <= op_add &&
+                                   ((rec_admin == `STL_ADMIN_UP) || (rec_admin == `STL_ADMIN_DRAIN));
+            passes_since_reg    <= scan_passes - retire_stamp;
+        end
+    end
+
+    // A slot taken down retires two scan passes after the fold of its commit
+    wire bad_retiring = (HAS_FTAB != 0) && op_add && (rec_admin == `STL_ADMIN_DOWN) &&
+                        (down_unfolded_reg || (passes_since_reg < 32'd2));
+
+    wire [7:0] check_code = bad_opcode_reg      ? `STL_ERR_OPCODE      :
+                            bad_pool_reg        ? `STL_ERR_POOL        :
+                            bad_align_reg       ? `STL_ERR_ALIGN       :
+                            range_overlap && op_pool_set ? `STL_ERR_OVERLAP :
+                            bad_unsupported_reg ? `STL_ERR_UNSUPPORTED :
+                            bad_slot_reg        ? `STL_ERR_SLOT_RANGE  :
+                            bad_weight_reg      ? `STL_ERR_WEIGHT      :
+                            bad_source_reg      ? `STL_ERR_SOURCE_FULL :
+                            bad_member_reg      ? `STL_ERR_NOT_MEMBER  :
+                            bad_retiring        ? `STL_ERR_RETIRING    :
+                            bad_exists_reg      ? `STL_ERR_EXISTS      :
+                                                  `STL_ERR_NONE;
+
+    // Member edits go to the copy of the pool's next epoch
+    wire [7:0] add_epoch    = epoch_after(pool_rec_reg[PS_EPOCH +: 8]);
+    wire       member_copy  = (owner_epoch_reg == 8'd255) || !owner_epoch_reg[0];
+
+    // ------------------------------------------------------------------------
+    // Commit walk
+    // ------------------------------------------------------------------------
+    // A commit walks the union of the old and new range twice (rebuild and
+    // fold) and the new range once (dirty). Disjoint ranges are two segments.
+    reg [POOL_W-1:0]  cm_pool_reg;
+    reg [SLOT_W-1:0]  cm_new_base_reg;
+    reg [3:0]         cm_new_size_reg;
+    reg               cm_old_valid_reg;
+    reg [SLOT_W-1:0]  cm_old_base_reg;
+    reg [3:0]         cm_old_size_reg;
+    reg [7:0]         cm_epoch_reg;
+    reg [31:0]        cm_stamp_reg;
+    reg [SLOT_W-1:0]  seg_base_reg [0:1];
+    reg [3:0]         seg_size_reg [0:1];
+    reg               seg_two_reg;
+
+    reg               walk_run_reg;
+    reg               walk_seg_reg;
+    reg [SLOT_W-1:0]  walk_base_reg;
+    reg [SLOT_W-1:0]  walk_mask_reg;
+    reg [SLOT_W-1:0]  walk_offset_reg;
+    wire [SLOT_W-1:0] walk_slot = walk_base_reg | walk_offset_reg;
+    wire              walk_last = (walk_offset_reg == walk_mask_reg);
+
+    reg               p1_valid_reg;
+    reg [SLOT_W-1:0]  p1_slot_reg;
+    reg               p1_new_reg;
+    reg               p1_old_reg;
+    reg               p2_valid_reg;
+    reg [SLOT_W-1:0]  p2_slot_reg;
+    reg               p2_new_reg;
+    reg               p2_old_reg;
+    reg [SR_W-1:0]    p2_rec_reg;
+
+    reg [`STL_LEN_W-1:0]  len_reg [0:`STL_BANKS-1];
+    reg [SLOT_W:0]        up_count_reg;
+    reg [5:0]             wait_reg;
+
+    wire walk_active = (state_reg == S_CM_REBUILD) || (state_reg == S_CM_FOLD) ||
+                       (state_reg == S_CM_DIRTY);
+    wire walk_idle   = !walk_run_reg && !p1_valid_reg && !p2_valid_reg;
+
+    wire [SLOT_W-1:0] cm_new_mask = size_mask(cm_new_size_reg);
+    wire              ranges_meet = ((range_base ^ pool_rec_reg[PS_BASE +: SLOT_W]) &
+                                     ~(size_mask(range_size) |
+                                       size_mask(pool_rec_reg[PS_SIZE +: 4]))) == {SLOT_W{1'b0}};
+
+    // Second-pass data of the slot in stage 2
+    wire [1:0]        p2_admin  = p2_rec_reg[SR_ADMIN +: 2];
+    wire [7:0]        p2_weight = p2_rec_reg[SR_WEIGHT +: 8];
+    wire              p2_owned  = (p2_rec_reg[SR_POOL +: POOL_W] == cm_pool_reg);
+    wire              p2_member = p2_owned && (p2_admin != `STL_ADMIN_ABSENT);
+    wire              p2_up     = p2_owned && (p2_admin == `STL_ADMIN_UP);
+    wire [2:0]        p2_bank   = p2_slot_reg[`STL_BANK_W-1:0];
+    wire [ROW_W-1:0]  p2_row    = p2_slot_reg[SLOT_W-1:`STL_BANK_W];
+    wire [ROW_W-1:0]  list_row  = cm_new_base_reg[SLOT_W-1:`STL_BANK_W] + len_reg[p2_bank][ROW_W-1:0];
+
+    integer b;
+    integer k;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            walk_run_reg <= 1'b0;
+            p1_valid_reg <= 1'b0;
+            p2_valid_reg <= 1'b0;
+        end else begin
+            if ((state_reg == S_CM_SETUP) || (state_reg == S_CM_DESC) ||
+                (state_reg == S_CM_DIRTY) && walk_idle && (wait_reg == 6'd0)) begin
+                walk_run_reg    <= 1'b1;
+                walk_seg_reg    <= 1'b0;
+                walk_offset_reg <= {SLOT_W{1'b0}};
+                if (state_reg == S_CM_DESC) begin
+                    walk_base_reg <= cm_new_base_reg;
+                    walk_mask_reg <= cm_new_mask;
+                end else if (state_reg == S_CM_SETUP) begin
+                    walk_base_reg <= ranges_meet && pool_rec_reg[PS_VALID] &&
+                                     (pool_rec_reg[PS_SIZE +: 4] > range_size) ?
+                                     pool_rec_reg[PS_BASE +: SLOT_W] : range_base;
+                    walk_mask_reg <= size_mask(ranges_meet && pool_rec_reg[PS_VALID] &&
+                                               (pool_rec_reg[PS_SIZE +: 4] > range_size) ?
+                                               pool_rec_reg[PS_SIZE +: 4] : range_size);
+                end else begin
+                    walk_base_reg <= seg_base_reg[0];
+                    walk_mask_reg <= size_mask(seg_size_reg[0]);
+                end
+            end else if (walk_active && walk_run_reg) begin
+                walk_offset_reg <= walk_offset_reg + 1'b1;
+                if (walk_last) begin
+                    if (!walk_seg_reg && seg_two_reg && (state_reg != S_CM_DIRTY)) begin
+                        walk_seg_reg    <= 1'b1;
+                        walk_base_reg   <= seg_base_reg[1];
+                        walk_mask_reg   <= size_mask(seg_size_reg[1]);
+                        walk_offset_reg <= {SLOT_W{1'b0}};
+                    end else begin
+                        walk_run_reg <= 1'b0;
+                    end
+                end
+            end
+
+            p1_valid_reg <= walk_run_reg && ((state_reg == S_CM_REBUILD) || (state_reg == S_CM_FOLD));
+            p2_valid_reg <= p1_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        p1_slot_reg <= walk_slot;
+        p1_new_reg  <= in_range(walk_slot, cm_new_base_reg, cm_new_size_reg);
+        p1_old_reg  <= cm_old_valid_reg && in_range(walk_slot, cm_old_base_reg, cm_old_size_reg);
+        p2_slot_reg <= p1_slot_reg;
+        p2_new_reg  <= p1_new_reg;
+        p2_old_reg  <= p1_old_reg;
+        p2_rec_reg  <= slot_rd_data;
+    end
+
+    // Commit parameters, taken once the records are in
+    always @(posedge clk) begin
+        if (state_reg == S_CM_SETUP) begin
+            cm_pool_reg      <= cmd_pool;
+            cm_new_base_reg  <= range_base;
+            cm_new_size_reg  <= range_size;
+            cm_old_valid_reg <= pool_rec_reg[PS_VALID];
+            cm_old_base_reg  <= pool_rec_reg[PS_BASE +: SLOT_W];
+            cm_old_size_reg  <= pool_rec_reg[PS_SIZE +: 4];
+            cm_epoch_reg     <= add_epoch;
+            cm_stamp_reg     <= pool_rec_reg[PS_STAMP +: 32];
+            seg_base_reg[0]  <= range_base;
+            seg_size_reg[0]  <= range_size;
+            seg_base_reg[1]  <= pool_rec_reg[PS_BASE +: SLOT_W];
+            seg_size_reg[1]  <= pool_rec_reg[PS_SIZE +: 4];
+            seg_two_reg      <= pool_rec_reg[PS_VALID] && !ranges_meet;
+            if (pool_rec_reg[PS_VALID] && ranges_meet &&
+                (pool_rec_reg[PS_SIZE +: 4] > range_size)) begin
+                seg_base_reg[0] <= pool_rec_reg[PS_BASE +: SLOT_W];
+                seg_size_reg[0] <= pool_rec_reg[PS_SIZE +: 4];
+            end
+        end
+    end
+
+    // Member lists of the new copy
+    always @(posedge clk) begin
+        if (state_reg == S_CM_SETUP) begin
+            for (b = 0; b < `STL_BANKS; b = b + 1) begin
+                len_reg[b] <= {`STL_LEN_W{1'b0}};
+            end
+            up_count_reg <= {(SLOT_W + 1){1'b0}};
+        end else if ((state_reg == S_CM_REBUILD) && p2_valid_reg && p2_new_reg && p2_up) begin
+            len_reg[p2_bank] <= len_reg[p2_bank] + 1'b1;
+            up_count_reg     <= up_count_reg + 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (state_reg == S_CM_DESC) begin
+            wait_reg <= FOLD_WAIT;
+        end else if (wait_reg != 6'd0) begin
+            wait_reg <= wait_reg - 1'b1;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Sequencing
+    // ------------------------------------------------------------------------
+    assign cmd_pop     = (state_reg == S_IDLE) && init_done && cmd_valid;
+    assign busy        = (state_reg != S_IDLE) && (state_reg != S_SWEEP);
+    assign done_valid  = (state_reg == S_DONE);
+    assign err_valid   = (state_reg == S_DONE) && (err_reg != `STL_ERR_NONE);
+    assign err_code    = err_reg;
+    assign err_command = cmd_reg;
+
+    always @(*) begin
+        state_next = state_reg;
+        case (state_reg)
+            S_SWEEP:      if (sweep_last) state_next = S_IDLE;
+            S_IDLE:       if (cmd_pop) state_next = S_FETCH;
+            S_FETCH:      state_next = S_READ1;
+            S_READ1:      state_next = S_READ2;
+            S_READ2:      state_next = S_CHECK;
+            S_CHECK:      state_next = S_DECIDE;
+            S_DECIDE: begin
+                if (check_code != `STL_ERR_NONE) begin
+                    state_next = S_DONE;
+                end else if (op_pool_set) begin
+                    state_next = S_POOL_SET;
+                end else if (op_add) begin
+                    state_next = S_ADD_SLOT;
+                end else if (op_drain || op_down) begin
+                    state_next = S_MEMBER;
+                end else if (op_commit) begin
+                    state_next = S_CM_SETUP;
+                end else if (op_snapshot) begin
+                    state_next = S_SNAP;
+                end else begin
+                    state_next = S_DONE;
+                end
+            end
+            S_POOL_SET:   state_next = S_DONE;
+            S_ADD_SLOT:   state_next = ma_src_valid ? S_ADD_TSLOT : S_DONE;
+            S_ADD_TSLOT:  state_next = S_ADD_SRC;
+            S_ADD_SRC:    state_next = S_DONE;
+            S_MEMBER:     state_next = (op_down && rec_srcv) ? S_DOWN_SRC : S_DONE;
+            S_DOWN_SRC:   state_next = S_DONE;
+            S_SNAP:       state_next = S_SNAP_WAIT;
+            S_SNAP_WAIT:  if (snap_done) state_next = S_DONE;
+            S_CM_SETUP:   state_next = S_CM_REBUILD;
+            S_CM_REBUILD: if (walk_idle) state_next = S_CM_DESC;
+            S_CM_DESC:    state_next = S_CM_DIRTY;
+            S_CM_DIRTY:   if (walk_idle && (wait_reg == 6'd0)) state_next = S_CM_FOLD;
+            S_CM_FOLD:    if (walk_idle) state_next = S_CM_END;
+            S_CM_END:     state_next = S_DONE;
+            S_DONE:       state_next = S_IDLE;
+            default:      state_next = S_IDLE;
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            state_reg <= S_SWEEP;
+            err_reg   <= `STL_ERR_NONE;
+            snap_req  <= 1'b0;
+        end else begin
+            state_reg <= state_next;
+            snap_req  <= (state_next == S_SNAP);
+            if (state_reg == S_DECIDE) begin
+                err_reg <= check_code;
+            end else if (state_reg == S_IDLE) begin
+                err_reg <= `STL_ERR_NONE;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (cmd_pop) begin
+            cmd_reg <= cmd_data;
+        end
+        if (state_reg == S_READ1) begin
+            slot_rec_reg <= slot_rd_data;
+            pool_rec_reg <= state_rd_data;
+            param_reg    <= param_rd_data;
+        end
+        if (state_reg == S_READ2) begin
+            owner_epoch_reg <= state_rd_data[PS_EPOCH +: 8];
+            owner_stamp_reg <= state_rd_data[PS_STAMP +: 32];
+            src_row_reg   <= src_rd_data;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Store reads
+    // ------------------------------------------------------------------------
+    always @(*) begin
+        slot_rd_en    = 1'b0;
+        slot_rd_addr  = cmd_slot;
+        state_rd_en   = 1'b0;
+        state_rd_addr = cmd_pool;
+        src_rd_en     = 1'b0;
+        src_rd_addr   = ma_src[11:SRC_COL_W];
+        case (state_reg)
+            S_FETCH: begin
+                slot_rd_en  = 1'b1;
+                state_rd_en = 1'b1;
+                src_rd_en   = op_add;
+            end
+            S_READ1: begin
+                state_rd_en   = 1'b1;
+                state_rd_addr = slot_rd_data[SR_POOL +: POOL_W];
+                src_rd_en     = op_down;
+                src_rd_addr   = slot_rd_data[SR_SRC + SRC_COL_W +: SRC_ROW_W];
+            end
+            S_CM_REBUILD, S_CM_FOLD: begin
+                slot_rd_en   = walk_run_reg;
+                slot_rd_addr = walk_slot;
+            end
+            default: begin
+            end
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Store writes
+    // ------------------------------------------------------------------------
+    reg [SR_W-1:0] slot_new;
+
+    always @(*) begin
+        slot_wr_en    = 1'b0;
+        slot_wr_addr  = cmd_slot;
+        slot_wr_data  = slot_rec_reg;
+        state_wr_en   = 1'b0;
+        state_wr_addr = cm_pool_reg;
+        state_wr_data = {PS_W{1'b0}};
+        param_wr_en   = 1'b0;
+        param_wr_addr = cmd_pool;
+        param_wr_data = ps_params;
+        src_wr_en     = 1'b0;
+        src_wr_addr   = src_row;
+        src_wr_data   = src_row_reg;
+        slot_new      = p2_rec_reg;
+
+        case (state_reg)
+            S_SWEEP: begin
+                slot_wr_en    = 1'b1;
+                slot_wr_addr  = sweep_reg[SLOT_W-1:0];
+                slot_wr_data  = {SR_W{1'b0}};
+                state_wr_en   = 1'b1;
+                state_wr_addr = sweep_reg[POOL_W-1:0];
+                param_wr_en   = 1'b1;
+                param_wr_addr = sweep_reg[POOL_W-1:0];
+                param_wr_data = {PP_W{1'b0}};
+                src_wr_en     = 1'b1;
+                src_wr_addr   = sweep_reg[SRC_ROW_W-1:0];
+                src_wr_data   = {SRC_ROW_BITS{1'b0}};
+            end
+
+            S_POOL_SET: begin
+                param_wr_en = 1'b1;
+            end
+
+            S_ADD_SLOT: begin
+                slot_wr_en = 1'b1;
+                slot_wr_data = {SR_W{1'b0}};
+                slot_wr_data[SR_ADMIN +: 2]       = `STL_ADMIN_UP;
+                slot_wr_data[SR_WEIGHT +: 8]      = ma_weight;
+                slot_wr_data[SR_POOL +: POOL_W]   = cmd_pool;
+                slot_wr_data[SR_SRC +: 12]        = ma_src;
+                slot_wr_data[SR_SRCV]             = ma_src_valid;
+            end
+
+            S_ADD_TSLOT: begin
+                src_wr_en = 1'b1;
+                src_wr_data[src_col * SRC_W +: SRC_W] = src_entry_added;
+            end
+
+            S_MEMBER: begin
+                slot_wr_en = 1'b1;
+                slot_wr_data[SR_ADMIN +: 2] = op_down ? `STL_ADMIN_DOWN : `STL_ADMIN_DRAIN;
+                if (op_down) begin
+                    slot_wr_data[SR_SRCV] = 1'b0;
+                    slot_wr_data[SR_STV]  = 1'b0;
+                    slot_wr_data[SR_STP]  = 1'b0;
+                end
+            end
+
+            S_DOWN_SRC: begin
+                src_wr_en = 1'b1;
+                src_wr_data[src_col * SRC_W +: SRC_W] = src_entry_removed;
+            end
+
+            S_CM_REBUILD: begin
+                // Slots that join the range leave any stale owner behind, and
+                // slots that leave it turn absent.
+                slot_wr_addr = p2_slot_reg;
+                if (p2_new_reg && !p2_member) begin
+                    slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
+                    slot_new[SR_POOL +: POOL_W] = cm_pool_reg;
+                end else if (!p2_new_reg && p2_owned) begin
+                    slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
+                end
+                slot_wr_en   = p2_valid_reg && (slot_new != p2_rec_reg);
+                slot_wr_data = slot_new;
+            end
+
+            S_CM_FOLD: begin
+                slot_wr_addr = p2_slot_reg;
+                if (p2_new_reg && p2_owned) begin
+                    if (p2_rec_reg[SR_STP]) begin
+                        slot_new[SR_STAMP +: 32] = cm_stamp_reg;
+                        slot_new[SR_STV]         = 1'b1;
+                        slot_new[SR_STP]         = 1'b0;
+                    end else if ((p2_admin == `STL_ADMIN_DOWN) && !p2_rec_reg[SR_STV]) begin
+                        slot_new[SR_STP]         = 1'b1;
+                    end
+                end
+                slot_wr_en   = p2_valid_reg && (slot_new != p2_rec_reg);
+                slot_wr_data = slot_new;
+            end
+
+            S_CM_END: begin
+                state_wr_en = 1'b1;
+                state_wr_data[PS_VALID]            = 1'b1;
+                state_wr_data[PS_EPOCH +: 8]       = cm_epoch_reg;
+                state_wr_data[PS_BASE +: SLOT_W]   = cm_new_base_reg;
+                state_wr_data[PS_SIZE +: 4]        = cm_new_size_reg;
+                state_wr_data[PS_STAMP +: 32]      = scan_passes;
+            end
+
+            default: begin
+            end
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Configuration bus
+    // ------------------------------------------------------------------------
+    reg                         bus_valid;
+    reg [`STL_CFG_KIND_W-1:0]   bus_kind;
+    reg                         bus_copy;
+    reg [`STL_CFG_ADDR_W-1:0]   bus_addr;
+    reg [`STL_CFG_DATA_W-1:0]   bus_data;
+
+    always @(*) begin
+        bus_valid = 1'b0;
+        bus_kind  = `STL_CFG_SLOT;
+        bus_copy  = 1'b0;
+        bus_addr  = {`STL_CFG_ADDR_W{1'b0}};
+        bus_data  = {`STL_CFG_DATA_W{1'b0}};
+
+        case (state_reg)
+            S_ADD_SLOT: begin
+                bus_valid = 1'b1;
+                bus_copy  = add_epoch[0];
+                bus_addr  = slot_addr(cmd_slot);
+                bus_data  = slot_word(`STL_ADMIN_UP, ma_weight, cmd_pool, 1'b1, 1'b1);
+            end
+
+            S_ADD_TSLOT: begin
+                bus_valid = 1'b1;
+                bus_kind  = `STL_CFG_TSLOT;
+                bus_addr  = slot_addr(cmd_slot);
+                bus_data[POOL_W-1:0]         = cmd_pool;
+                bus_data[`STL_CFGT_ASSIGNED] = 1'b1;
+            end
+
+            S_ADD_SRC: begin
+                bus_valid = 1'b1;
+                bus_kind  = `STL_CFG_SRC;
+                bus_addr  = {4'd0, ma_src};
+                bus_data[SRC_W-1:0] = src_entry_added;
+            end
+
+            S_MEMBER: begin
+                bus_valid = 1'b1;
+                bus_copy  = member_copy;
+                bus_addr  = slot_addr(cmd_slot);
+                bus_data  = slot_word(op_down ? `STL_ADMIN_DOWN : `STL_ADMIN_DRAIN,
+                                      rec_weight, rec_pool, 1'b0, 1'b1);
+            end
+
+            S_DOWN_SRC: begin
+                bus_valid = 1'b1;
+                bus_kind  = `STL_CFG_SRC;
+                bus_addr  = {4'd0, rec_src};
+                bus_data[SRC_W-1:0] = src_entry_removed;
+            end
+
+            S_CM_REBUILD: begin
+                bus_copy = cm_epoch_reg[0];
+                if (p2_new_reg && p2_up) begin
+                    bus_valid = p2_valid_reg;
+                    bus_kind  = `STL_CFG_LIST;
+                    bus_addr[`STL_CFGL_BANK] = p2_bank;
+                    bus_addr[ROW_W-1:0]      = list_row;
+                    bus_data[ROW_W-1:0]      = p2_row;
+                end else if (p2_new_reg && (!p2_old_reg || !p2_owned)) begin
+                    bus_valid = p2_valid_reg;
+                    bus_addr  = slot_addr(p2_slot_reg);
+                    bus_data  = slot_word(p2_member ? p2_admin : `STL_ADMIN_ABSENT,
+                                          p2_weight, cm_pool_reg, 1'b0, 1'b1);
+                end else if (!p2_new_reg && p2_owned) begin
+                    bus_valid = p2_valid_reg;
+                    bus_addr  = slot_addr(p2_slot_reg);
+                    bus_data  = slot_word(`STL_ADMIN_ABSENT, p2_weight, cm_pool_reg, 1'b0, 1'b0);
+                end
+            end
+
+            S_CM_DESC: begin
+                bus_valid = 1'b1;
+                bus_kind  = `STL_CFG_DESC;
+                bus_addr[POOL_W-1:0] = cm_pool_reg;
+                bus_data[`STL_DESC_VALID]    = 1'b1;
+                bus_data[`STL_DESC_EPOCH]    = cm_epoch_reg;
+                bus_data[`STL_DESC_BASE]     = 12'd0;
+                bus_data[9 +: SLOT_W]        = cm_new_base_reg;
+                bus_data[`STL_DESC_SIZE_LOG] = cm_new_size_reg;
+                bus_data[`STL_DESC_POLICY]   = param_reg[PP_POLICY];
+                bus_data[`STL_DESC_DSEL]     = param_reg[PP_DSEL +: 2];
+                bus_data[`STL_DESC_WEIGHTED] = param_reg[PP_WEIGHTED];
+                bus_data[`STL_DESC_ALPHA]    = param_reg[PP_ALPHA +: 4];
+                bus_data[`STL_DESC_HYST]     = param_reg[PP_HYST +: 4];
+                bus_data[`STL_DESC_STALE]    = param_reg[PP_STALE +: 16];
+                for (k = 0; k < `STL_BANKS; k = k + 1) begin
+                    bus_data[`STL_DESC_LENS_LSB + k * `STL_LEN_W +: `STL_LEN_W] = len_reg[k];
+                end
+                bus_data[133 +: SLOT_W + 1] = up_count_reg;
+            end
+
+            S_CM_DIRTY: begin
+                if (HAS_TREE != 0) begin
+                    bus_valid = walk_run_reg;
+                    bus_kind  = `STL_CFG_DIRTY;
+                    bus_addr  = slot_addr(walk_slot);
+                end
+            end
+
+            S_CM_FOLD: begin
+                bus_copy = !cm_epoch_reg[0];
+                if (p2_new_reg || p2_owned) begin
+                    bus_valid = p2_valid_reg;
+                    bus_addr  = slot_addr(p2_slot_reg);
+                    bus_data  = slot_word(p2_admin, p2_weight, cm_pool_reg, 1'b0, p2_new_reg);
+                end
+            end
+
+            default: begin
+            end
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            cfg_valid <= 1'b0;
+        end else begin
+            cfg_valid <= bus_valid;
+        end
+        cfg_kind <= bus_kind;
+        cfg_copy <= bus_copy;
+        cfg_addr <= bus_addr;
+        cfg_data <= bus_data;
+    end
+
+endmodule
