@@ -19,4 +19,6 @@ rtl/stl_out_snap.v
 rtl/stl_ram_1r1w.v
 rtl/stl_recip.v
 rtl/stl_top.v
+rtl/stl_tel.v
+rtl/stl_tel_slot.v
 rtl/stl_ttree.v

@@ -1,0 +1,413 @@
+// ============================================================================
+// stl_tel.v : telemetry intake, source fan-out and stale sweep
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_tel #(
+    parameter SLOT_W = 12,
+    parameter POOL_W = 8
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+
+    // Telemetry stream
+    input  wire                          s_tel_tvalid,
+    output wire                          s_tel_tready,
+    input  wire [`STL_TEL_W-1:0]         s_tel_tdata,
+
+    // Initialization
+    input  wire                          init_done,
+    output wire                          tel_init_done,
+
+    // Configuration bus and tunables
+    input  wire                          cfg_valid,
+    input  wire [`STL_CFG_KIND_W-1:0]    cfg_kind,
+    input  wire                          cfg_copy,
+    input  wire [`STL_CFG_ADDR_W-1:0]    cfg_addr,
+    input  wire [`STL_CFG_DATA_W-1:0]    cfg_data,
+    input  wire [4:0]                    tel_scale,
+    input  wire [15:0]                   stale_rate,
+
+    // Writes to the load banks
+    output wire                          tel_wr_valid,
+    input  wire                          tel_wr_ready,
+    output wire                          tel_wr_kind,
+    output wire [SLOT_W-1:0]             tel_wr_slot,
+    output wire                          tel_wr_load_en,
+    output wire [`STL_LOAD_W-1:0]        tel_wr_load,
+
+    // Counter pulses
+    output reg                           cnt_tel_accept,
+    output reg                           cnt_tel_old,
+    output reg                           cnt_tel_unmapped
+);
+
+    localparam SRC_W       = 12;
+    localparam N_SRC       = (1 << SRC_W);
+    localparam N_POOLS     = (1 << POOL_W);
+    localparam ENTRY_W     = 1 + SLOT_W;
+    localparam MAP_W       = 4 * ENTRY_W;
+    localparam PARAM_W     = 24;
+    localparam CFG_W       = `STL_DESC_LENS_LSB;
+    localparam REC_DEPTH_W = 3;
+    localparam REC_W       = MAP_W + `STL_LOAD_W;
+
+    localparam [1:0] OP_RECORD = 2'd0;
+    localparam [1:0] OP_SWEEP  = 2'd1;
+    localparam [1:0] OP_RESET  = 2'd2;
+
+    wire [N_SRC-1:0] src_one = {{(N_SRC-1){1'b0}}, 1'b1};
+
+    // ========================================================================
+    // Initialization sweep and time base
+    // ========================================================================
+    reg [SLOT_W-1:0]            init_row_reg;
+    reg                         init_active_reg;
+    reg                         init_done_reg;
+    reg [`STL_STAMP_SHIFT-1:0]  prescale_reg;
+    reg [`STL_STAMP_W-1:0]      now_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            init_row_reg    <= {SLOT_W{1'b0}};
+            init_active_reg <= 1'b1;
+            init_done_reg   <= 1'b0;
+            prescale_reg    <= {`STL_STAMP_SHIFT{1'b0}};
+            now_reg         <= {`STL_STAMP_W{1'b0}};
+        end else begin
+            if (init_active_reg) begin
+                init_row_reg <= init_row_reg + 1'b1;
+                if (&init_row_reg) begin
+                    init_active_reg <= 1'b0;
+                    init_done_reg   <= 1'b1;
+                end
+            end
+            prescale_reg <= prescale_reg + 1'b1;
+            if (&prescale_reg) begin
+                now_reg <= now_reg + 1'b1;
+            end
+        end
+    end
+
+    assign tel_init_done = init_done_reg;
+
+    // ========================================================================
+    // Configuration stage
+    // ========================================================================
+    reg                        c1_valid_reg;
+    reg [`STL_CFG_KIND_W-1:0]  c1_kind_reg;
+    reg [`STL_CFG_ADDR_W-1:0]  c1_addr_reg;
+    reg [CFG_W-1:0]            c1_data_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            c1_valid_reg <= 1'b0;
+        end else begin
+            c1_valid_reg <= cfg_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (cfg_valid) begin
+            c1_kind_reg <= cfg_kind;
+            c1_addr_reg <= cfg_addr;
+            c1_data_reg <= cfg_data[CFG_W-1:0];
+        end
+    end
+
+    wire                 c1_is_desc  = c1_valid_reg && (c1_kind_reg == `STL_CFG_DESC);
+    wire                 c1_is_src   = c1_valid_reg && (c1_kind_reg == `STL_CFG_SRC);
+    wire                 c1_is_tslot = c1_valid_reg && (c1_kind_reg == `STL_CFG_TSLOT);
+    wire [SRC_W-1:0]     c1_src      = c1_addr_reg[SRC_W-1:0];
+    wire [POOL_W-1:0]    c1_pool     = c1_addr_reg[POOL_W-1:0];
+    wire [SLOT_W-1:0]    c1_slot     = c1_addr_reg[SLOT_W-1:0];
+
+    // Source entries are {valid, slot} with the slot in the low bits
+    wire [MAP_W-1:0] c1_map;
+    genvar k;
+    generate
+        for (k = 0; k < 4; k = k + 1) begin : g_entry
+            assign c1_map[k*ENTRY_W +: ENTRY_W] =
+                {c1_data_reg[k*`STL_CFGR_ENTRY_W + `STL_CFGR_ENTRY_W - 1],
+                 c1_data_reg[k*`STL_CFGR_ENTRY_W +: SLOT_W]};
+        end
+    endgenerate
+
+    wire unused_cfg = &{1'b0, cfg_copy, cfg_data[`STL_CFG_DATA_W-1:CFG_W],
+                        c1_addr_reg, c1_data_reg};
+
+    // ========================================================================
+    // Pool parameters {limit, hyst, alpha}
+    // ========================================================================
+    reg  [N_POOLS*PARAM_W-1:0] pool_params_reg;
+    reg  [N_POOLS-1:0]         limit_set_reg;
+
+    wire [`STL_STAMP_W-1:0]    c1_limit = c1_data_reg[`STL_DESC_STALE];
+
+    always @(posedge clk) begin
+        if (rst) begin
+            pool_params_reg <= {(N_POOLS*PARAM_W){1'b0}};
+            limit_set_reg   <= {N_POOLS{1'b0}};
+        end else if (c1_is_desc) begin
+            pool_params_reg[c1_pool*PARAM_W +: PARAM_W] <=
+                {c1_limit, c1_data_reg[`STL_DESC_HYST], c1_data_reg[`STL_DESC_ALPHA]};
+            limit_set_reg[c1_pool] <= (c1_limit != {`STL_STAMP_W{1'b0}});
+        end
+    end
+
+    // ========================================================================
+    // Record intake
+    // ========================================================================
+    reg                      r1_valid_reg;
+    reg  [SRC_W-1:0]         r1_src_reg;
+    reg  [`STL_SEQ_W-1:0]    r1_seq_reg;
+    reg  [31:0]              r1_depth_reg;
+
+    reg                      r2_valid_reg;
+    reg  [SRC_W-1:0]         r2_src_reg;
+    reg  [`STL_SEQ_W-1:0]    r2_seq_reg;
+    reg  [`STL_LOAD_W-1:0]   r2_sample_reg;
+
+    reg                      r3_valid_reg;
+    reg  [SRC_W-1:0]         r3_src_reg;
+    reg  [`STL_SEQ_W-1:0]    r3_seq_reg;
+    reg  [`STL_LOAD_W-1:0]   r3_sample_reg;
+    reg  [MAP_W-1:0]         r3_map_reg;
+    reg  [`STL_SEQ_W-1:0]    r3_last_reg;
+    reg                      r3_seq_valid_reg;
+    reg                      r3_written_reg;
+
+    reg  [N_SRC-1:0]         src_written_reg;
+    reg  [N_SRC-1:0]         seq_valid_reg;
+
+    wire [MAP_W-1:0]         map_data;
+    wire [`STL_SEQ_W-1:0]    seq_data;
+
+    wire [REC_DEPTH_W:0]     rec_count;
+    wire [1:0]               rec_in_flight = {1'b0, r1_valid_reg} + {1'b0, r2_valid_reg} +
+                                             {1'b0, r3_valid_reg};
+
+    // Records in the three intake stages hold a queue entry each
+    assign s_tel_tready = !rst && init_done && init_done_reg &&
+                          (({1'b0, rec_count} + {3'b0, rec_in_flight}) < (1 << REC_DEPTH_W));
+
+    wire                     rec_accept = s_tel_tvalid && s_tel_tready;
+
+    // Stage 1: depth scaling
+    wire [31:0]              r1_scaled = r1_depth_reg >> tel_scale;
+    wire [`STL_LOAD_W-1:0]   r1_sample = (|r1_scaled[31:`STL_LOAD_W]) ? {`STL_LOAD_W{1'b1}} :
+                                                                         r1_scaled[`STL_LOAD_W-1:0];
+
+    // Stage 3: mapping and serial-number check
+    wire [`STL_SEQ_W-1:0]    r3_delta  = r3_seq_reg - r3_last_reg;
+    wire                     r3_newer  = (r3_delta != {`STL_SEQ_W{1'b0}}) && !r3_delta[`STL_SEQ_W-1];
+    wire                     r3_mapped = r3_written_reg &&
+                                         (r3_map_reg[0*ENTRY_W + SLOT_W] || r3_map_reg[1*ENTRY_W + SLOT_W] ||
+                                          r3_map_reg[2*ENTRY_W + SLOT_W] || r3_map_reg[3*ENTRY_W + SLOT_W]);
+    wire                     r3_take   = r3_valid_reg && r3_mapped && (!r3_seq_valid_reg || r3_newer);
+    wire                     r3_old    = r3_valid_reg && r3_mapped && r3_seq_valid_reg && !r3_newer;
+    wire                     r3_drop   = r3_valid_reg && !r3_mapped;
+
+    // Source flags. A mapping written in the same clock as an accepted
+    // record starts the source over, so the configuration wins.
+    wire [N_SRC-1:0] src_cfg_vec   = c1_is_src ? (src_one << c1_src) : {N_SRC{1'b0}};
+    wire [N_SRC-1:0] seq_set_vec   = r3_take ? (src_one << r3_src_reg) : {N_SRC{1'b0}};
+    wire [N_SRC-1:0] seq_valid_next   = (seq_valid_reg | seq_set_vec) & ~src_cfg_vec;
+    wire [N_SRC-1:0] src_written_next = src_written_reg | src_cfg_vec;
+
+    stl_ram_1r1w #(
+        .WIDTH  (MAP_W),
+        .ADDR_W (SRC_W)
+    ) u_map (
+        .clk     (clk),
+        .wr_en   (c1_is_src),
+        .wr_addr (c1_src),
+        .wr_data (c1_map),
+        .rd_en   (r1_valid_reg),
+        .rd_addr (r1_src_reg),
+        .rd_data (map_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_SEQ_W),
+        .ADDR_W (SRC_W)
+    ) u_seq (
+        .clk     (clk),
+        .wr_en   (r3_take),
+        .wr_addr (r3_src_reg),
+        .wr_data (r3_seq_reg),
+        .rd_en   (r1_valid_reg),
+        .rd_addr (r1_src_reg),
+        .rd_data (seq_data)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            r1_valid_reg     <= 1'b0;
+            r2_valid_reg     <= 1'b0;
+            r3_valid_reg     <= 1'b0;
+            src_written_reg  <= {N_SRC{1'b0}};
+            seq_valid_reg    <= {N_SRC{1'b0}};
+            cnt_tel_accept   <= 1'b0;
+            cnt_tel_old      <= 1'b0;
+            cnt_tel_unmapped <= 1'b0;
+        end else begin
+            r1_valid_reg     <= rec_accept;
+            r2_valid_reg     <= r1_valid_reg;
+            r3_valid_reg     <= r2_valid_reg;
+            src_written_reg  <= src_written_next;
+            seq_valid_reg    <= seq_valid_next;
+            cnt_tel_accept   <= r3_take;
+            cnt_tel_old      <= r3_old;
+            cnt_tel_unmapped <= r3_drop;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rec_accept) begin
+            r1_src_reg   <= s_tel_tdata[`STL_TEL_SRC];
+            r1_seq_reg   <= s_tel_tdata[`STL_TEL_SEQ];
+            r1_depth_reg <= s_tel_tdata[`STL_TEL_DEPTH];
+        end
+
+        if (r1_valid_reg) begin
+            r2_src_reg    <= r1_src_reg;
+            r2_seq_reg    <= r1_seq_reg;
+            r2_sample_reg <= r1_sample;
+        end
+
+        // The record ahead may have taken the same source in this clock
+        if (r2_valid_reg) begin
+            r3_src_reg       <= r2_src_reg;
+            r3_seq_reg       <= r2_seq_reg;
+            r3_sample_reg    <= r2_sample_reg;
+            r3_map_reg       <= (c1_is_src && (c1_src == r2_src_reg)) ? c1_map : map_data;
+            r3_last_reg      <= (r3_take && (r3_src_reg == r2_src_reg)) ? r3_seq_reg : seq_data;
+            r3_seq_valid_reg <= seq_valid_next[r2_src_reg];
+            r3_written_reg   <= src_written_next[r2_src_reg];
+        end
+    end
+
+    // ========================================================================
+    // Fan-out of accepted records
+    // ========================================================================
+    wire                 rec_valid;
+    wire [REC_W-1:0]     rec_data;
+    wire                 rec_pop;
+    wire                 rec_space;
+    reg  [3:0]           rec_done_reg;
+
+    stl_fifo #(
+        .WIDTH   (REC_W),
+        .DEPTH_W (REC_DEPTH_W)
+    ) u_records (
+        .clk     (clk),
+        .rst     (rst),
+        .s_valid (r3_take),
+        .s_ready (rec_space),
+        .s_data  ({r3_map_reg, r3_sample_reg}),
+        .m_valid (rec_valid),
+        .m_ready (rec_pop),
+        .m_data  (rec_data),
+        .count   (rec_count)
+    );
+
+    wire [MAP_W-1:0]       rec_map    = rec_data[REC_W-1:`STL_LOAD_W];
+    wire [`STL_LOAD_W-1:0] rec_sample = rec_data[`STL_LOAD_W-1:0];
+    wire [3:0]             rec_entry_valid = {rec_map[3*ENTRY_W + SLOT_W], rec_map[2*ENTRY_W + SLOT_W],
+                                              rec_map[1*ENTRY_W + SLOT_W], rec_map[0*ENTRY_W + SLOT_W]};
+    wire [3:0]             rec_left   = rec_entry_valid & ~rec_done_reg;
+    wire [1:0]             rec_entry  = rec_left[0] ? 2'd0 : rec_left[1] ? 2'd1 :
+                                        rec_left[2] ? 2'd2 : 2'd3;
+    wire [3:0]             rec_pick   = 4'b0001 << rec_entry;
+    wire [SLOT_W-1:0]      rec_slot   = rec_map[rec_entry*ENTRY_W +: SLOT_W];
+    wire                   rec_req    = rec_valid && (rec_left != 4'd0);
+    wire                   rec_last   = ((rec_left & ~rec_pick) == 4'd0);
+
+    wire unused_tel = &{1'b0, s_tel_tdata[15:12], rec_space};
+
+    // ========================================================================
+    // Stale sweep timer
+    // ========================================================================
+    reg  [15:0]          sweep_timer_reg;
+    reg  [SLOT_W-1:0]    sweep_slot_reg;
+    wire                 sweep_req = (stale_rate != 16'd0) && (|limit_set_reg) &&
+                                     (sweep_timer_reg >= stale_rate);
+
+    // ========================================================================
+    // Issue to the slot pipeline
+    // ========================================================================
+    wire                 hold_valid;
+    wire [SLOT_W-1:0]    hold_slot;
+    wire                 credit_ok;
+    reg                  last_sweep_reg;
+
+    // A slot operation issued in the previous clock is still reading its
+    // state, so an operation on the same slot waits one clock.
+    wire rec_ok   = rec_req && credit_ok && !c1_is_tslot &&
+                    !(hold_valid && (hold_slot == rec_slot));
+    wire sweep_ok = sweep_req && credit_ok && !c1_is_tslot &&
+                    !(hold_valid && (hold_slot == sweep_slot_reg));
+
+    // Records and sweep steps take turns when both wait
+    wire rec_grant   = rec_ok && (!sweep_ok || last_sweep_reg);
+    wire sweep_grant = sweep_ok && !rec_grant;
+
+    assign rec_pop = rec_grant && rec_last;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rec_done_reg    <= 4'd0;
+            sweep_timer_reg <= 16'd0;
+            sweep_slot_reg  <= {SLOT_W{1'b0}};
+            last_sweep_reg  <= 1'b0;
+        end else begin
+            if (rec_grant) begin
+                rec_done_reg <= rec_last ? 4'd0 : (rec_done_reg | rec_pick);
+            end
+
+            if (sweep_grant) begin
+                sweep_timer_reg <= 16'd1;
+                sweep_slot_reg  <= sweep_slot_reg + 1'b1;
+            end else if (sweep_timer_reg != 16'hFFFF) begin
+                sweep_timer_reg <= sweep_timer_reg + 1'b1;
+            end
+
+            if (rec_grant || sweep_grant) begin
+                last_sweep_reg <= sweep_grant;
+            end
+        end
+    end
+
+    wire                 op_valid = c1_is_tslot || rec_grant || sweep_grant;
+    wire [1:0]           op_kind  = c1_is_tslot ? OP_RESET : sweep_grant ? OP_SWEEP : OP_RECORD;
+    wire [SLOT_W-1:0]    op_slot  = c1_is_tslot ? c1_slot : sweep_grant ? sweep_slot_reg : rec_slot;
+
+    stl_tel_slot #(
+        .SLOT_W (SLOT_W),
+        .POOL_W (POOL_W)
+    ) u_slot (
+        .clk            (clk),
+        .rst            (rst),
+        .init_active    (init_active_reg),
+        .init_row       (init_row_reg),
+        .op_valid       (op_valid),
+        .op_kind        (op_kind),
+        .op_slot        (op_slot),
+        .op_sample      (rec_sample),
+        .op_pool        (c1_data_reg[`STL_CFGT_POOL]),
+        .op_assigned    (c1_data_reg[`STL_CFGT_ASSIGNED]),
+        .now_units      (now_reg),
+        .hold_valid     (hold_valid),
+        .hold_slot      (hold_slot),
+        .credit_ok      (credit_ok),
+        .pool_params    (pool_params_reg),
+        .tel_wr_valid   (tel_wr_valid),
+        .tel_wr_ready   (tel_wr_ready),
+        .tel_wr_kind    (tel_wr_kind),
+        .tel_wr_slot    (tel_wr_slot),
+        .tel_wr_load_en (tel_wr_load_en),
+        .tel_wr_load    (tel_wr_load)
+    );
+
+endmodule
