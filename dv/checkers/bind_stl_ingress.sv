@@ -1,0 +1,21 @@
+// ============================================================================
+// bind_stl_ingress.sv : binds the ingress checker into the ingress
+// ============================================================================
+
+bind stl_ingress stl_ingress_chk #(
+    .BKT_W (BKT_W)
+) u_ingress_chk (
+    .clk               (clk),
+    .rst               (rst),
+    .s_lookup_tvalid   (s_lookup_tvalid),
+    .s_lookup_tready   (s_lookup_tready),
+    .init_done         (init_done),
+    .ingress_init_done (ingress_init_done),
+    .credit_ok         (credit_ok),
+    .scan_req_valid    (scan_req_valid),
+    .scan_req_index    (scan_req_index),
+    .scan_grant        (scan_grant),
+    .lookup_accept     (lookup_accept),
+    .out_valid         (out_valid),
+    .out_ctx           (out_ctx)
+);

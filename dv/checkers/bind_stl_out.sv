@@ -1,0 +1,27 @@
+// ============================================================================
+// bind_stl_out.sv : binds the output checker into the output unit
+// ============================================================================
+
+bind stl_out stl_out_chk u_out_chk (
+    .clk               (clk),
+    .rst               (rst),
+    .out_init_done     (out_init_done),
+    .lookup_accept     (lookup_accept),
+    .credit_ok         (credit_ok),
+    .dec_valid         (dec_valid),
+    .dec_ready         (dec_ready),
+    .queue_count       (queue_count),
+    .dec_out_valid     (dec_out_valid_reg),
+    .m_decision_tvalid (m_decision_tvalid),
+    .m_decision_tready (m_decision_tready),
+    .m_decision_tdata  (m_decision_tdata),
+    .m_event_tvalid    (m_event_tvalid),
+    .m_event_tready    (m_event_tready),
+    .m_event_tdata     (m_event_tdata),
+    .event_drops       (event_drops),
+    .event_level       (event_level),
+    .cnt_rd_valid      (cnt_rd_valid),
+    .cnt_rd_done       (cnt_rd_done),
+    .snap_req          (snap_req),
+    .snap_done         (snap_done)
+);

@@ -1,0 +1,93 @@
+// ============================================================================
+// stl_ingress_chk.sv : assertions of the lookup ingress
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_ingress_chk #(
+    parameter BKT_W = `STL_DEF_BKT_W
+) (
+    input  logic                   clk,
+    input  logic                   rst,
+    input  logic                   s_lookup_tvalid,
+    input  logic                   s_lookup_tready,
+    input  logic                   init_done,
+    input  logic                   ingress_init_done,
+    input  logic                   credit_ok,
+    input  logic                   scan_req_valid,
+    input  logic [BKT_W-1:0]       scan_req_index,
+    input  logic                   scan_grant,
+    input  logic                   lookup_accept,
+    input  logic                   out_valid,
+    input  logic [`STL_CTX_W-1:0]  out_ctx
+);
+
+    // ------------------------------------------------------------------------
+    // Reference pipeline
+    // ------------------------------------------------------------------------
+    logic [2:0]            issued;
+    logic [2:0]            scanned;
+    logic [BKT_W-1:0]      index_pipe [3];
+    logic [`STL_SEQ_W-1:0] next_seq;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            issued   <= '0;
+            scanned  <= '0;
+            next_seq <= '0;
+        end else begin
+            issued        <= {issued[1:0], lookup_accept || scan_grant};
+            scanned       <= {scanned[1:0], scan_grant};
+            index_pipe[0] <= scan_req_index;
+            index_pipe[1] <= index_pipe[0];
+            index_pipe[2] <= index_pipe[1];
+            if (out_valid && !out_ctx[`STL_CTX_SCAN]) begin
+                next_seq <= next_seq + 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Properties
+    // ------------------------------------------------------------------------
+    ready_low_in_reset: assert property (@(posedge clk)
+        rst |-> !s_lookup_tready);
+
+    ready_needs_init_and_credit: assert property (@(posedge clk)
+        s_lookup_tready |-> init_done && credit_ok);
+
+    accept_is_handshake: assert property (@(posedge clk) disable iff (rst)
+        lookup_accept == (s_lookup_tvalid && s_lookup_tready));
+
+    grant_only_on_request: assert property (@(posedge clk) disable iff (rst)
+        scan_grant |-> scan_req_valid && init_done && !lookup_accept);
+
+    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+        ingress_init_done |=> ingress_init_done);
+
+    out_two_clocks_later: assert property (@(posedge clk) disable iff (rst)
+        out_valid == issued[2]);
+
+    scan_kind_kept: assert property (@(posedge clk) disable iff (rst)
+        out_valid |-> out_ctx[`STL_CTX_SCAN] == scanned[2]);
+
+    scan_context: assert property (@(posedge clk) disable iff (rst)
+        out_valid && out_ctx[`STL_CTX_SCAN] |->
+            !out_ctx[`STL_CTX_PVALID] &&
+            out_ctx[`STL_CTX_BKT_A] == `STL_BKT_MAX_W'(index_pipe[2]) &&
+            out_ctx[`STL_CTX_BKT_B] == `STL_BKT_MAX_W'(index_pipe[2]));
+
+    sequence_in_order: assert property (@(posedge clk) disable iff (rst)
+        out_valid && !out_ctx[`STL_CTX_SCAN] |-> out_ctx[`STL_CTX_SEQ] == next_seq);
+
+    // ------------------------------------------------------------------------
+    // Coverage
+    // ------------------------------------------------------------------------
+    scan_granted: cover property (@(posedge clk) disable iff (rst) scan_grant);
+
+    scan_refused_for_lookup: cover property (@(posedge clk) disable iff (rst)
+        scan_req_valid && lookup_accept);
+
+    credit_stall: cover property (@(posedge clk) disable iff (rst)
+        init_done && s_lookup_tvalid && !credit_ok);
+
+endmodule
