@@ -26,10 +26,11 @@ module stl_out_evq (
     // ------------------------------------------------------------------------
     // Type filter
     // ------------------------------------------------------------------------
-    wire [3:0] type0 = ev0_data[`STL_EV_TYPE];
-    wire [3:0] type1 = ev1_data[`STL_EV_TYPE];
-    wire       keep0 = ev0_valid && (type0 < 4'd6) && event_mask[type0[2:0]];
-    wire       keep1 = ev1_valid && (type1 < 4'd6) && event_mask[type1[2:0]];
+    wire [3:0] type0      = ev0_data[`STL_EV_TYPE];
+    wire [3:0] type1      = ev1_data[`STL_EV_TYPE];
+    wire [7:0] type_on    = {2'b00, event_mask};
+    wire       keep0      = ev0_valid && !type0[3] && type_on[type0[2:0]];
+    wire       keep1      = ev1_valid && !type1[3] && type_on[type1[2:0]];
 
     // ------------------------------------------------------------------------
     // Interleaved halves

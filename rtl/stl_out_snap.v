@@ -188,8 +188,21 @@ module stl_out_snap #(
 
     wire [SLOT_FIELDS*CNT_W-1:0] slot_rd_row;
     wire [POOL_FIELDS*CNT_W-1:0] pool_rd_row;
-    wire [CNT_W-1:0]             slot_field = slot_rd_row[rd_field_reg[0] * CNT_W +: CNT_W];
-    wire [CNT_W-1:0]             pool_field = pool_rd_row[rd_field_reg * CNT_W +: CNT_W];
+    wire [CNT_W-1:0]             slot_field = rd_field_reg[0] ? slot_rd_row[CNT_W +: CNT_W] :
+                                                                slot_rd_row[0 +: CNT_W];
+    reg  [CNT_W-1:0]             pool_field;
+
+    always @(*) begin
+        case (rd_field_reg)
+            3'd0:    pool_field = pool_rd_row[0 * CNT_W +: CNT_W];
+            3'd1:    pool_field = pool_rd_row[1 * CNT_W +: CNT_W];
+            3'd2:    pool_field = pool_rd_row[2 * CNT_W +: CNT_W];
+            3'd3:    pool_field = pool_rd_row[3 * CNT_W +: CNT_W];
+            3'd4:    pool_field = pool_rd_row[4 * CNT_W +: CNT_W];
+            3'd5:    pool_field = pool_rd_row[5 * CNT_W +: CNT_W];
+            default: pool_field = {CNT_W{1'b0}};
+        endcase
+    end
 
     always @(posedge clk) begin
         if (rst) begin
