@@ -281,17 +281,17 @@ class Bench:
     # ------------------------------------------------------------------
     # Commands
     # ------------------------------------------------------------------
-    async def push(self, command, expect_slverr=False):
+    async def push(self, command, expect="okay"):
         """Write one command, return the bus response of the CMD_HI write."""
         await self.write(F.REG_CMD_LO, command & 0xFFFFFFFF)
-        expect = AxiResp.SLVERR if expect_slverr else AxiResp.OKAY
         issue = self.cycle
         response = await self.axil.write(F.REG_CMD_HI, (command >> 32).to_bytes(4, "little"))
         if response.resp == AxiResp.OKAY:
             self.pushed += 1
             self.scoreboard.command(issue, command)
-        if response.resp != expect:
-            raise BenchError(f"push of {command:#018x} got {response.resp.name}, expected {expect.name}")
+        wanted = {"okay": AxiResp.OKAY, "slverr": AxiResp.SLVERR}.get(expect)
+        if wanted is not None and response.resp != wanted:
+            raise BenchError(f"push of {command:#018x} got {response.resp.name}, expected {wanted.name}")
         return response.resp
 
     async def wait_done(self, limit=20000):
