@@ -38,7 +38,7 @@ module stl_ingress #(
     output wire [`STL_CTX_W-1:0]      out_ctx
 );
 
-    localparam KEY_W = `STL_KEY_W;
+    localparam KEY_W  = `STL_KEY_W;
     localparam DESC_W = `STL_DESC_W;
 
     // ------------------------------------------------------------------------
@@ -78,8 +78,8 @@ module stl_ingress #(
     // ------------------------------------------------------------------------
     // L0 input register
     // ------------------------------------------------------------------------
-    wire is_tcp = (s_lookup_tdata[`STL_LK_PROTO] == `STL_PROTO_TCP);
-    wire [7:0] flags = s_lookup_tdata[`STL_LK_FLAGS];
+    wire       is_tcp = (s_lookup_tdata[`STL_LK_PROTO] == `STL_PROTO_TCP);
+    wire [7:0] flags  = s_lookup_tdata[`STL_LK_FLAGS];
 
     reg                    l0_valid_reg;
     reg                    l0_scan_reg;

@@ -26,11 +26,11 @@ module stl_out_evq (
     // ------------------------------------------------------------------------
     // Type filter
     // ------------------------------------------------------------------------
-    wire [3:0] type0      = ev0_data[`STL_EV_TYPE];
-    wire [3:0] type1      = ev1_data[`STL_EV_TYPE];
-    wire [7:0] type_on    = {2'b00, event_mask};
-    wire       keep0      = ev0_valid && !type0[3] && type_on[type0[2:0]];
-    wire       keep1      = ev1_valid && !type1[3] && type_on[type1[2:0]];
+    wire [3:0] type0   = ev0_data[`STL_EV_TYPE];
+    wire [3:0] type1   = ev1_data[`STL_EV_TYPE];
+    wire [7:0] type_on = {2'b00, event_mask};
+    wire       keep0   = ev0_valid && !type0[3] && type_on[type0[2:0]];
+    wire       keep1   = ev1_valid && !type1[3] && type_on[type1[2:0]];
 
     // ------------------------------------------------------------------------
     // Interleaved halves
@@ -38,32 +38,32 @@ module stl_out_evq (
     // Events alternate between two FIFOs of half the depth, so two can be
     // written in one clock. The half that takes the next event never holds
     // more than the other, so it is full only when the whole queue is.
-    reg                 wr_sel_reg;
-    reg                 rd_sel_reg;
+    reg                  wr_sel_reg;
+    reg                  rd_sel_reg;
 
-    wire [1:0]          half_ready;
-    wire [1:0]          half_valid;
-    wire [`STL_EV_W-1:0] half_data [0:1];
-    wire [HALF_W:0]     half_count [0:1];
+    wire [1:0]           half_ready;
+    wire [1:0]           half_valid;
+    wire [`STL_EV_W-1:0] half_data  [0:1];
+    wire [HALF_W:0]      half_count [0:1];
 
-    wire                first_valid = keep0 || keep1;
-    wire [`STL_EV_W-1:0] first_data = keep0 ? ev0_data : ev1_data;
-    wire                second_valid = keep0 && keep1;
+    wire                 first_valid  = keep0 || keep1;
+    wire [`STL_EV_W-1:0] first_data   = keep0 ? ev0_data : ev1_data;
+    wire                 second_valid = keep0 && keep1;
 
-    wire                first_write  = first_valid && half_ready[wr_sel_reg];
-    wire                second_write = second_valid && first_write &&
-                                       half_ready[!wr_sel_reg];
+    wire                 first_write  = first_valid && half_ready[wr_sel_reg];
+    wire                 second_write = second_valid && first_write &&
+                                        half_ready[!wr_sel_reg];
 
-    wire [1:0]          push;
+    wire [1:0]           push;
     wire [`STL_EV_W-1:0] push_data [0:1];
 
-    assign push[0] = wr_sel_reg ? second_write : first_write;
-    assign push[1] = wr_sel_reg ? first_write  : second_write;
-    assign push_data[0] = wr_sel_reg ? ev1_data   : first_data;
-    assign push_data[1] = wr_sel_reg ? first_data : ev1_data;
+    assign push[0]      = wr_sel_reg ? second_write : first_write;
+    assign push[1]      = wr_sel_reg ? first_write  : second_write;
+    assign push_data[0] = wr_sel_reg ? ev1_data     : first_data;
+    assign push_data[1] = wr_sel_reg ? first_data   : ev1_data;
 
-    wire                pop = m_event_tvalid && m_event_tready;
-    wire [1:0]          pop_half = {pop && rd_sel_reg, pop && !rd_sel_reg};
+    wire                 pop      = m_event_tvalid && m_event_tready;
+    wire [1:0]           pop_half = {pop && rd_sel_reg, pop && !rd_sel_reg};
 
     genvar half;
     generate
