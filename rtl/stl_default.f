@@ -15,6 +15,8 @@ rtl/stl_out_cbank.v
 rtl/stl_out_evq.v
 rtl/stl_out_gcnt.v
 rtl/stl_out_snap.v
+rtl/stl_p2c.v
+rtl/stl_p2c_ring.v
 rtl/stl_ram_1r1w.v
 rtl/stl_recip.v
 rtl/stl_top.v
