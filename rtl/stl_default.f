@@ -10,6 +10,9 @@ rtl/stl_csr_pools.v
 rtl/stl_fifo.v
 rtl/stl_hash.v
 rtl/stl_ingress.v
+rtl/stl_load.v
+rtl/stl_load_bank.v
+rtl/stl_load_feeder.v
 rtl/stl_out.v
 rtl/stl_out_cbank.v
 rtl/stl_out_evq.v

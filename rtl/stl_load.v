@@ -1,0 +1,376 @@
+// ============================================================================
+// stl_load.v : member load, pending, weights, lists and maps
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_load #(
+    parameter HAS_TREE   = 1,
+    parameter HAS_WEIGHT = 1,
+    parameter SLOT_W     = 12,
+    parameter POOL_W     = 8
+) (
+    input  wire                                clk,
+    input  wire                                rst,
+    output wire                                load_init_done,
+
+    // Configuration bus
+    input  wire                                cfg_valid,
+    input  wire [`STL_CFG_KIND_W-1:0]          cfg_kind,
+    input  wire                                cfg_copy,
+    input  wire [`STL_CFG_ADDR_W-1:0]          cfg_addr,
+    input  wire [`STL_CFG_DATA_W-1:0]          cfg_data,
+    input  wire [3:0]                          tree_pend_shift,
+
+    // Sampler reads
+    input  wire [`STL_BANKS-1:0]               list_rd_en,
+    input  wire                                list_rd_copy,
+    input  wire [`STL_BANKS*(SLOT_W-3)-1:0]    list_rd_row,
+    output wire [`STL_BANKS*(SLOT_W-3)-1:0]    list_rd_data,
+    input  wire [`STL_BANKS-1:0]               state_rd_en,
+    input  wire                                state_rd_copy,
+    input  wire [`STL_BANKS*(SLOT_W-3)-1:0]    state_rd_row,
+    output wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_load,
+    output wire [`STL_BANKS*`STL_PEND_W-1:0]   state_rd_pend,
+    output wire [`STL_BANKS*`STL_WEIGHT_W-1:0] state_rd_weight,
+
+    // Admin and stale maps
+    output reg  [(1<<SLOT_W)-1:0]              up_map0,
+    output reg  [(1<<SLOT_W)-1:0]              up_map1,
+    output reg  [(1<<SLOT_W)-1:0]              keep_map0,
+    output reg  [(1<<SLOT_W)-1:0]              keep_map1,
+    output reg  [(1<<SLOT_W)-1:0]              stale_map,
+
+    // Pending increments from the selector
+    input  wire                                pend_inc_valid,
+    input  wire [SLOT_W-1:0]                   pend_inc_slot,
+
+    // Telemetry writes
+    input  wire                                tel_wr_valid,
+    output wire                                tel_wr_ready,
+    input  wire                                tel_wr_kind,
+    input  wire [SLOT_W-1:0]                   tel_wr_slot,
+    input  wire                                tel_wr_load_en,
+    input  wire [`STL_LOAD_W-1:0]              tel_wr_load,
+
+    // Tree updates
+    output wire                                tree_upd_valid,
+    output wire [SLOT_W-1:0]                   tree_upd_slot,
+    output wire [POOL_W-1:0]                   tree_upd_pool,
+    output wire                                tree_upd_root_en,
+    output wire [`STL_LEVEL_W-1:0]             tree_upd_level,
+    output wire [`STL_TVAL_W-1:0]              tree_upd_value
+);
+
+    localparam N_SLOTS = (1 << SLOT_W);
+    localparam ROW_W   = SLOT_W - `STL_BANK_W;
+    localparam ROWS    = (1 << ROW_W);
+    localparam INIT_W  = (SLOT_W > POOL_W) ? SLOT_W : POOL_W;
+    localparam CFG_W   = `STL_DESC_WEIGHTED + 1;
+
+    wire [N_SLOTS-1:0] slot_one = {{(N_SLOTS-1){1'b0}}, 1'b1};
+
+    // ========================================================================
+    // Initialization sweep
+    // ========================================================================
+    reg [INIT_W-1:0] init_row_reg;
+    reg              init_active_reg;
+    reg              init_done_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            init_row_reg    <= {INIT_W{1'b0}};
+            init_active_reg <= 1'b1;
+            init_done_reg   <= 1'b0;
+        end else if (init_active_reg) begin
+            init_row_reg <= init_row_reg + 1'b1;
+            if (&init_row_reg) begin
+                init_active_reg <= 1'b0;
+                init_done_reg   <= 1'b1;
+            end
+        end
+    end
+
+    assign load_init_done = init_done_reg;
+
+    // ========================================================================
+    // Configuration stage
+    // ========================================================================
+    reg                        c1_valid_reg;
+    reg [`STL_CFG_KIND_W-1:0]  c1_kind_reg;
+    reg                        c1_copy_reg;
+    reg [`STL_CFG_ADDR_W-1:0]  c1_addr_reg;
+    reg [CFG_W-1:0]            c1_data_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            c1_valid_reg <= 1'b0;
+        end else begin
+            c1_valid_reg <= cfg_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (cfg_valid) begin
+            c1_kind_reg <= cfg_kind;
+            c1_copy_reg <= cfg_copy;
+            c1_addr_reg <= cfg_addr;
+            c1_data_reg <= cfg_data[CFG_W-1:0];
+        end
+    end
+
+    wire [`STL_EPOCH_W-1:0]    c1_epoch     = c1_data_reg[`STL_DESC_EPOCH];
+    wire [SLOT_W-1:0]          c1_slot      = c1_addr_reg[SLOT_W-1:0];
+    wire [`STL_BANK_W-1:0]     c1_bank      = c1_slot[`STL_BANK_W-1:0];
+    wire [ROW_W-1:0]           c1_row       = c1_slot[SLOT_W-1:`STL_BANK_W];
+    wire                       c1_is_slot   = c1_valid_reg && (c1_kind_reg == `STL_CFG_SLOT);
+    wire                       c1_is_list   = c1_valid_reg && (c1_kind_reg == `STL_CFG_LIST);
+    wire                       c1_is_desc   = c1_valid_reg && (c1_kind_reg == `STL_CFG_DESC);
+    wire                       c1_is_tslot  = c1_valid_reg && (c1_kind_reg == `STL_CFG_TSLOT);
+    wire                       c1_is_dirty  = c1_valid_reg && (c1_kind_reg == `STL_CFG_DIRTY);
+    wire                       c1_reset     = c1_is_slot && c1_data_reg[`STL_CFGS_RESET];
+    wire [1:0]                 c1_admin     = c1_data_reg[`STL_CFGS_ADMIN];
+    wire                       c1_up        = (c1_admin == `STL_ADMIN_UP);
+    wire                       c1_keep      = c1_up || (c1_admin == `STL_ADMIN_DRAIN);
+    wire [`STL_BANK_W-1:0]     c1_list_bank = c1_addr_reg[`STL_CFGL_BANK];
+    wire [ROW_W-1:0]           c1_list_row  = c1_addr_reg[ROW_W-1:0];
+
+    wire unused_cfg = &{1'b0, cfg_data[`STL_CFG_DATA_W-1:CFG_W], c1_addr_reg,
+                        c1_data_reg, c1_epoch, c1_is_desc, c1_is_dirty};
+
+    // ========================================================================
+    // Telemetry writes
+    // ========================================================================
+
+    // A slot reset rewrites the load rows at the edge a telemetry write
+    // would use, so telemetry waits for that one clock.
+    assign tel_wr_ready = init_done_reg && !c1_reset;
+
+    wire                   tel_accept   = tel_wr_valid && tel_wr_ready;
+    wire                   tel_clear    = tel_accept && (tel_wr_kind == `STL_TW_ACCEPT);
+    wire                   tel_stale    = tel_accept && (tel_wr_kind == `STL_TW_STALE);
+    wire                   tel_load_wr  = tel_clear && tel_wr_load_en;
+    wire [`STL_BANK_W-1:0] tel_bank     = tel_wr_slot[`STL_BANK_W-1:0];
+    wire [ROW_W-1:0]       tel_row      = tel_wr_slot[SLOT_W-1:`STL_BANK_W];
+
+    // ========================================================================
+    // Pending increments
+    // ========================================================================
+    reg  [N_SLOTS-1:0]     pend_zero_reg;
+    wire [N_SLOTS-1:0]     pend_zero_next;
+
+    reg                    i1_valid_reg;
+    reg  [SLOT_W-1:0]      i1_slot_reg;
+    reg                    i1_zero_reg;
+    wire [`STL_PEND_W-1:0] i1_pend_data;
+
+    reg                    i2_valid_reg;
+    reg  [SLOT_W-1:0]      i2_slot_reg;
+    reg  [`STL_PEND_W-1:0] i2_old_reg;
+    reg  [`STL_PEND_W-1:0] i2_new_reg;
+
+    wire                   inc_accept = pend_inc_valid && init_done_reg;
+
+    // Clear flags: a record or reset sets the flag, the next increment
+    // consumes it and writes one. A set in the clock of the consuming
+    // write keeps the flag, so a record after the increment still wins.
+    wire [N_SLOTS-1:0] zero_set =
+        (tel_clear ? (slot_one << tel_wr_slot) : {N_SLOTS{1'b0}}) |
+        (c1_reset  ? (slot_one << c1_slot)     : {N_SLOTS{1'b0}});
+    wire [N_SLOTS-1:0] zero_use =
+        i1_valid_reg ? (slot_one << i1_slot_reg) : {N_SLOTS{1'b0}};
+
+    assign pend_zero_next = zero_set | (pend_zero_reg & ~zero_use);
+
+    // Back-to-back increments of one slot need no forwarding because the
+    // RAM returns the row written in the clock of the read.
+    wire [`STL_PEND_W-1:0] i1_pend_base = i1_zero_reg ? {`STL_PEND_W{1'b0}} : i1_pend_data;
+    wire [`STL_PEND_W-1:0] i1_pend_next = (&i1_pend_base) ? i1_pend_base : (i1_pend_base + 1'b1);
+
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_PEND_W),
+        .ADDR_W (SLOT_W)
+    ) u_pend_inc (
+        .clk     (clk),
+        .wr_en   (init_active_reg || i1_valid_reg),
+        .wr_addr (init_active_reg ? init_row_reg[SLOT_W-1:0] : i1_slot_reg),
+        .wr_data (init_active_reg ? {`STL_PEND_W{1'b0}} : i1_pend_next),
+        .rd_en   (inc_accept),
+        .rd_addr (pend_inc_slot),
+        .rd_data (i1_pend_data)
+    );
+
+
+    always @(posedge clk) begin
+        if (rst) begin
+            pend_zero_reg <= {N_SLOTS{1'b0}};
+            i1_valid_reg  <= 1'b0;
+            i2_valid_reg  <= 1'b0;
+        end else begin
+            pend_zero_reg <= pend_zero_next;
+            i1_valid_reg  <= inc_accept;
+            i2_valid_reg  <= i1_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (inc_accept) begin
+            i1_slot_reg <= pend_inc_slot;
+            i1_zero_reg <= pend_zero_next[pend_inc_slot];
+        end
+        if (i1_valid_reg) begin
+            i2_slot_reg <= i1_slot_reg;
+            i2_old_reg  <= i1_pend_base;
+            i2_new_reg  <= i1_pend_next;
+        end
+    end
+
+    wire inc_mark = i2_valid_reg &&
+                    ((i2_old_reg >> tree_pend_shift) != (i2_new_reg >> tree_pend_shift));
+
+    // ========================================================================
+    // Admin and stale maps
+    // ========================================================================
+    wire [N_SLOTS-1:0] c1_vec     = slot_one << c1_slot;
+    wire [N_SLOTS-1:0] tel_vec    = slot_one << tel_wr_slot;
+    wire [N_SLOTS-1:0] slot_copy0 = (c1_is_slot && !c1_copy_reg) ? c1_vec : {N_SLOTS{1'b0}};
+    wire [N_SLOTS-1:0] slot_copy1 = (c1_is_slot &&  c1_copy_reg) ? c1_vec : {N_SLOTS{1'b0}};
+
+    // Configuration reached the bus a clock before a record accepted now,
+    // so the record is applied last.
+    wire [N_SLOTS-1:0] stale_cfg  = (c1_reset || c1_is_tslot) ? (stale_map & ~c1_vec) : stale_map;
+    wire [N_SLOTS-1:0] stale_next = tel_stale ? (stale_cfg | tel_vec) :
+                                    tel_clear ? (stale_cfg & ~tel_vec) : stale_cfg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            up_map0   <= {N_SLOTS{1'b0}};
+            up_map1   <= {N_SLOTS{1'b0}};
+            keep_map0 <= {N_SLOTS{1'b0}};
+            keep_map1 <= {N_SLOTS{1'b0}};
+            stale_map <= {N_SLOTS{1'b0}};
+        end else begin
+            up_map0   <= (up_map0   & ~slot_copy0) | (c1_up   ? slot_copy0 : {N_SLOTS{1'b0}});
+            up_map1   <= (up_map1   & ~slot_copy1) | (c1_up   ? slot_copy1 : {N_SLOTS{1'b0}});
+            keep_map0 <= (keep_map0 & ~slot_copy0) | (c1_keep ? slot_copy0 : {N_SLOTS{1'b0}});
+            keep_map1 <= (keep_map1 & ~slot_copy1) | (c1_keep ? slot_copy1 : {N_SLOTS{1'b0}});
+            stale_map <= stale_next;
+        end
+    end
+
+    // ========================================================================
+    // Banks
+    // ========================================================================
+    genvar j;
+    generate
+        for (j = 0; j < `STL_BANKS; j = j + 1) begin : g_bank
+            wire [ROWS-1:0] bank_zero;
+            genvar r;
+            for (r = 0; r < ROWS; r = r + 1) begin : g_row
+                assign bank_zero[r] = pend_zero_next[r*`STL_BANKS + j];
+            end
+
+            wire load_cfg = c1_reset && (c1_bank == j);
+            wire load_tel = tel_load_wr && (tel_bank == j);
+            wire pend_wr  = i1_valid_reg && (i1_slot_reg[`STL_BANK_W-1:0] == j);
+
+            stl_load_bank #(
+                .HAS_WEIGHT (HAS_WEIGHT),
+                .ROW_W      (ROW_W)
+            ) u_bank (
+                .clk             (clk),
+                .list_rd_en      (list_rd_en[j]),
+                .list_rd_copy    (list_rd_copy),
+                .list_rd_row     (list_rd_row[j*ROW_W +: ROW_W]),
+                .list_rd_data    (list_rd_data[j*ROW_W +: ROW_W]),
+                .state_rd_en     (state_rd_en[j]),
+                .state_rd_copy   (state_rd_copy),
+                .state_rd_row    (state_rd_row[j*ROW_W +: ROW_W]),
+                .state_rd_load   (state_rd_load[j*`STL_LOAD_W +: `STL_LOAD_W]),
+                .state_rd_pend   (state_rd_pend[j*`STL_PEND_W +: `STL_PEND_W]),
+                .state_rd_weight (state_rd_weight[j*`STL_WEIGHT_W +: `STL_WEIGHT_W]),
+                .pend_zero       (bank_zero),
+                .list_wr_en      (init_active_reg || (c1_is_list && (c1_list_bank == j))),
+                .list_wr_addr    (init_active_reg ? init_row_reg[ROW_W:0] : {c1_copy_reg, c1_list_row}),
+                .list_wr_data    (init_active_reg ? {ROW_W{1'b0}} : c1_data_reg[ROW_W-1:0]),
+                .load_wr_en      (init_active_reg || load_cfg || load_tel),
+                .load_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : load_cfg ? c1_row : tel_row),
+                .load_wr_data    ((init_active_reg || load_cfg) ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
+                .pend_wr_en      (init_active_reg || pend_wr),
+                .pend_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : i1_slot_reg[SLOT_W-1:`STL_BANK_W]),
+                .pend_wr_data    (init_active_reg ? {`STL_PEND_W{1'b0}} : i1_pend_next),
+                .weight_wr_en    (init_active_reg || (c1_is_slot && (c1_bank == j))),
+                .weight_wr_addr  (init_active_reg ? init_row_reg[ROW_W:0] : {c1_copy_reg, c1_row}),
+                .weight_wr_data  (init_active_reg ? {`STL_WEIGHT_W{1'b0}} : c1_data_reg[`STL_CFGS_WEIGHT])
+            );
+        end
+    endgenerate
+
+    // ========================================================================
+    // Dirty map and tree feeder
+    // ========================================================================
+    generate
+        if (HAS_TREE != 0) begin : g_feeder
+            // A record marks its slot unless it changes nothing: no load
+            // write, the count already reads zero and the slot is not stale.
+            wire tel_mark = tel_clear ? (tel_wr_load_en || !pend_zero_reg[tel_wr_slot] ||
+                                         stale_map[tel_wr_slot]) :
+                            tel_stale && !stale_map[tel_wr_slot];
+            wire cfg_mark = c1_is_slot || c1_is_tslot || c1_is_dirty;
+
+            stl_load_feeder #(
+                .HAS_WEIGHT (HAS_WEIGHT),
+                .SLOT_W     (SLOT_W),
+                .POOL_W     (POOL_W),
+                .INIT_W     (INIT_W)
+            ) u_feeder (
+                .clk              (clk),
+                .rst              (rst),
+                .init_active      (init_active_reg),
+                .init_row         (init_row_reg),
+                .mark_valid       ({inc_mark, cfg_mark, tel_mark}),
+                .mark_slot        ({i2_slot_reg, c1_slot, tel_wr_slot}),
+                .load_wr_en       (c1_reset || tel_load_wr),
+                .load_wr_slot     (c1_reset ? c1_slot : tel_wr_slot),
+                .load_wr_data     (c1_reset ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
+                .pend_wr_en       (i1_valid_reg),
+                .pend_wr_slot     (i1_slot_reg),
+                .pend_wr_data     (i1_pend_next),
+                .weight_wr_en     (c1_is_slot),
+                .weight_wr_copy   (c1_copy_reg),
+                .weight_wr_slot   (c1_slot),
+                .weight_wr_data   (c1_data_reg[`STL_CFGS_WEIGHT]),
+                .pool_wr_en       (c1_is_slot),
+                .pool_wr_slot     (c1_slot),
+                .pool_wr_pool     (c1_data_reg[`STL_CFGS_POOL]),
+                .pool_wr_inpool   (c1_data_reg[`STL_CFGS_INPOOL]),
+                .desc_wr_en       (c1_is_desc),
+                .desc_wr_pool     (c1_addr_reg[POOL_W-1:0]),
+                .desc_wr_parity   (c1_epoch[0]),
+                .desc_wr_policy   (c1_data_reg[`STL_DESC_POLICY]),
+                .desc_wr_weighted (c1_data_reg[`STL_DESC_WEIGHTED]),
+                .desc_wr_size_log (c1_data_reg[`STL_DESC_SIZE_LOG]),
+                .up_map0          (up_map0),
+                .up_map1          (up_map1),
+                .stale_map        (stale_map),
+                .pend_zero_next   (pend_zero_next),
+                .tree_pend_shift  (tree_pend_shift),
+                .tree_upd_valid   (tree_upd_valid),
+                .tree_upd_slot    (tree_upd_slot),
+                .tree_upd_pool    (tree_upd_pool),
+                .tree_upd_root_en (tree_upd_root_en),
+                .tree_upd_level   (tree_upd_level),
+                .tree_upd_value   (tree_upd_value)
+            );
+        end else begin : g_no_feeder
+            wire unused_feeder = &{1'b0, tree_pend_shift, tel_wr_load_en,
+                                   i2_slot_reg, c1_copy_reg, inc_mark};
+            assign tree_upd_valid   = 1'b0;
+            assign tree_upd_slot    = {SLOT_W{1'b0}};
+            assign tree_upd_pool    = {POOL_W{1'b0}};
+            assign tree_upd_root_en = 1'b0;
+            assign tree_upd_level   = {`STL_LEVEL_W{1'b0}};
+            assign tree_upd_value   = {`STL_TVAL_W{1'b0}};
+        end
+    endgenerate
+
+endmodule

@@ -1,0 +1,125 @@
+// ============================================================================
+// stl_load_bank.v : sampler-side member state of one bank
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_load_bank #(
+    parameter HAS_WEIGHT = 1,
+    parameter ROW_W      = 9
+) (
+    input  wire                        clk,
+
+    // Sampler reads
+    input  wire                        list_rd_en,
+    input  wire                        list_rd_copy,
+    input  wire [ROW_W-1:0]            list_rd_row,
+    output wire [ROW_W-1:0]            list_rd_data,
+    input  wire                        state_rd_en,
+    input  wire                        state_rd_copy,
+    input  wire [ROW_W-1:0]            state_rd_row,
+    output wire [`STL_LOAD_W-1:0]      state_rd_load,
+    output wire [`STL_PEND_W-1:0]      state_rd_pend,
+    output wire [`STL_WEIGHT_W-1:0]    state_rd_weight,
+    input  wire [(1<<ROW_W)-1:0]       pend_zero,
+
+    // Writes
+    input  wire                        list_wr_en,
+    input  wire [ROW_W:0]              list_wr_addr,
+    input  wire [ROW_W-1:0]            list_wr_data,
+    input  wire                        load_wr_en,
+    input  wire [ROW_W-1:0]            load_wr_row,
+    input  wire [`STL_LOAD_W-1:0]      load_wr_data,
+    input  wire                        pend_wr_en,
+    input  wire [ROW_W-1:0]            pend_wr_row,
+    input  wire [`STL_PEND_W-1:0]      pend_wr_data,
+    input  wire                        weight_wr_en,
+    input  wire [ROW_W:0]              weight_wr_addr,
+    input  wire [`STL_WEIGHT_W-1:0]    weight_wr_data
+);
+
+    // ------------------------------------------------------------------------
+    // Member lists, one half per configuration copy
+    // ------------------------------------------------------------------------
+    stl_ram_1r1w #(
+        .WIDTH  (ROW_W),
+        .ADDR_W (ROW_W + 1)
+    ) u_list (
+        .clk     (clk),
+        .wr_en   (list_wr_en),
+        .wr_addr (list_wr_addr),
+        .wr_data (list_wr_data),
+        .rd_en   (list_rd_en),
+        .rd_addr ({list_rd_copy, list_rd_row}),
+        .rd_data (list_rd_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Published load
+    // ------------------------------------------------------------------------
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_LOAD_W),
+        .ADDR_W (ROW_W)
+    ) u_load (
+        .clk     (clk),
+        .wr_en   (load_wr_en),
+        .wr_addr (load_wr_row),
+        .wr_data (load_wr_data),
+        .rd_en   (state_rd_en),
+        .rd_addr (state_rd_row),
+        .rd_data (state_rd_load)
+    );
+
+    // ------------------------------------------------------------------------
+    // Pending count
+    // ------------------------------------------------------------------------
+    wire [`STL_PEND_W-1:0] pend_data;
+    reg                    zero_reg;
+
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_PEND_W),
+        .ADDR_W (ROW_W)
+    ) u_pend (
+        .clk     (clk),
+        .wr_en   (pend_wr_en),
+        .wr_addr (pend_wr_row),
+        .wr_data (pend_wr_data),
+        .rd_en   (state_rd_en),
+        .rd_addr (state_rd_row),
+        .rd_data (pend_data)
+    );
+
+    // The clear flag is sampled with the read, so a count cleared by
+    // telemetry reads zero until the next increment rewrites the row.
+    always @(posedge clk) begin
+        if (state_rd_en) begin
+            zero_reg <= pend_zero[state_rd_row];
+        end
+    end
+
+    assign state_rd_pend = zero_reg ? {`STL_PEND_W{1'b0}} : pend_data;
+
+    // ------------------------------------------------------------------------
+    // Weights, one half per configuration copy
+    // ------------------------------------------------------------------------
+    generate
+        if (HAS_WEIGHT != 0) begin : g_weight
+            stl_ram_1r1w #(
+                .WIDTH  (`STL_WEIGHT_W),
+                .ADDR_W (ROW_W + 1)
+            ) u_weight (
+                .clk     (clk),
+                .wr_en   (weight_wr_en),
+                .wr_addr (weight_wr_addr),
+                .wr_data (weight_wr_data),
+                .rd_en   (state_rd_en),
+                .rd_addr ({state_rd_copy, state_rd_row}),
+                .rd_data (state_rd_weight)
+            );
+        end else begin : g_no_weight
+            wire unused_weight = &{1'b0, state_rd_copy, weight_wr_en,
+                                   weight_wr_addr, weight_wr_data};
+            assign state_rd_weight = {{(`STL_WEIGHT_W-1){1'b0}}, 1'b1};
+        end
+    endgenerate
+
+endmodule

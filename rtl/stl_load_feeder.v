@@ -1,0 +1,485 @@
+// ============================================================================
+// stl_load_feeder.v : dirty map and winner tree update feeder
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_load_feeder #(
+    parameter HAS_WEIGHT = 1,
+    parameter SLOT_W     = 12,
+    parameter POOL_W     = 8,
+    parameter INIT_W     = 12
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        init_active,
+    input  wire [INIT_W-1:0]           init_row,
+
+    // Candidate key changes
+    input  wire [2:0]                  mark_valid,
+    input  wire [3*SLOT_W-1:0]         mark_slot,
+
+    // State writes mirrored from the banks
+    input  wire                        load_wr_en,
+    input  wire [SLOT_W-1:0]           load_wr_slot,
+    input  wire [`STL_LOAD_W-1:0]      load_wr_data,
+    input  wire                        pend_wr_en,
+    input  wire [SLOT_W-1:0]           pend_wr_slot,
+    input  wire [`STL_PEND_W-1:0]      pend_wr_data,
+    input  wire                        weight_wr_en,
+    input  wire                        weight_wr_copy,
+    input  wire [SLOT_W-1:0]           weight_wr_slot,
+    input  wire [`STL_WEIGHT_W-1:0]    weight_wr_data,
+    input  wire                        pool_wr_en,
+    input  wire [SLOT_W-1:0]           pool_wr_slot,
+    input  wire [POOL_W-1:0]           pool_wr_pool,
+    input  wire                        pool_wr_inpool,
+    input  wire                        desc_wr_en,
+    input  wire [POOL_W-1:0]           desc_wr_pool,
+    input  wire                        desc_wr_parity,
+    input  wire                        desc_wr_policy,
+    input  wire                        desc_wr_weighted,
+    input  wire [`STL_LEVEL_W-1:0]     desc_wr_size_log,
+
+    // Flop state
+    input  wire [(1<<SLOT_W)-1:0]      up_map0,
+    input  wire [(1<<SLOT_W)-1:0]      up_map1,
+    input  wire [(1<<SLOT_W)-1:0]      stale_map,
+    input  wire [(1<<SLOT_W)-1:0]      pend_zero_next,
+    input  wire [3:0]                  tree_pend_shift,
+
+    // Tree updates
+    output reg                         tree_upd_valid,
+    output reg  [SLOT_W-1:0]           tree_upd_slot,
+    output reg  [POOL_W-1:0]           tree_upd_pool,
+    output reg                         tree_upd_root_en,
+    output reg  [`STL_LEVEL_W-1:0]     tree_upd_level,
+    output reg  [`STL_TVAL_W-1:0]      tree_upd_value
+);
+
+    localparam N_SLOTS    = (1 << SLOT_W);
+    localparam LOW_W      = (SLOT_W + 1) / 2;
+    localparam HIGH_W     = SLOT_W - LOW_W;
+    localparam GROUPS     = (1 << HIGH_W);
+    localparam GROUP_SIZE = (1 << LOW_W);
+    localparam DESC_W     = 3 + `STL_LEVEL_W;
+    localparam SENT_W     = `STL_TVAL_W + POOL_W + 1 + `STL_LEVEL_W;
+
+    // Tree nodes start as the worst value, so the sent copy starts there too
+    localparam [SENT_W-1:0] SENT_INIT = {`STL_CLASS_OUT, {`STL_LOAD_W{1'b1}},
+                                         {(SENT_W-`STL_TVAL_W){1'b0}}};
+
+    function [LOW_W-1:0] first_low;
+        input [GROUP_SIZE-1:0] bits;
+        integer i;
+        begin
+            first_low = {LOW_W{1'b0}};
+            for (i = GROUP_SIZE - 1; i >= 0; i = i - 1) begin
+                if (bits[i]) begin
+                    first_low = i[LOW_W-1:0];
+                end
+            end
+        end
+    endfunction
+
+    function [HIGH_W-1:0] first_group;
+        input [GROUPS-1:0] bits;
+        integer i;
+        begin
+            first_group = {HIGH_W{1'b0}};
+            for (i = GROUPS - 1; i >= 0; i = i - 1) begin
+                if (bits[i]) begin
+                    first_group = i[HIGH_W-1:0];
+                end
+            end
+        end
+    endfunction
+
+    wire [N_SLOTS-1:0] slot_one = {{(N_SLOTS-1){1'b0}}, 1'b1};
+
+    // ========================================================================
+    // Dirty map and round-robin pick
+    // ========================================================================
+    reg  [N_SLOTS-1:0]    dirty_reg;
+    reg  [GROUPS-1:0]     group_any_reg;
+    reg  [HIGH_W-1:0]     next_group_reg;
+    reg                   next_valid_reg;
+    reg  [HIGH_W-1:0]     group_reg;
+    reg  [GROUP_SIZE-1:0] work_reg;
+
+    wire                  pick_valid = |work_reg;
+    wire [LOW_W-1:0]      pick_bit   = first_low(work_reg);
+    wire [SLOT_W-1:0]     pick_slot  = {group_reg, pick_bit};
+    wire [GROUP_SIZE-1:0] work_rest  = work_reg & (work_reg - 1'b1);
+    wire                  load_group = (work_rest == {GROUP_SIZE{1'b0}}) && next_valid_reg;
+
+    wire [N_SLOTS-1:0] pick_vec = pick_valid ? (slot_one << pick_slot) : {N_SLOTS{1'b0}};
+    wire [N_SLOTS-1:0] mark_vec =
+        (mark_valid[0] ? (slot_one << mark_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (mark_valid[1] ? (slot_one << mark_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (mark_valid[2] ? (slot_one << mark_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
+
+    // Group summaries
+    reg [GROUPS-1:0] group_any;
+    reg [GROUPS-1:0] group_after;
+    integer g;
+
+    always @(*) begin
+        for (g = 0; g < GROUPS; g = g + 1) begin
+            group_any[g]   = |dirty_reg[g*GROUP_SIZE +: GROUP_SIZE];
+            group_after[g] = group_any_reg[g] && (g > group_reg);
+        end
+    end
+
+    wire [HIGH_W-1:0] next_group = (|group_after) ? first_group(group_after) :
+                                                    first_group(group_any_reg);
+
+    // Bits picked in this clock are left out of a reload of the same group
+    wire [GROUP_SIZE-1:0] group_word = dirty_reg[next_group_reg*GROUP_SIZE +: GROUP_SIZE];
+    wire                  same_group = pick_valid && (next_group_reg == group_reg);
+    wire [GROUP_SIZE-1:0] pick_word  = same_group ? ({{(GROUP_SIZE-1){1'b0}}, 1'b1} << pick_bit) :
+                                                    {GROUP_SIZE{1'b0}};
+
+    always @(posedge clk) begin
+        if (rst) begin
+            dirty_reg      <= {N_SLOTS{1'b0}};
+            group_any_reg  <= {GROUPS{1'b0}};
+            next_group_reg <= {HIGH_W{1'b0}};
+            next_valid_reg <= 1'b0;
+            group_reg      <= {HIGH_W{1'b0}};
+            work_reg       <= {GROUP_SIZE{1'b0}};
+        end else begin
+            dirty_reg      <= (dirty_reg & ~pick_vec) | mark_vec;
+            group_any_reg  <= group_any;
+            next_group_reg <= next_group;
+            next_valid_reg <= |group_any_reg;
+            if (load_group) begin
+                group_reg <= next_group_reg;
+                work_reg  <= group_word & ~pick_word;
+            end else begin
+                work_reg  <= work_rest;
+            end
+        end
+    end
+
+    // ========================================================================
+    // State copies read by the feeder
+    // ========================================================================
+    reg                    f1_valid_reg;
+    reg  [SLOT_W-1:0]      f1_slot_reg;
+
+    wire [`STL_LOAD_W-1:0]   load_data;
+    wire [`STL_PEND_W-1:0]   pend_data;
+    wire [`STL_WEIGHT_W-1:0] weight0_data;
+    wire [`STL_WEIGHT_W-1:0] weight1_data;
+    wire [POOL_W:0]          pool_data;
+    wire [SENT_W-1:0]        sent_data;
+    wire [DESC_W-1:0]        desc_data;
+
+    reg                    f2_valid_reg;
+
+    wire                   sent_wr_en;
+    wire [SLOT_W-1:0]      sent_wr_slot;
+    wire [SENT_W-1:0]      sent_wr_data;
+
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_LOAD_W),
+        .ADDR_W (SLOT_W)
+    ) u_load (
+        .clk     (clk),
+        .wr_en   (init_active || load_wr_en),
+        .wr_addr (init_active ? init_row[SLOT_W-1:0] : load_wr_slot),
+        .wr_data (init_active ? {`STL_LOAD_W{1'b0}} : load_wr_data),
+        .rd_en   (f1_valid_reg),
+        .rd_addr (f1_slot_reg),
+        .rd_data (load_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_PEND_W),
+        .ADDR_W (SLOT_W)
+    ) u_pend (
+        .clk     (clk),
+        .wr_en   (init_active || pend_wr_en),
+        .wr_addr (init_active ? init_row[SLOT_W-1:0] : pend_wr_slot),
+        .wr_data (init_active ? {`STL_PEND_W{1'b0}} : pend_wr_data),
+        .rd_en   (f1_valid_reg),
+        .rd_addr (f1_slot_reg),
+        .rd_data (pend_data)
+    );
+
+    generate
+        if (HAS_WEIGHT != 0) begin : g_weight
+            stl_ram_1r1w #(
+                .WIDTH  (`STL_WEIGHT_W),
+                .ADDR_W (SLOT_W)
+            ) u_weight0 (
+                .clk     (clk),
+                .wr_en   (init_active || (weight_wr_en && !weight_wr_copy)),
+                .wr_addr (init_active ? init_row[SLOT_W-1:0] : weight_wr_slot),
+                .wr_data (init_active ? {`STL_WEIGHT_W{1'b0}} : weight_wr_data),
+                .rd_en   (f1_valid_reg),
+                .rd_addr (f1_slot_reg),
+                .rd_data (weight0_data)
+            );
+
+            stl_ram_1r1w #(
+                .WIDTH  (`STL_WEIGHT_W),
+                .ADDR_W (SLOT_W)
+            ) u_weight1 (
+                .clk     (clk),
+                .wr_en   (init_active || (weight_wr_en && weight_wr_copy)),
+                .wr_addr (init_active ? init_row[SLOT_W-1:0] : weight_wr_slot),
+                .wr_data (init_active ? {`STL_WEIGHT_W{1'b0}} : weight_wr_data),
+                .rd_en   (f1_valid_reg),
+                .rd_addr (f1_slot_reg),
+                .rd_data (weight1_data)
+            );
+        end else begin : g_no_weight
+            wire unused_weight = &{1'b0, weight_wr_en, weight_wr_copy,
+                                   weight_wr_slot, weight_wr_data};
+            assign weight0_data = {{(`STL_WEIGHT_W-1){1'b0}}, 1'b1};
+            assign weight1_data = {{(`STL_WEIGHT_W-1){1'b0}}, 1'b1};
+        end
+    endgenerate
+
+    stl_ram_1r1w #(
+        .WIDTH  (POOL_W + 1),
+        .ADDR_W (SLOT_W)
+    ) u_pool (
+        .clk     (clk),
+        .wr_en   (init_active || pool_wr_en),
+        .wr_addr (init_active ? init_row[SLOT_W-1:0] : pool_wr_slot),
+        .wr_data (init_active ? {(POOL_W+1){1'b0}} : {pool_wr_inpool, pool_wr_pool}),
+        .rd_en   (f1_valid_reg),
+        .rd_addr (f1_slot_reg),
+        .rd_data (pool_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (SENT_W),
+        .ADDR_W (SLOT_W)
+    ) u_sent (
+        .clk     (clk),
+        .wr_en   (init_active || sent_wr_en),
+        .wr_addr (init_active ? init_row[SLOT_W-1:0] : sent_wr_slot),
+        .wr_data (init_active ? SENT_INIT : sent_wr_data),
+        .rd_en   (f1_valid_reg),
+        .rd_addr (f1_slot_reg),
+        .rd_data (sent_data)
+    );
+
+    // Pool descriptor fields, read with the pool number from u_pool
+    stl_ram_1r1w #(
+        .WIDTH  (DESC_W),
+        .ADDR_W (POOL_W)
+    ) u_desc (
+        .clk     (clk),
+        .wr_en   (init_active || desc_wr_en),
+        .wr_addr (init_active ? init_row[POOL_W-1:0] : desc_wr_pool),
+        .wr_data (init_active ? {DESC_W{1'b0}} :
+                  {desc_wr_size_log, desc_wr_weighted, desc_wr_policy, desc_wr_parity}),
+        .rd_en   (f2_valid_reg),
+        .rd_addr (pool_data[POOL_W-1:0]),
+        .rd_data (desc_data)
+    );
+
+    // ========================================================================
+    // Feeder pipeline
+    // ========================================================================
+
+    // Pick and read
+    reg  [SLOT_W-1:0]      f2_slot_reg;
+    reg                    f2_up0_reg;
+    reg                    f2_up1_reg;
+    reg                    f2_stale_reg;
+    reg                    f2_zero_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            f1_valid_reg <= 1'b0;
+            f2_valid_reg <= 1'b0;
+        end else begin
+            f1_valid_reg <= pick_valid;
+            f2_valid_reg <= f1_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pick_valid) begin
+            f1_slot_reg <= pick_slot;
+        end
+        if (f1_valid_reg) begin
+            f2_slot_reg  <= f1_slot_reg;
+            f2_up0_reg   <= up_map0[f1_slot_reg];
+            f2_up1_reg   <= up_map1[f1_slot_reg];
+            f2_stale_reg <= stale_map[f1_slot_reg];
+            f2_zero_reg  <= pend_zero_next[f1_slot_reg];
+        end
+    end
+
+    // Read data
+    reg                        f3_valid_reg;
+    reg  [SLOT_W-1:0]          f3_slot_reg;
+    reg  [`STL_LOAD_W-1:0]     f3_load_reg;
+    reg  [`STL_PEND_W-1:0]     f3_pend_reg;
+    reg  [`STL_WEIGHT_W-1:0]   f3_weight0_reg;
+    reg  [`STL_WEIGHT_W-1:0]   f3_weight1_reg;
+    reg  [POOL_W-1:0]          f3_pool_reg;
+    reg                        f3_inpool_reg;
+    reg                        f3_up0_reg;
+    reg                        f3_up1_reg;
+    reg                        f3_stale_reg;
+    reg                        f3_zero_reg;
+    reg  [SENT_W-1:0]          f3_sent_reg;
+
+    // Class, pending term and weight of the pool's active copy
+    wire                       f3_parity   = desc_data[0];
+    wire                       f3_policy   = desc_data[1];
+    wire                       f3_weighted = desc_data[2];
+    wire [`STL_LEVEL_W-1:0]    f3_size_log = desc_data[3 +: `STL_LEVEL_W];
+    wire                       f3_up       = f3_parity ? f3_up1_reg : f3_up0_reg;
+    wire [`STL_PEND_W-1:0]     f3_pend     = f3_zero_reg ? {`STL_PEND_W{1'b0}} : f3_pend_reg;
+    wire [`STL_CLASS_W-1:0]    f3_class    = (!f3_inpool_reg || !f3_up) ? `STL_CLASS_OUT :
+                                             f3_stale_reg ? `STL_CLASS_STALE : `STL_CLASS_FRESH;
+
+    reg                        f4_valid_reg;
+    reg  [SLOT_W-1:0]          f4_slot_reg;
+    reg  [`STL_CLASS_W-1:0]    f4_class_reg;
+    reg  [`STL_LOAD_W-1:0]     f4_load_reg;
+    reg  [`STL_PEND_W-1:0]     f4_pend_reg;
+    reg  [`STL_WEIGHT_W-1:0]   f4_weight_reg;
+    reg                        f4_weighted_reg;
+    reg  [POOL_W-1:0]          f4_pool_reg;
+    reg                        f4_inpool_reg;
+    reg  [`STL_LEVEL_W-1:0]    f4_level_reg;
+    reg  [SENT_W-1:0]          f4_sent_reg;
+
+    // Key sum and reciprocal
+    wire [`STL_LOAD_W:0]       f4_sum = {1'b0, f4_load_reg} + {{(`STL_LOAD_W+1-`STL_PEND_W){1'b0}}, f4_pend_reg};
+    wire [`STL_LOAD_W-1:0]     f4_key = f4_sum[`STL_LOAD_W] ? {`STL_LOAD_W{1'b1}} : f4_sum[`STL_LOAD_W-1:0];
+    wire [`STL_RECIP_W-1:0]    f4_recip;
+
+    stl_recip u_recip (
+        .weight (f4_weight_reg),
+        .recip  (f4_recip)
+    );
+
+    reg                        f5_valid_reg;
+    reg  [SLOT_W-1:0]          f5_slot_reg;
+    reg  [`STL_CLASS_W-1:0]    f5_class_reg;
+    reg  [`STL_LOAD_W-1:0]     f5_key_reg;
+    reg  [`STL_RECIP_W-1:0]    f5_recip_reg;
+    reg                        f5_weighted_reg;
+    reg  [POOL_W-1:0]          f5_pool_reg;
+    reg                        f5_inpool_reg;
+    reg  [`STL_LEVEL_W-1:0]    f5_level_reg;
+    reg  [SENT_W-1:0]          f5_sent_reg;
+
+    // Weight multiply
+    wire [`STL_LOAD_W+`STL_RECIP_W-1:0] f5_product = f5_key_reg * f5_recip_reg;
+    wire [`STL_LOAD_W-1:0]     f5_key = f5_weighted_reg ? f5_product[2*`STL_LOAD_W-1:`STL_LOAD_W] :
+                                                          f5_key_reg;
+    wire unused_product = &{1'b0, f5_product};
+
+    reg                        f6_valid_reg;
+    reg  [SLOT_W-1:0]          f6_slot_reg;
+    reg  [SENT_W-1:0]          f6_entry_reg;
+    reg  [SENT_W-1:0]          f6_sent_reg;
+
+    // An update equal to the last one sent for the slot is dropped
+    wire                       f6_send = f6_valid_reg && (f6_entry_reg != f6_sent_reg);
+
+    assign sent_wr_en   = f6_send;
+    assign sent_wr_slot = f6_slot_reg;
+    assign sent_wr_data = f6_entry_reg;
+
+    wire fwd3 = sent_wr_en && (sent_wr_slot == f2_slot_reg);
+    wire fwd4 = sent_wr_en && (sent_wr_slot == f3_slot_reg);
+    wire fwd5 = sent_wr_en && (sent_wr_slot == f4_slot_reg);
+    wire fwd6 = sent_wr_en && (sent_wr_slot == f5_slot_reg);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            f3_valid_reg <= 1'b0;
+            f4_valid_reg <= 1'b0;
+            f5_valid_reg <= 1'b0;
+            f6_valid_reg <= 1'b0;
+        end else begin
+            f3_valid_reg <= f2_valid_reg;
+            f4_valid_reg <= f3_valid_reg;
+            f5_valid_reg <= f4_valid_reg;
+            f6_valid_reg <= f5_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (f2_valid_reg) begin
+            f3_slot_reg    <= f2_slot_reg;
+            f3_load_reg    <= load_data;
+            f3_pend_reg    <= pend_data;
+            f3_weight0_reg <= weight0_data;
+            f3_weight1_reg <= weight1_data;
+            f3_pool_reg    <= pool_data[POOL_W-1:0];
+            f3_inpool_reg  <= pool_data[POOL_W];
+            f3_up0_reg     <= f2_up0_reg;
+            f3_up1_reg     <= f2_up1_reg;
+            f3_stale_reg   <= f2_stale_reg;
+            f3_zero_reg    <= f2_zero_reg;
+            f3_sent_reg    <= fwd3 ? sent_wr_data : sent_data;
+        end
+
+        if (f3_valid_reg) begin
+            f4_slot_reg     <= f3_slot_reg;
+            f4_class_reg    <= f3_class;
+            f4_load_reg     <= f3_load_reg;
+            f4_pend_reg     <= (f3_policy == `STL_POLICY_LL) ? (f3_pend >> tree_pend_shift) :
+                                                               {`STL_PEND_W{1'b0}};
+            f4_weight_reg   <= f3_parity ? f3_weight1_reg : f3_weight0_reg;
+            f4_weighted_reg <= (HAS_WEIGHT != 0) && f3_weighted;
+            f4_pool_reg     <= f3_inpool_reg ? f3_pool_reg : {POOL_W{1'b0}};
+            f4_inpool_reg   <= f3_inpool_reg;
+            f4_level_reg    <= f3_inpool_reg ? f3_size_log : {`STL_LEVEL_W{1'b0}};
+            f4_sent_reg     <= fwd4 ? sent_wr_data : f3_sent_reg;
+        end
+
+        if (f4_valid_reg) begin
+            f5_slot_reg     <= f4_slot_reg;
+            f5_class_reg    <= f4_class_reg;
+            f5_key_reg      <= f4_key;
+            f5_recip_reg    <= f4_recip;
+            f5_weighted_reg <= f4_weighted_reg;
+            f5_pool_reg     <= f4_pool_reg;
+            f5_inpool_reg   <= f4_inpool_reg;
+            f5_level_reg    <= f4_level_reg;
+            f5_sent_reg     <= fwd5 ? sent_wr_data : f4_sent_reg;
+        end
+
+        if (f5_valid_reg) begin
+            f6_slot_reg  <= f5_slot_reg;
+            f6_entry_reg <= {f5_class_reg, f5_key, f5_pool_reg, f5_inpool_reg, f5_level_reg};
+            f6_sent_reg  <= fwd6 ? sent_wr_data : f5_sent_reg;
+        end
+    end
+
+    // ========================================================================
+    // Tree update port
+    // ========================================================================
+    always @(posedge clk) begin
+        if (rst) begin
+            tree_upd_valid <= 1'b0;
+        end else begin
+            tree_upd_valid <= f6_send;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (f6_send) begin
+            tree_upd_slot    <= f6_slot_reg;
+            tree_upd_value   <= f6_entry_reg[SENT_W-1 -: `STL_TVAL_W];
+            tree_upd_pool    <= f6_entry_reg[`STL_LEVEL_W + 1 +: POOL_W];
+            tree_upd_root_en <= f6_entry_reg[`STL_LEVEL_W];
+            tree_upd_level   <= f6_entry_reg[`STL_LEVEL_W-1:0];
+        end
+    end
+
+endmodule
