@@ -1,0 +1,24 @@
+// ============================================================================
+// bind_stl_p2c.sv : binds the sampler checker into every sampler
+// ============================================================================
+
+bind stl_p2c stl_p2c_chk #(
+    .HAS_TREE (HAS_TREE),
+    .SLOT_W   (SLOT_W)
+) u_p2c_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .in_valid       (in_valid),
+    .in_ctx         (in_ctx),
+    .in_need_sel    (in_need_sel),
+    .sample_start   (sample_start),
+    .list_rd_en     (list_rd_en),
+    .state_rd_en    (state_rd_en),
+    .up_map0        (up_map0),
+    .up_map1        (up_map1),
+    .out_valid      (out_valid),
+    .out_ctx        (out_ctx),
+    .out_need_sel   (out_need_sel),
+    .out_sel_status (out_sel_status),
+    .out_sel_slot   (out_sel_slot)
+);

@@ -1,0 +1,138 @@
+// ============================================================================
+// stl_p2c_chk.sv : assertions of the sampler
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_p2c_chk #(
+    parameter HAS_TREE = `STL_DEF_HAS_TREE,
+    parameter SLOT_W   = `STL_DEF_SLOT_W
+) (
+    input  logic                     clk,
+    input  logic                     rst,
+    input  logic                     in_valid,
+    input  logic [`STL_CTX_W-1:0]    in_ctx,
+    input  logic                     in_need_sel,
+    input  logic                     sample_start,
+    input  logic [`STL_BANKS-1:0]    list_rd_en,
+    input  logic [`STL_BANKS-1:0]    state_rd_en,
+    input  logic [(1<<SLOT_W)-1:0]   up_map0,
+    input  logic [(1<<SLOT_W)-1:0]   up_map1,
+    input  logic                     out_valid,
+    input  logic [`STL_CTX_W-1:0]    out_ctx,
+    input  logic                     out_need_sel,
+    input  logic [2:0]               out_sel_status,
+    input  logic [SLOT_W-1:0]        out_sel_slot
+);
+
+    localparam int STAGES = 8;
+
+    // ------------------------------------------------------------------------
+    // Lookups in flight
+    // ------------------------------------------------------------------------
+    typedef struct packed {
+        logic                  valid;
+        logic                  need;
+        logic [`STL_CTX_W-1:0] ctx;
+    } lookup_t;
+
+    lookup_t flight [STAGES];
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            for (int j = 0; j < STAGES; j++) begin
+                flight[j].valid <= 1'b0;
+                flight[j].need  <= 1'b0;
+            end
+        end else begin
+            flight[0] <= '{valid: in_valid, need: in_valid && in_need_sel, ctx: in_ctx};
+            for (int j = 1; j < STAGES; j++) begin
+                flight[j] <= flight[j-1];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Fields of the lookup reading the lists and of the one leaving
+    // ------------------------------------------------------------------------
+    logic [`STL_BANKS*`STL_LEN_W-1:0] lens;
+    logic [1:0]                       dsel;
+    logic [`STL_EPOCH_W-1:0]          epoch;
+    logic [`STL_SLOT_MAX_W-1:0]       base;
+    logic [3:0]                       size_log;
+    logic [12:0]                      upcnt;
+    logic                             policy;
+    logic [`STL_BANKS-1:0]            nonempty;
+    logic                             in_pool;
+    logic                             member_up;
+    logic                             member_status;
+
+    always_comb begin
+        lens     = flight[0].ctx[`STL_CTX_LENS];
+        dsel     = flight[0].ctx[`STL_CTX_DSEL];
+        epoch    = out_ctx[`STL_CTX_EPOCH];
+        base     = out_ctx[`STL_CTX_BASE];
+        size_log = out_ctx[`STL_CTX_SIZE_LOG];
+        upcnt    = out_ctx[`STL_CTX_UPCNT];
+        policy   = out_ctx[`STL_CTX_POLICY];
+        for (int b = 0; b < `STL_BANKS; b++) begin
+            nonempty[b] = lens[b*`STL_LEN_W +: `STL_LEN_W] != '0;
+        end
+        in_pool       = ((`STL_SLOT_MAX_W'(out_sel_slot) ^ base) >> size_log) == '0;
+        member_up     = epoch[0] ? up_map1[out_sel_slot] : up_map0[out_sel_slot];
+        member_status = out_sel_status inside {`STL_STS_P2C, `STL_STS_ROOT, `STL_STS_FALLBACK};
+    end
+
+    // ------------------------------------------------------------------------
+    // Properties
+    // ------------------------------------------------------------------------
+    sample_start_is_need: assert property (@(posedge clk)
+        sample_start == (in_valid && in_need_sel));
+
+    fixed_latency: assert property (@(posedge clk) disable iff (rst)
+        out_valid == flight[STAGES-1].valid &&
+        (!out_valid || (out_ctx == flight[STAGES-1].ctx && out_need_sel == flight[STAGES-1].need)));
+
+    lists_read_for_selection: assert property (@(posedge clk) disable iff (rst)
+        list_rd_en != '0 |-> flight[0].need);
+
+    lists_read_non_empty: assert property (@(posedge clk) disable iff (rst)
+        (list_rd_en & ~nonempty) == '0);
+
+    at_most_d_reads: assert property (@(posedge clk) disable iff (rst)
+        $countones(list_rd_en) <= (2 << dsel));
+
+    state_read_follows_list: assert property (@(posedge clk) disable iff (rst)
+        state_rd_en == $past(list_rd_en));
+
+    status_known: assert property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel |->
+        out_sel_status inside {`STL_STS_P2C, `STL_STS_ROOT, `STL_STS_FALLBACK, `STL_STS_EMPTY});
+
+    empty_pool_is_empty: assert property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel && upcnt == '0 |-> out_sel_status == `STL_STS_EMPTY);
+
+    member_in_pool_and_up: assert property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel && member_status |-> in_pool && member_up);
+
+    sampler_only_in_p2c_pools: assert property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel && out_sel_status == `STL_STS_P2C |-> policy == `STL_POLICY_P2C);
+
+    no_root_without_tree: assert property (@(posedge clk) disable iff (rst)
+        HAS_TREE == 0 && out_valid && out_need_sel |-> out_sel_status != `STL_STS_ROOT);
+
+    // ------------------------------------------------------------------------
+    // Coverage
+    // ------------------------------------------------------------------------
+    sampled_p2c: cover property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel && out_sel_status == `STL_STS_P2C);
+
+    took_root: cover property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel && out_sel_status == `STL_STS_ROOT);
+
+    took_ring: cover property (@(posedge clk) disable iff (rst)
+        out_valid && out_need_sel && out_sel_status == `STL_STS_FALLBACK);
+
+    eight_candidates: cover property (@(posedge clk) disable iff (rst)
+        list_rd_en == '1);
+
+endmodule
