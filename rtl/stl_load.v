@@ -4,10 +4,10 @@
 `include "stl_defs.vh"
 
 module stl_load #(
-    parameter HAS_TREE   = 1,
-    parameter HAS_WEIGHT = 1,
-    parameter SLOT_W     = 12,
-    parameter POOL_W     = 8
+    parameter HAS_TREE   = `STL_DEF_HAS_TREE,
+    parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    parameter SLOT_W     = `STL_DEF_SLOT_W,
+    parameter POOL_W     = `STL_DEF_POOL_W
 ) (
     input  wire                                clk,
     input  wire                                rst,

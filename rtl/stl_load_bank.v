@@ -4,8 +4,8 @@
 `include "stl_defs.vh"
 
 module stl_load_bank #(
-    parameter HAS_WEIGHT = 1,
-    parameter ROW_W      = 9
+    parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    parameter ROW_W      = `STL_DEF_SLOT_W - `STL_BANK_W
 ) (
     input  wire                        clk,
 

@@ -4,10 +4,10 @@
 `include "stl_defs.vh"
 
 module stl_load_feeder #(
-    parameter HAS_WEIGHT = 1,
-    parameter SLOT_W     = 12,
-    parameter POOL_W     = 8,
-    parameter INIT_W     = 12
+    parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    parameter SLOT_W     = `STL_DEF_SLOT_W,
+    parameter POOL_W     = `STL_DEF_POOL_W,
+    parameter INIT_W     = `STL_DEF_SLOT_W
 ) (
     input  wire                        clk,
     input  wire                        rst,

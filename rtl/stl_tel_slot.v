@@ -4,8 +4,8 @@
 `include "stl_defs.vh"
 
 module stl_tel_slot #(
-    parameter SLOT_W = 12,
-    parameter POOL_W = 8
+    parameter SLOT_W = `STL_DEF_SLOT_W,
+    parameter POOL_W = `STL_DEF_POOL_W
 ) (
     input  wire                          clk,
     input  wire                          rst,
