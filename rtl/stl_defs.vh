@@ -235,6 +235,8 @@
 `define STL_CFGL_ROW        12:0
 
 `define STL_CFGR_ENTRY_W    13
+`define STL_CFGR_VALID      12
+`define STL_CFGR_SLOT       11:0
 
 `define STL_CFGT_POOL       7:0
 `define STL_CFGT_ASSIGNED   8
