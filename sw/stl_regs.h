@@ -1,0 +1,212 @@
+/* ============================================================================
+ * stl_regs.h : Stilton-LB registers, commands and error codes
+ * ============================================================================
+ */
+#ifndef STL_REGS_H
+#define STL_REGS_H
+
+/* ----------------------------------------------------------------------------
+ * Register offsets (bytes)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_REG_ID              0x000u
+#define STL_REG_BUILD           0x004u
+#define STL_REG_STATUS          0x008u
+#define STL_REG_CMD_LO          0x00Cu
+#define STL_REG_CMD_HI          0x010u
+#define STL_REG_ERR_INFO        0x014u
+#define STL_REG_ERR_COUNT       0x018u
+#define STL_REG_ERR_CLEAR       0x01Cu
+#define STL_REG_DONE_COUNT      0x020u
+#define STL_REG_ERR_CMD_LO      0x024u
+#define STL_REG_ERR_CMD_HI      0x028u
+#define STL_REG_TICK_PERIOD     0x040u
+#define STL_REG_IDLE_TMO        0x044u
+#define STL_REG_CLOSE_TMO       0x048u
+#define STL_REG_SCAN_INTVL      0x04Cu
+#define STL_REG_TEL_SCALE       0x050u
+#define STL_REG_PEND_SHIFT      0x054u
+#define STL_REG_TPEND_SHIFT     0x058u
+#define STL_REG_STALE_RATE      0x05Cu
+#define STL_REG_EVENT_MASK      0x060u
+#define STL_REG_ECC_INJECT      0x064u
+#define STL_REG_GCNT_BASE       0x080u
+#define STL_REG_GCNT(index)     (STL_REG_GCNT_BASE + 4u * (unsigned)(index))
+#define STL_REG_CNT_SELECT      0x0C0u
+#define STL_REG_CNT_DATA        0x0C4u
+#define STL_REG_SNAP_COUNT      0x0C8u
+#define STL_REG_SCAN_PASSES     0x0CCu
+#define STL_REG_TICK            0x0D0u
+
+/* ----------------------------------------------------------------------------
+ * Reset values
+ * ----------------------------------------------------------------------------
+ */
+#define STL_ID_VALUE            0x53544C42u
+#define STL_RST_TICK_PERIOD     0x00010000u
+#define STL_RST_IDLE_TMO        0x40u
+#define STL_RST_CLOSE_TMO       0x02u
+#define STL_RST_SCAN_INTVL      0x0010u
+#define STL_RST_TEL_SCALE       0x0u
+#define STL_RST_PEND_SHIFT      0x8u
+#define STL_RST_TPEND_SHIFT     0x2u
+#define STL_RST_STALE_RATE      0x0010u
+#define STL_RST_EVENT_MASK      0x3Eu
+
+/* ----------------------------------------------------------------------------
+ * Register fields
+ * ----------------------------------------------------------------------------
+ */
+#define STL_BUILD_HAS_TREE_SHIFT        0
+#define STL_BUILD_HAS_TREE_MASK         0x00000001u
+#define STL_BUILD_HAS_WEIGHT_SHIFT      1
+#define STL_BUILD_HAS_WEIGHT_MASK       0x00000002u
+#define STL_BUILD_HAS_ECC_SHIFT         2
+#define STL_BUILD_HAS_ECC_MASK          0x00000004u
+#define STL_BUILD_HAS_FTAB_SHIFT        3
+#define STL_BUILD_HAS_FTAB_MASK         0x00000008u
+#define STL_BUILD_SLOT_W_SHIFT          8
+#define STL_BUILD_SLOT_W_MASK           0x00000F00u
+#define STL_BUILD_BKT_W_SHIFT           16
+#define STL_BUILD_BKT_W_MASK            0x000F0000u
+#define STL_BUILD_POOL_W_SHIFT          24
+#define STL_BUILD_POOL_W_MASK           0x0F000000u
+
+#define STL_STATUS_INIT_DONE_SHIFT      0
+#define STL_STATUS_INIT_DONE_MASK       0x00000001u
+#define STL_STATUS_BUSY_SHIFT           1
+#define STL_STATUS_BUSY_MASK            0x00000002u
+#define STL_STATUS_QUEUE_FULL_SHIFT     2
+#define STL_STATUS_QUEUE_FULL_MASK      0x00000004u
+#define STL_STATUS_QUEUE_LEVEL_SHIFT    8
+#define STL_STATUS_QUEUE_LEVEL_MASK     0x00001F00u
+
+#define STL_ERR_INFO_CODE_SHIFT         0
+#define STL_ERR_INFO_CODE_MASK          0x000000FFu
+#define STL_ERR_INFO_OPCODE_SHIFT       8
+#define STL_ERR_INFO_OPCODE_MASK        0x00000F00u
+#define STL_ERR_INFO_VALID_SHIFT        31
+#define STL_ERR_INFO_VALID_MASK         0x80000000u
+
+#define STL_ECC_INJECT_ARM_SHIFT        0
+#define STL_ECC_INJECT_ARM_MASK         0x00000001u
+#define STL_ECC_INJECT_BIT_A_SHIFT      8
+#define STL_ECC_INJECT_BIT_A_MASK       0x00007F00u
+#define STL_ECC_INJECT_BIT_B_SHIFT      16
+#define STL_ECC_INJECT_BIT_B_MASK       0x007F0000u
+#define STL_ECC_INJECT_DOUBLE_SHIFT     24
+#define STL_ECC_INJECT_DOUBLE_MASK      0x01000000u
+
+#define STL_CNT_SELECT_INDEX_SHIFT      0
+#define STL_CNT_SELECT_INDEX_MASK       0x00000FFFu
+#define STL_CNT_SELECT_GROUP_SHIFT      12
+#define STL_CNT_SELECT_GROUP_MASK       0x0000F000u
+
+/* ----------------------------------------------------------------------------
+ * Commands (CMD_HI:CMD_LO)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_CMD_OPCODE_SHIFT            60
+#define STL_CMD_OPCODE_MASK             0xF000000000000000ull
+
+#define STL_OP_POOL_SET                 1u
+#define STL_OP_MEMBER_ADD               2u
+#define STL_OP_MEMBER_DRAIN             3u
+#define STL_OP_MEMBER_DOWN              4u
+#define STL_OP_EPOCH_COMMIT             5u
+#define STL_OP_SNAPSHOT                 6u
+
+#define STL_POOL_SET_POOL_SHIFT         0
+#define STL_POOL_SET_POOL_MASK          0x00000000000000FFull
+#define STL_POOL_SET_BASE_SHIFT         8
+#define STL_POOL_SET_BASE_MASK          0x00000000000FFF00ull
+#define STL_POOL_SET_SIZE_LOG_SHIFT     20
+#define STL_POOL_SET_SIZE_LOG_MASK      0x0000000000F00000ull
+#define STL_POOL_SET_POLICY_SHIFT       24
+#define STL_POOL_SET_POLICY_MASK        0x0000000001000000ull
+#define STL_POOL_SET_D_SHIFT            25
+#define STL_POOL_SET_D_MASK             0x0000000006000000ull
+#define STL_POOL_SET_WEIGHTED_SHIFT     27
+#define STL_POOL_SET_WEIGHTED_MASK      0x0000000008000000ull
+#define STL_POOL_SET_ALPHA_SHIFT        28
+#define STL_POOL_SET_ALPHA_MASK         0x00000000F0000000ull
+#define STL_POOL_SET_HYST_SHIFT         32
+#define STL_POOL_SET_HYST_MASK          0x0000000F00000000ull
+#define STL_POOL_SET_STALE_SHIFT        36
+#define STL_POOL_SET_STALE_MASK         0x000FFFF000000000ull
+
+#define STL_MEMBER_ADD_SLOT_SHIFT       0
+#define STL_MEMBER_ADD_SLOT_MASK        0x0000000000000FFFull
+#define STL_MEMBER_ADD_POOL_SHIFT       12
+#define STL_MEMBER_ADD_POOL_MASK        0x00000000000FF000ull
+#define STL_MEMBER_ADD_WEIGHT_SHIFT     20
+#define STL_MEMBER_ADD_WEIGHT_MASK      0x000000000FF00000ull
+#define STL_MEMBER_ADD_SOURCE_SHIFT     28
+#define STL_MEMBER_ADD_SOURCE_MASK      0x000000FFF0000000ull
+#define STL_MEMBER_ADD_SOURCE_VALID_SHIFT 40
+#define STL_MEMBER_ADD_SOURCE_VALID_MASK  0x0000010000000000ull
+
+#define STL_MEMBER_DRAIN_SLOT_SHIFT     0
+#define STL_MEMBER_DRAIN_SLOT_MASK      0x0000000000000FFFull
+#define STL_MEMBER_DOWN_SLOT_SHIFT      0
+#define STL_MEMBER_DOWN_SLOT_MASK       0x0000000000000FFFull
+#define STL_EPOCH_COMMIT_POOL_SHIFT     0
+#define STL_EPOCH_COMMIT_POOL_MASK      0x00000000000000FFull
+
+#define STL_POLICY_P2C                  0u
+#define STL_POLICY_LEAST_LOADED         1u
+#define STL_D_2                         0u
+#define STL_D_4                         1u
+#define STL_D_8                         2u
+
+/* ----------------------------------------------------------------------------
+ * Error codes (ERR_INFO.CODE)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_ERR_OPCODE                  1u
+#define STL_ERR_POOL                    2u
+#define STL_ERR_ALIGN                   3u
+#define STL_ERR_OVERLAP                 4u
+#define STL_ERR_UNSUPPORTED             5u
+#define STL_ERR_SLOT_RANGE              6u
+#define STL_ERR_WEIGHT                  7u
+#define STL_ERR_SOURCE_FULL             8u
+#define STL_ERR_NOT_MEMBER              9u
+#define STL_ERR_RETIRING                10u
+#define STL_ERR_EXISTS                  11u
+
+/* ----------------------------------------------------------------------------
+ * Global counters (GCNT index)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_GCNT_INSERTED               0u
+#define STL_GCNT_LIVE                   1u
+#define STL_GCNT_AGED                   2u
+#define STL_GCNT_CLOSED                 3u
+#define STL_GCNT_RESET                  4u
+#define STL_GCNT_EVICTED                5u
+#define STL_GCNT_ECC_LOST               6u
+#define STL_GCNT_ECC_CORR               7u
+#define STL_GCNT_PURGED                 8u
+#define STL_GCNT_TEL_ACCEPT             9u
+#define STL_GCNT_TEL_OLD                10u
+#define STL_GCNT_TEL_UNMAPPED           11u
+#define STL_GCNT_EVENT_DROP             12u
+#define STL_GCNT_LOOKUPS                13u
+#define STL_GCNT_DECISIONS              14u
+#define STL_GCNT_SCAN_OPS               15u
+
+/* ----------------------------------------------------------------------------
+ * Snapshot counter groups (CNT_SELECT.GROUP)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_CNT_SLOT_DEC                0u
+#define STL_CNT_SLOT_NEW                1u
+#define STL_CNT_POOL_LOOKUP             2u
+#define STL_CNT_POOL_HIT                3u
+#define STL_CNT_POOL_NEW                4u
+#define STL_CNT_POOL_REHOME             5u
+#define STL_CNT_POOL_FALLBK             6u
+#define STL_CNT_POOL_EMPTY              7u
+
+#endif
