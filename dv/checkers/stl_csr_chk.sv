@@ -1,0 +1,161 @@
+// ============================================================================
+// stl_csr_chk.sv : assertions of the register port and configuration bus
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_csr_chk #(
+    parameter int SLOT_W = 12,
+    parameter int POOL_W = 8
+) (
+    input  logic                        clk,
+    input  logic                        rst,
+    input  logic                        s_axil_awvalid,
+    input  logic                        s_axil_awready,
+    input  logic [`STL_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                        s_axil_wvalid,
+    input  logic                        s_axil_wready,
+    input  logic                        s_axil_bvalid,
+    input  logic                        s_axil_bready,
+    input  logic [1:0]                  s_axil_bresp,
+    input  logic                        s_axil_arvalid,
+    input  logic                        s_axil_arready,
+    input  logic                        s_axil_rvalid,
+    input  logic                        s_axil_rready,
+    input  logic [31:0]                 s_axil_rdata,
+    input  logic [1:0]                  s_axil_rresp,
+    input  logic                        init_done,
+    input  logic                        csr_init_done,
+    input  logic [4:0]                  queue_level,
+    input  logic                        cmd_pop,
+    input  logic                        engine_busy,
+    input  logic                        cfg_valid,
+    input  logic [`STL_CFG_KIND_W-1:0]  cfg_kind,
+    input  logic [`STL_CFG_ADDR_W-1:0]  cfg_addr,
+    input  logic [`STL_CFG_DATA_W-1:0]  cfg_data
+);
+
+    localparam int N_SLOTS = 1 << SLOT_W;
+    localparam int N_POOLS = 1 << POOL_W;
+    localparam int ROWS    = N_SLOTS / `STL_BANKS;
+
+    // ------------------------------------------------------------------------
+    // Outstanding transfers
+    // ------------------------------------------------------------------------
+    int unsigned aw_taken;
+    int unsigned w_taken;
+    int unsigned b_sent;
+    int unsigned ar_taken;
+    int unsigned r_sent;
+    logic        cmd_hi_write;
+    logic [7:0]  last_epoch [N_POOLS];
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            aw_taken <= 0;
+            w_taken  <= 0;
+            b_sent   <= 0;
+            ar_taken <= 0;
+            r_sent   <= 0;
+            for (int p = 0; p < N_POOLS; p++) begin
+                last_epoch[p] <= 8'd0;
+            end
+        end else begin
+            aw_taken <= aw_taken + (s_axil_awvalid && s_axil_awready);
+            w_taken  <= w_taken + (s_axil_wvalid && s_axil_wready);
+            b_sent   <= b_sent + (s_axil_bvalid && s_axil_bready);
+            ar_taken <= ar_taken + (s_axil_arvalid && s_axil_arready);
+            r_sent   <= r_sent + (s_axil_rvalid && s_axil_rready);
+            if (cfg_valid && (cfg_kind == `STL_CFG_DESC)) begin
+                last_epoch[cfg_addr[POOL_W-1:0]] <= cfg_data[`STL_DESC_EPOCH];
+            end
+        end
+        if (s_axil_awvalid && s_axil_awready) begin
+            cmd_hi_write <= ({s_axil_awaddr[`STL_AXIL_ADDR_W-1:2], 2'b00} == `STL_REG_CMD_HI);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // AXI4-Lite slave
+    // ------------------------------------------------------------------------
+    quiet_in_reset: assert property (@(posedge clk)
+        rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                !s_axil_bvalid && !s_axil_rvalid);
+
+    response_held: assert property (@(posedge clk) disable iff (rst)
+        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+
+    read_data_held: assert property (@(posedge clk) disable iff (rst)
+        s_axil_rvalid && !s_axil_rready |=>
+            s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
+
+    response_after_write: assert property (@(posedge clk) disable iff (rst)
+        s_axil_bvalid |-> (aw_taken > b_sent) && (w_taken > b_sent));
+
+    data_after_read: assert property (@(posedge clk) disable iff (rst)
+        s_axil_rvalid |-> ar_taken > r_sent);
+
+    one_write_outstanding: assert property (@(posedge clk) disable iff (rst)
+        aw_taken <= b_sent + 2 && w_taken <= b_sent + 2);
+
+    reads_okay: assert property (@(posedge clk) disable iff (rst)
+        s_axil_rvalid |-> s_axil_rresp == 2'b00);
+
+    slverr_only_for_full_queue: assert property (@(posedge clk) disable iff (rst)
+        s_axil_bvalid && s_axil_bresp != 2'b00 |-> s_axil_bresp == 2'b10 && cmd_hi_write);
+
+    // ------------------------------------------------------------------------
+    // Command queue and engine
+    // ------------------------------------------------------------------------
+    queue_bounded: assert property (@(posedge clk) disable iff (rst)
+        queue_level <= 5'd16);
+
+    commands_wait_for_init: assert property (@(posedge clk) disable iff (rst)
+        cmd_pop |-> init_done);
+
+    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+        csr_init_done |=> csr_init_done);
+
+    // ------------------------------------------------------------------------
+    // Configuration bus
+    // ------------------------------------------------------------------------
+    bus_quiet_in_reset: assert property (@(posedge clk)
+        rst || !init_done |-> !cfg_valid);
+
+    bus_only_for_commands: assert property (@(posedge clk) disable iff (rst)
+        cfg_valid |-> $past(engine_busy));
+
+    bus_kind_known: assert property (@(posedge clk) disable iff (rst)
+        cfg_valid |-> cfg_kind inside {`STL_CFG_DESC, `STL_CFG_SLOT, `STL_CFG_LIST,
+                                       `STL_CFG_SRC, `STL_CFG_TSLOT, `STL_CFG_DIRTY});
+
+    bus_slot_in_range: assert property (@(posedge clk) disable iff (rst)
+        cfg_valid && cfg_kind inside {`STL_CFG_SLOT, `STL_CFG_TSLOT, `STL_CFG_DIRTY} |->
+            cfg_addr < N_SLOTS);
+
+    bus_row_in_range: assert property (@(posedge clk) disable iff (rst)
+        cfg_valid && cfg_kind == `STL_CFG_LIST |->
+            cfg_addr[`STL_CFGL_ROW] < ROWS && cfg_data[`STL_CFG_DATA_W-1:SLOT_W-3] == '0);
+
+    bus_pool_in_range: assert property (@(posedge clk) disable iff (rst)
+        cfg_valid && cfg_kind == `STL_CFG_DESC |-> cfg_addr < N_POOLS);
+
+    // Each commit moves the pool to the next epoch, skipping zero
+    epoch_advances: assert property (@(posedge clk) disable iff (rst)
+        cfg_valid && cfg_kind == `STL_CFG_DESC |->
+            cfg_data[`STL_DESC_VALID] &&
+            cfg_data[`STL_DESC_EPOCH] == ((last_epoch[cfg_addr[POOL_W-1:0]] == 8'd255) ? 8'd1 :
+                                          last_epoch[cfg_addr[POOL_W-1:0]] + 8'd1));
+
+    // ------------------------------------------------------------------------
+    // Coverage
+    // ------------------------------------------------------------------------
+    queue_filled: cover property (@(posedge clk) disable iff (rst)
+        queue_level == 5'd16);
+
+    push_refused: cover property (@(posedge clk) disable iff (rst)
+        s_axil_bvalid && s_axil_bresp == 2'b10);
+
+    commit_seen: cover property (@(posedge clk) disable iff (rst)
+        cfg_valid && cfg_kind == `STL_CFG_DESC);
+
+endmodule
