@@ -180,18 +180,11 @@ module stl_csr_engine #(
     wire              op_down     = (op == `STL_OP_MEMBER_DOWN);
     wire              op_commit   = (op == `STL_OP_EPOCH_COMMIT);
     wire              op_snapshot = (op == `STL_OP_SNAPSHOT);
-    wire              op_member   = op_add || op_drain || op_down;
 
     wire [7:0]        pool_field  = op_add ? cmd_reg[`STL_MA_POOL] : cmd_reg[`STL_PS_POOL];
-    wire [11:0]       slot_field  = cmd_reg[`STL_MA_SLOT];
-    wire              pool_high   = ({24'd0, pool_field} >= (1 << POOL_W));
-    wire              slot_high   = ({20'd0, slot_field} >= (1 << SLOT_W));
     wire [POOL_W-1:0] cmd_pool    = pool_field[POOL_W-1:0];
-    wire [SLOT_W-1:0] cmd_slot    = slot_field[SLOT_W-1:0];
-
-    wire [11:0]       ps_base_field = cmd_reg[`STL_PS_BASE];
-    wire              ps_base_high  = ({20'd0, ps_base_field} >= (1 << SLOT_W));
-    wire [SLOT_W-1:0] ps_base     = ps_base_field[SLOT_W-1:0];
+    wire [SLOT_W-1:0] cmd_slot    = cmd_reg[SLOT_W-1:0];
+    wire [SLOT_W-1:0] ps_base     = cmd_reg[8 +: SLOT_W];
     wire [3:0]        ps_size     = cmd_reg[`STL_PS_SIZE_LOG];
     wire [PP_W-1:0]   ps_params   = cmd_reg[51:24];
 
@@ -371,62 +364,31 @@ module stl_csr_engine #(
     // ------------------------------------------------------------------------
     // Checks
     // ------------------------------------------------------------------------
-    reg        bad_opcode_reg;
-    reg        bad_pool_reg;
-    reg        bad_align_reg;
-    reg        bad_unsupported_reg;
-    reg        bad_slot_reg;
-    reg        bad_weight_reg;
-    reg        bad_source_reg;
-    reg        bad_member_reg;
-    reg        down_unfolded_reg;
-    reg        bad_exists_reg;
-    reg [31:0] passes_since_reg;
+    wire [7:0] check_code;
 
-    wire [31:0] retire_stamp = rec_stp ? owner_stamp_reg : rec_stamp;
-
-    always @(posedge clk) begin
-        if (state_reg == S_CHECK) begin
-            bad_opcode_reg      <= (op == 4'd0) || (op > `STL_OP_SNAPSHOT);
-            bad_pool_reg        <= (op_pool_set || op_add || op_commit) && pool_high ||
-                                   op_commit && !range_set;
-            bad_align_reg       <= op_pool_set &&
-                                   (({28'd0, ps_size} > SLOT_W) || ps_base_high ||
-                                    ((ps_base & size_mask(ps_size)) != {SLOT_W{1'b0}}));
-            bad_unsupported_reg <= op_pool_set &&
-                                   ((cmd_reg[`STL_PS_POLICY] == `STL_POLICY_LL) && (HAS_TREE == 0) ||
-                                    cmd_reg[`STL_PS_WEIGHTED] && (HAS_WEIGHT == 0) ||
-                                    (cmd_reg[`STL_PS_DSEL] == 2'd3) ||
-                                    cmd_reg[51]);
-            bad_slot_reg        <= op_member && slot_high ||
-                                   op_add && !(range_set && in_range(cmd_slot, range_base, range_size));
-            bad_weight_reg      <= op_add && (ma_weight == 8'd0);
-            bad_source_reg      <= op_add && ma_src_valid && !src_free;
-            bad_member_reg      <= (op_drain || op_down) &&
-                                   ((rec_admin == `STL_ADMIN_ABSENT) || (rec_admin == `STL_ADMIN_DOWN));
-            down_unfolded_reg   <= (rec_admin == `STL_ADMIN_DOWN) && !rec_stv && !rec_stp;
-            bad_exists_reg      <= op_add &&
-                                   ((rec_admin == `STL_ADMIN_UP) || (rec_admin == `STL_ADMIN_DRAIN));
-            passes_since_reg    <= scan_passes - retire_stamp;
-        end
-    end
-
-    // A slot taken down retires two scan passes after the fold of its commit
-    wire bad_retiring = (HAS_FTAB != 0) && op_add && (rec_admin == `STL_ADMIN_DOWN) &&
-                        (down_unfolded_reg || (passes_since_reg < 32'd2));
-
-    wire [7:0] check_code = bad_opcode_reg      ? `STL_ERR_OPCODE      :
-                            bad_pool_reg        ? `STL_ERR_POOL        :
-                            bad_align_reg       ? `STL_ERR_ALIGN       :
-                            range_overlap && op_pool_set ? `STL_ERR_OVERLAP :
-                            bad_unsupported_reg ? `STL_ERR_UNSUPPORTED :
-                            bad_slot_reg        ? `STL_ERR_SLOT_RANGE  :
-                            bad_weight_reg      ? `STL_ERR_WEIGHT      :
-                            bad_source_reg      ? `STL_ERR_SOURCE_FULL :
-                            bad_member_reg      ? `STL_ERR_NOT_MEMBER  :
-                            bad_retiring        ? `STL_ERR_RETIRING    :
-                            bad_exists_reg      ? `STL_ERR_EXISTS      :
-                                                  `STL_ERR_NONE;
+    stl_csr_check #(
+        .HAS_TREE   (HAS_TREE),
+        .HAS_WEIGHT (HAS_WEIGHT),
+        .HAS_FTAB   (HAS_FTAB),
+        .SLOT_W     (SLOT_W),
+        .POOL_W     (POOL_W)
+    ) u_check (
+        .clk           (clk),
+        .check_en      (state_reg == S_CHECK),
+        .command       (cmd_reg),
+        .slot_admin    (rec_admin),
+        .stamp_valid   (rec_stv),
+        .stamp_pending (rec_stp),
+        .slot_stamp    (rec_stamp),
+        .pool_stamp    (owner_stamp_reg),
+        .scan_passes   (scan_passes),
+        .source_free   (src_free),
+        .range_set     (range_set),
+        .range_base    (range_base),
+        .range_size    (range_size),
+        .range_overlap (range_overlap),
+        .code          (check_code)
+    );
 
     // Member edits go to the copy of the pool's next epoch
     wire [7:0] add_epoch    = epoch_after(pool_rec_reg[PS_EPOCH +: 8]);

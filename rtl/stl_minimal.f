@@ -6,6 +6,7 @@
 rtl/stl_age.v
 rtl/stl_csr.v
 rtl/stl_csr_axil.v
+rtl/stl_csr_check.v
 rtl/stl_csr_engine.v
 rtl/stl_csr_pools.v
 rtl/stl_fifo.v
