@@ -1,0 +1,468 @@
+# ============================================================================
+# test_stl_csr.py : control plane alone against a command model
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+CMD_LO, CMD_HI, STATUS, ERR_INFO, ERR_COUNT, ERR_CLEAR, DONE_COUNT = 0x0C, 0x10, 0x08, 0x14, 0x18, 0x1C, 0x20
+ERR_CMD_LO, ERR_CMD_HI = 0x24, 0x28
+ABSENT, UP, DRAIN, DOWN = 0, 1, 2, 3
+DESC, SLOT, LIST, SRC, TSLOT, DIRTY = 1, 2, 3, 4, 5, 6
+
+
+def pool_set(pool, base, size_log, policy=0, dsel=0, weighted=0, alpha=2, hyst=1, stale=0):
+    return (1 << 60 | stale << 36 | hyst << 32 | alpha << 28 | weighted << 27 | dsel << 25 |
+            policy << 24 | size_log << 20 | base << 8 | pool)
+
+
+def member_add(slot, pool, weight=1, source=None):
+    word = 2 << 60 | weight << 20 | pool << 12 | slot
+    if source is not None:
+        word |= 1 << 40 | source << 28
+    return word
+
+
+def member_drain(slot):
+    return 3 << 60 | slot
+
+
+def member_down(slot):
+    return 4 << 60 | slot
+
+
+def commit(pool):
+    return 5 << 60 | pool
+
+
+# ----------------------------------------------------------------------------
+# Command model written from the specification
+# ----------------------------------------------------------------------------
+
+class Model:
+    def __init__(self, slot_w, pool_w, has_tree, has_weight, has_ftab):
+        self.slot_w, self.pool_w = slot_w, pool_w
+        self.has_tree, self.has_weight, self.has_ftab = has_tree, has_weight, has_ftab
+        self.shadow = {}
+        self.active = {}
+        self.epoch = {}
+        self.admin = {}
+        self.slot_pool = {}
+        self.sources = {}
+        self.slot_source = {}
+        self.down_done = {}
+
+    def in_range(self, slot, rng):
+        base, size = rng
+        return base <= slot < base + (1 << size)
+
+    def check(self, word, passes):
+        op = word >> 60
+        if op == 0 or op >= 7:
+            return 1
+        if op == 1:
+            pool, base, size = word & 0xFF, (word >> 8) & 0xFFF, (word >> 20) & 0xF
+            if pool >= 1 << self.pool_w:
+                return 2
+            if size > self.slot_w or base % (1 << size) or base >= 1 << self.slot_w:
+                return 3
+            for other, rng in self.shadow.items():
+                if other != pool:
+                    lo, hi = rng[0], rng[0] + (1 << rng[1])
+                    if base < hi and lo < base + (1 << size):
+                        return 4
+            policy, dsel = (word >> 24) & 1, (word >> 25) & 3
+            weighted, stale = (word >> 27) & 1, (word >> 36) & 0xFFFF
+            if (policy and not self.has_tree) or (weighted and not self.has_weight) or dsel == 3 or stale > 32767:
+                return 5
+            return 0
+        if op == 5:
+            pool = word & 0xFF
+            if pool >= 1 << self.pool_w or pool not in self.shadow:
+                return 2
+            return 0
+        if op == 6:
+            return 0
+        slot = word & 0xFFF
+        if op == 2:
+            pool, weight = (word >> 12) & 0xFF, (word >> 20) & 0xFF
+            source, has_source = (word >> 28) & 0xFFF, (word >> 40) & 1
+            if pool >= 1 << self.pool_w:
+                return 2
+            if slot >= 1 << self.slot_w or pool not in self.shadow or not self.in_range(slot, self.shadow[pool]):
+                return 6
+            if weight == 0:
+                return 7
+            if has_source and len(self.sources.get(source, [])) == 4:
+                return 8
+            state = self.admin.get(slot, ABSENT)
+            if state == DOWN and self.has_ftab:
+                done = self.down_done.get(slot)
+                if done is None or passes - done < 2:
+                    return 10
+            if state in (UP, DRAIN):
+                return 11
+            return 0
+        if slot >= 1 << self.slot_w:
+            return 6
+        if self.admin.get(slot, ABSENT) in (ABSENT, DOWN):
+            return 9
+        return 0
+
+    def apply(self, word, passes_at_end):
+        op = word >> 60
+        if op == 1:
+            pool = word & 0xFF
+            self.shadow[pool] = ((word >> 8) & 0xFFF, (word >> 20) & 0xF)
+        elif op == 2:
+            slot, pool = word & 0xFFF, (word >> 12) & 0xFF
+            self.admin[slot] = UP
+            self.slot_pool[slot] = pool
+            self.down_done.pop(slot, None)
+            if (word >> 40) & 1:
+                source = (word >> 28) & 0xFFF
+                self.sources.setdefault(source, []).append(slot)
+                self.slot_source[slot] = source
+        elif op == 3:
+            self.admin[word & 0xFFF] = DRAIN
+        elif op == 4:
+            slot = word & 0xFFF
+            self.admin[slot] = DOWN
+            self.down_done[slot] = None
+            source = self.slot_source.pop(slot, None)
+            if source is not None:
+                self.sources[source].remove(slot)
+        elif op == 5:
+            pool = word & 0xFF
+            old = self.active.get(pool)
+            new = self.shadow[pool]
+            if old is not None and old != new:
+                for slot in range(old[0], old[0] + (1 << old[1])):
+                    if not self.in_range(slot, new) and self.slot_pool.get(slot) == pool:
+                        self.admin[slot] = ABSENT
+            self.active[pool] = new
+            epoch = self.epoch.get(pool, 0) + 1
+            self.epoch[pool] = 1 if epoch == 256 else epoch
+            for slot in range(new[0], new[0] + (1 << new[1])):
+                if self.admin.get(slot) == DOWN and self.slot_pool.get(slot) == pool and self.down_done.get(slot, 0) is None:
+                    self.down_done[slot] = passes_at_end
+
+    def members(self, pool):
+        base, size = self.active[pool]
+        return {s: self.admin.get(s, ABSENT) if self.slot_pool.get(s) == pool else ABSENT
+                for s in range(base, base + (1 << size))}
+
+
+# ----------------------------------------------------------------------------
+# Receiver of the configuration bus, as the load and telemetry units keep it
+# ----------------------------------------------------------------------------
+
+class Receiver:
+    def __init__(self):
+        self.admin = [dict(), dict()]
+        self.inpool = {}
+        self.lists = [dict(), dict()]
+        self.desc = {}
+        self.sources = {}
+        self.tslot = {}
+        self.dirty = []
+        self.writes = 0
+
+    def take(self, kind, copy, addr, data):
+        self.writes += 1
+        if kind == DESC:
+            self.desc[addr] = dict(
+                valid=data & 1, epoch=(data >> 1) & 0xFF, base=(data >> 9) & 0xFFF,
+                size=(data >> 21) & 0xF, lens=[(data >> (53 + 10 * j)) & 0x3FF for j in range(8)],
+                upcnt=(data >> 133) & 0x1FFF)
+        elif kind == SLOT:
+            self.admin[copy][addr] = data & 3
+            self.inpool[addr] = ((data >> 19) & 1, (data >> 10) & 0xFF)
+        elif kind == LIST:
+            self.lists[copy][(addr >> 13, addr & 0x1FFF)] = data & 0x1FF
+        elif kind == SRC:
+            entries = [(data >> (13 * i)) & 0x1FFF for i in range(4)]
+            self.sources[addr] = sorted(e & 0xFFF for e in entries if e >> 12)
+        elif kind == TSLOT:
+            self.tslot[addr] = data & 0x1FF
+        elif kind == DIRTY:
+            self.dirty.append(addr)
+
+    def members(self, pool, copy):
+        desc = self.desc[pool]
+        found = set()
+        for bank in range(8):
+            for i in range(desc["lens"][bank]):
+                row = self.lists[copy][(bank, (desc["base"] >> 3) + i)]
+                found.add(row * 8 + bank)
+        return found
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.slot_w = int(dut.SLOT_W.value)
+        self.pool_w = int(dut.POOL_W.value)
+        self.model = Model(self.slot_w, self.pool_w, int(dut.HAS_TREE.value),
+                           int(dut.HAS_WEIGHT.value), int(dut.HAS_FTAB.value))
+        self.rx = Receiver()
+        self.cycle = 0
+        self.pops = []
+        self.dones = []
+        self.passes = 0
+        self.hold_init = False
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst.value):
+                continue
+            if int(dut.cfg_valid.value):
+                self.rx.take(int(dut.cfg_kind.value), int(dut.cfg_copy.value),
+                             int(dut.cfg_addr.value), int(dut.cfg_data.value))
+            if int(dut.u_engine.cmd_pop.value):
+                self.pops.append(self.cycle)
+            if int(dut.u_engine.done_valid.value):
+                self.dones.append(self.cycle)
+
+    async def peers(self):
+        dut = self.dut
+        snap_wait = 0
+        cnt_wait = 0
+        while True:
+            await RisingEdge(dut.clk)
+            dut.snap_done.value = 0
+            dut.cnt_rd_done.value = 0
+            dut.ecc_inject_done.value = 0
+            if snap_wait:
+                snap_wait -= 1
+                dut.snap_done.value = 1 if snap_wait == 0 else 0
+            if cnt_wait:
+                cnt_wait -= 1
+                if cnt_wait == 0:
+                    dut.cnt_rd_done.value = 1
+                    dut.cnt_rd_data.value = 0xC0DE0000 | int(dut.cnt_rd_index.value)
+            if int(dut.snap_req.value):
+                snap_wait = 20
+            if int(dut.cnt_rd_valid.value):
+                cnt_wait = 3
+            dut.init_done.value = int(dut.csr_init_done.value) and not self.hold_init
+            dut.scan_passes.value = self.passes
+
+    async def reset(self):
+        dut = self.dut
+        for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
+                     "tick", "scan_passes", "gcnt_flat"):
+            getattr(dut, name).value = 0
+        dut.rst.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst.value = 0
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.peers())
+
+    async def read(self, addr):
+        return int.from_bytes((await self.axil.read(addr, 4)).data, "little")
+
+    async def write(self, addr, value):
+        resp = await self.axil.write(addr, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(resp.resp)
+
+    async def push(self, word):
+        await self.write(CMD_LO, word & 0xFFFFFFFF)
+        return await self.write(CMD_HI, word >> 32)
+
+    async def run(self, word, expect=None):
+        """Push one command, wait for it and compare its outcome with the model."""
+        code = self.model.check(word, self.passes)
+        if expect is not None:
+            assert code == expect, f"model gives {code} for {word:#x}, test expects {expect}"
+        before = await self.read(DONE_COUNT)
+        errors = await self.read(ERR_COUNT)
+        assert await self.push(word) == 0
+        for _ in range(20000):
+            if await self.read(DONE_COUNT) == before + 1:
+                break
+        else:
+            raise AssertionError(f"command {word:#x} never completed")
+        if code == 0:
+            self.model.apply(word, self.passes)
+            assert await self.read(ERR_COUNT) == errors, f"command {word:#x} failed"
+        else:
+            assert await self.read(ERR_COUNT) == errors + 1, f"command {word:#x} passed, expected {code}"
+            await self.write(ERR_CLEAR, 0)
+            info = await self.read(ERR_INFO)
+            assert info == 0
+        return self.dones[-1] - self.pops[-1]
+
+    async def run_error(self, word, code):
+        await self.write(ERR_CLEAR, 0)
+        before = await self.read(DONE_COUNT)
+        assert self.model.check(word, self.passes) == code
+        await self.push(word)
+        while await self.read(DONE_COUNT) != before + 1:
+            pass
+        info = await self.read(ERR_INFO)
+        assert info == (1 << 31 | (word >> 60) << 8 | code), f"ERR_INFO {info:#x} for {word:#x}, code {code}"
+        assert await self.read(ERR_CMD_LO) == word & 0xFFFFFFFF
+        assert await self.read(ERR_CMD_HI) == word >> 32
+        await self.write(ERR_CLEAR, 0)
+        return self.dones[-1] - self.pops[-1]
+
+    def check_pool(self, pool):
+        expect = self.model.members(pool)
+        desc = self.rx.desc[pool]
+        assert desc["valid"] == 1
+        assert desc["epoch"] == self.model.epoch[pool], (desc["epoch"], self.model.epoch[pool])
+        assert (desc["base"], desc["size"]) == self.model.active[pool]
+        up = {s for s, a in expect.items() if a == UP}
+        copy = desc["epoch"] & 1
+        assert self.rx.members(pool, copy) == up, (self.rx.members(pool, copy), up)
+        assert desc["upcnt"] == len(up)
+        for s, a in expect.items():
+            for c in (0, 1):
+                assert self.rx.admin[c].get(s, ABSENT) == a, f"slot {s} copy {c}: {self.rx.admin[c].get(s)} != {a}"
+            assert self.rx.inpool[s] == (1, pool), f"slot {s} inpool {self.rx.inpool.get(s)}"
+
+
+@cocotb.test()
+async def test_registers(dut):
+    bench = Bench(dut)
+    await bench.reset()
+    assert await bench.read(0x000) == 0x53544C42
+    build = await bench.read(0x004)
+    assert build & 0xF == (int(dut.HAS_TREE.value) | int(dut.HAS_WEIGHT.value) << 1 |
+                           int(dut.HAS_ECC.value) << 2 | int(dut.HAS_FTAB.value) << 3)
+    assert (build >> 8) & 0xF == bench.slot_w
+    for addr, value in ((0x40, 0x10000), (0x44, 0x40), (0x48, 2), (0x4C, 0x10), (0x50, 0),
+                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0x3E), (0x64, 0), (0xFFC, 0)):
+        assert await bench.read(addr) == value, hex(addr)
+    await bench.write(0x44, 0xFFFFFFFF)
+    assert await bench.read(0x44) == 0xFF
+    assert int(dut.idle_timeout.value) == 0xFF
+    await bench.write(0xC0, 0x3005)
+    assert await bench.read(0xC4) == 0xC0DE0005
+    await bench.write(0x64, 1 | 5 << 8 | 9 << 16 | 1 << 24)
+    assert int(dut.ecc_inject_arm.value) == 1
+    dut.gcnt_flat.value = sum((0x1000 + i) << (32 * i) for i in range(16))
+    for i in range(16):
+        assert await bench.read(0x80 + 4 * i) == 0x1000 + i
+    while not (await bench.read(STATUS)) & 1:
+        pass
+    dut._log.info("initialization ended at clock %d", bench.cycle)
+
+
+@cocotb.test()
+async def test_commands(dut):
+    bench = Bench(dut)
+    await bench.reset()
+    while not (await bench.read(STATUS)) & 1:
+        pass
+    times = {}
+
+    def note(name, clocks):
+        times.setdefault(name, []).append(clocks)
+
+    note("POOL_SET", await bench.run(pool_set(1, 16, 4)))
+    for slot in range(16, 24):
+        note("MEMBER_ADD", await bench.run(member_add(slot, 1, weight=slot, source=slot // 3)))
+    note("EPOCH_COMMIT 16", await bench.run(commit(1)))
+    bench.check_pool(1)
+    for source, slots in bench.model.sources.items():
+        assert bench.rx.sources.get(source, []) == sorted(slots), source
+
+    # Errors in the order of the checks
+    note("failed", await bench.run_error(7 << 60, 1))
+    note("failed", await bench.run_error(commit(9), 2))
+    note("failed", await bench.run_error(pool_set(2, 8, 4), 3))
+    note("failed", await bench.run_error(pool_set(2, 0, 6), 4))
+    note("failed", await bench.run_error(pool_set(2, 64, 4, dsel=3), 5))
+    note("failed", await bench.run_error(member_add(40, 1), 6))
+    note("failed", await bench.run_error(member_add(24, 1, weight=0), 7))
+    note("failed", await bench.run_error(member_drain(30), 9))
+    note("failed", await bench.run_error(member_add(17, 1), 11))
+
+    # Source full, then a drain and a down with their commits
+    for slot in (24, 25):
+        await bench.run(member_add(slot, 1, source=100))
+    await bench.run(member_add(26, 1, source=101))
+    await bench.run(member_add(27, 1, source=100))
+    await bench.run(member_add(28, 1, source=100))
+    note("failed", await bench.run_error(member_add(29, 1, source=100), 8))
+    note("MEMBER_DRAIN", await bench.run(member_drain(18)))
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    note("MEMBER_DOWN", await bench.run(member_down(25)))
+    assert bench.rx.sources[100] == [24, 27, 28]
+    if bench.model.has_ftab:
+        note("failed", await bench.run_error(member_add(25, 1), 10))
+        await bench.run(commit(1))
+        bench.check_pool(1)
+        note("failed", await bench.run_error(member_add(25, 1), 10))
+        bench.passes += 1
+        await Timer(20, "ns")
+        note("failed", await bench.run_error(member_add(25, 1), 10))
+        bench.passes += 1
+        await Timer(20, "ns")
+    await bench.run(member_add(25, 1), 0)
+    await bench.run(commit(1))
+    bench.check_pool(1)
+
+    # Range changes: grow, shrink and a move to a disjoint range
+    await bench.run(pool_set(1, 0, 5))
+    await bench.run(member_add(3, 1))
+    note("EPOCH_COMMIT 32 grow", await bench.run(commit(1)))
+    bench.check_pool(1)
+    await bench.run(pool_set(1, 16, 3))
+    note("EPOCH_COMMIT 32 shrink", await bench.run(commit(1)))
+    bench.check_pool(1)
+    assert bench.rx.inpool[3] == (0, 1) and bench.rx.admin[0][3] == ABSENT and bench.rx.admin[1][3] == ABSENT
+    await bench.run(pool_set(1, 64, 3))
+    await bench.run(member_add(65, 1))
+    note("EPOCH_COMMIT 8 move", await bench.run(commit(1)))
+    bench.check_pool(1)
+
+    # A second pool beside the first
+    await bench.run(pool_set(2, 128, 7, weighted=bench.model.has_weight, stale=100))
+    for slot in random.Random(3).sample(range(128, 256), 40):
+        await bench.run(member_add(slot, 2, weight=7))
+    note("EPOCH_COMMIT 128", await bench.run(commit(2)))
+    bench.check_pool(2)
+    bench.check_pool(1)
+
+    note("SNAPSHOT", await bench.run(6 << 60))
+    for name, clocks in times.items():
+        dut._log.info("%-22s %s", name, sorted(set(clocks)))
+    limits = {"POOL_SET": 16, "MEMBER_ADD": 32, "MEMBER_DRAIN": 32, "MEMBER_DOWN": 32, "failed": 16,
+              "EPOCH_COMMIT 16": 4 * 16 + 128, "EPOCH_COMMIT 32 grow": 4 * 32 + 128,
+              "EPOCH_COMMIT 32 shrink": 4 * 32 + 128, "EPOCH_COMMIT 8 move": 4 * 16 + 128,
+              "EPOCH_COMMIT 128": 4 * 128 + 128, "SNAPSHOT": (1 << bench.slot_w) + 128}
+    for name, clocks in times.items():
+        assert max(clocks) <= limits[name], (name, clocks)
+
+
+@cocotb.test()
+async def test_queue_full(dut):
+    bench = Bench(dut)
+    await bench.reset()
+    # Commands wait while initialization runs, so the queue fills
+    bench.hold_init = True
+    responses = []
+    for i in range(18):
+        responses.append(await bench.push(pool_set(i, 16 * i, 4)))
+    assert responses[:16] == [0] * 16 and responses[16:] == [2, 2], responses
+    status = await bench.read(STATUS)
+    assert (status >> 8) & 0x1F == 16 and status & 4 and status & 2
