@@ -170,6 +170,7 @@ class Receiver:
         self.sources = {}
         self.tslot = {}
         self.dirty = []
+        self.epochs = []
         self.writes = 0
 
     def take(self, kind, copy, addr, data):
@@ -179,6 +180,7 @@ class Receiver:
                 valid=data & 1, epoch=(data >> 1) & 0xFF, base=(data >> 9) & 0xFFF,
                 size=(data >> 21) & 0xF, lens=[(data >> (53 + 10 * j)) & 0x3FF for j in range(8)],
                 upcnt=(data >> 133) & 0x1FFF)
+            self.epochs.append((addr, self.desc[addr]["epoch"]))
         elif kind == SLOT:
             self.admin[copy][addr] = data & 3
             self.inpool[addr] = ((data >> 19) & 1, (data >> 10) & 0xFF)
@@ -466,3 +468,32 @@ async def test_queue_full(dut):
     assert responses[:16] == [0] * 16 and responses[16:] == [2, 2], responses
     status = await bench.read(STATUS)
     assert (status >> 8) & 0x1F == 16 and status & 4 and status & 2
+
+
+@cocotb.test()
+async def test_epoch_wrap(dut):
+    """300 commits of one pool, with member edits on both sides of the wrap."""
+    bench = Bench(dut)
+    await bench.reset()
+    while not (await bench.read(STATUS)) & 1:
+        pass
+    await bench.run(pool_set(3, 8, 3))
+    for slot in range(8, 12):
+        await bench.run(member_add(slot, 3))
+    edits = {100: member_drain(9), 254: member_drain(10), 256: member_down(11)}
+    for number in range(1, 301):
+        if number in edits:
+            await bench.run(edits[number])
+        await bench.push(commit(3))
+        bench.model.apply(commit(3), bench.passes)
+        if number % 16 == 0 or number in edits or number + 1 in edits:
+            while (await bench.read(STATUS)) & 2:
+                pass
+            bench.check_pool(3)
+    while (await bench.read(STATUS)) & 2:
+        pass
+    bench.check_pool(3)
+    epochs = [epoch for pool, epoch in bench.rx.epochs if pool == 3]
+    expected = [(n - 1) % 255 + 1 for n in range(1, 301)]
+    assert epochs == expected, "commits must count epochs 1 to 255 and then 1 again"
+    assert await bench.read(ERR_COUNT) == 0
