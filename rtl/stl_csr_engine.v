@@ -47,6 +47,7 @@ module stl_csr_engine #(
     localparam SRC_W       = 4 * SRC_ENTRY_W;
     localparam SRC_ROW_BITS = (1 << SRC_COL_W) * SRC_W;
     localparam SWEEP_W     = (SLOT_W > SRC_ROW_W) ? SLOT_W : SRC_ROW_W;
+    // Clocks from the descriptor write until no lookup of the old epoch is left
     localparam [5:0] FOLD_WAIT = 6'd32;
 
     // Slot record
@@ -125,7 +126,8 @@ module stl_csr_engine #(
         end
     endfunction
 
-    // Epochs count modulo 256 and skip zero
+    // Epochs count modulo 256 and skip zero. Note that 255 and 1 share copy 1,
+    // so member edits made at epoch 255 reach lookups before the commit.
     function [7:0] epoch_after;
         input [7:0] epoch;
         begin
@@ -742,8 +744,8 @@ module stl_csr_engine #(
             end
 
             S_CM_REBUILD: begin
-                // Slots that join the range leave any stale owner behind, and
-                // slots that leave it turn absent.
+                // A slot of the new range that is no member here is taken over
+                // as absent, and a slot that leaves the range turns absent.
                 slot_wr_addr = p2_slot_reg;
                 if (p2_new_reg && !p2_member) begin
                     slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
@@ -756,6 +758,9 @@ module stl_csr_engine #(
             end
 
             S_CM_FOLD: begin
+                // A slot taken down by this commit is only marked here. Its stamp
+                // is the pass count recorded when this fold ends, which the next
+                // fold of the pool copies into the slot.
                 slot_wr_addr = p2_slot_reg;
                 if (p2_new_reg && p2_owned) begin
                     if (p2_rec_reg[SR_STP]) begin
