@@ -18,7 +18,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 DEFAULT_SEED = 1
-DEFAULT_TIMEOUT = 900
+DEFAULT_TIMEOUT = 600
 
 
 # ----------------------------------------------------------------------------
