@@ -67,6 +67,12 @@ ELAB_MACROS = --ours syn/fakeregfile_ports.v --empty-blackboxes
 elab_check  = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
               --threads $(NPROC) $(ELAB_MACROS) -f rtl/stl_$(1).f
 
+# The layout flow refuses arrays over 4,096 bits that are not macros, so the
+# word stage of synthesis is run to find them.
+# $(call elab_memories,BUILD)
+elab_memories = $(GATESYN) --top $(TOP) --stop-after wopt --threads $(NPROC) \
+                $(foreach lib,$(MACRO_LIBS),--lib $(lib)) -f rtl/stl_$(1).f
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
