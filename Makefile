@@ -71,10 +71,13 @@ test:
 # Elaboration checks
 # ----------------------------------------------------------------------------
 elab:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@status=0; \
 	for build in $(BUILDS); do \
-	  echo "== elab $$build"; \
+	  echo "== elab $$build: drivers, loops and latches"; \
 	  $(call elab_check,$$build) || status=1; \
+	  echo "== elab $$build: memories"; \
+	  $(call elab_memories,$$build) || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab FAILED"; fi; \
 	exit $$status
