@@ -122,6 +122,8 @@ class Bench:
         self.log = logging.getLogger("bench")
         self.log.setLevel(logging.INFO)
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for port in ("s_axil", "s_lookup", "s_tel", "m_decision", "m_event"):
+            logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
 
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
         self.lookups = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_lookup"), dut.clk, dut.rst)

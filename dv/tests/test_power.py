@@ -1,0 +1,68 @@
+# ============================================================================
+# test_power.py : enable rates of the sampler, tree and table
+# ============================================================================
+
+import itertools
+
+import cocotb
+
+from env import Bench
+from model import fields as F
+from model.hashes import pack_lookup
+
+
+def flow(pool, number, flags=0):
+    return pack_lookup(pool, 0x0E000000 + number, 0x0A000006, 6000 + number, 443, 6, flags)
+
+
+def every(period):
+    """Pause pattern that lets one transfer through every period clocks."""
+    return itertools.cycle([False] + [True] * (period - 1))
+
+
+# ----------------------------------------------------------------------------
+# Power: enables of the sampler, tree and table write port
+# ----------------------------------------------------------------------------
+
+async def power_run(bench, pool, policy, base, clocks=6000):
+    members = list(range(base, base + 16))
+    await bench.pool(pool, base, 4, members, policy=policy, sources=[0x300 + pool * 4 + slot % 4 for slot in members])
+    known = [flow(pool, number) for number in range(400)]
+    await bench.run_lookups(known)
+    await bench.clocks(bench.model.tree_window)
+
+    dut = bench.dut
+    names = {
+        "sampler": dut.u_p2c.sample_start,
+        "tree": dut.g_tree.u_ttree.update_accept,
+        "table": dut.g_ftab.u_ftab.way_write_any,
+    }
+    for name, handle in names.items():
+        bench.monitor.watch_signal(name, handle)
+    bench.tel.set_pause_generator(every(64))
+    for number in range(clocks // 64):
+        bench.send_telemetry(0x300 + pool * 4 + number % 4, bench.rng.randrange(1 << 14))
+    stream = [bench.rng.choice(known) if bench.rng.random() < 0.95 else flow(pool, 50000 + number)
+              for number in range(clocks)]
+    start = bench.cycle
+    await bench.send_lookups(stream)
+    elapsed = bench.cycle - start
+    rates = {name: bench.monitor.watch_counts[name] / elapsed for name in names}
+    bench.monitor.watch.clear()
+    bench.tel.clear_pause_generator()
+    return rates
+
+
+@cocotb.test()
+async def test_power(dut):
+    bench = Bench(dut, seed=83)
+    build = await bench.start()
+    if not (build.has_tree and build.has_ftab):
+        raise AssertionError("the power test counts the tree and table enables, run it in the default build")
+    failures = []
+    for label, pool, policy, base in (("P2C", 1, 0, 0), ("least-loaded", 2, 1, 64)):
+        rates = await power_run(bench, pool, policy, base)
+        dut._log.info("%s pool: %s", label, ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
+        failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items() if rate > 0.10]
+    assert not failures, "enables above 10%: " + ", ".join(failures)
+    await bench.finish()

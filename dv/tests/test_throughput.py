@@ -1,0 +1,70 @@
+# ============================================================================
+# test_throughput.py : throughput and latency targets
+# ============================================================================
+
+import itertools
+
+import cocotb
+
+from env import Bench
+from model import fields as F
+from model.hashes import pack_lookup
+
+CLOCK_MHZ = 575
+
+
+def flow(pool, number, flags=0):
+    return pack_lookup(pool, 0x0E000000 + number, 0x0A000006, 6000 + number, 443, 6, flags)
+
+
+def every(period):
+    """Pause pattern that lets one transfer through every period clocks."""
+    return itertools.cycle([False] + [True] * (period - 1))
+
+
+# ----------------------------------------------------------------------------
+# Throughput and latency
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_throughput(dut):
+    bench = Bench(dut, seed=81)
+    await bench.start()
+    pool = 1
+    members = list(range(0, 64))
+    sources = [0x100 + slot // 4 for slot in members]
+    await bench.pool(pool, 0, 6, members, sources=sources)
+
+    # One new flow per four lookups, one record per four clocks at a fan-out of four
+    count = 50000
+    known = [flow(pool, number) for number in range(2000)]
+    await bench.run_lookups(known)
+    stream = []
+    for number in range(count):
+        stream.append(flow(pool, 10000 + number) if number % 4 == 0 else bench.rng.choice(known))
+    bench.tel.set_pause_generator(every(4))
+    for number in range(count // 4):
+        bench.send_telemetry(0x100 + number % 16, bench.rng.randrange(1 << 16))
+
+    stalls_before = bench.monitor.lookup_stalls
+    valid_before = bench.monitor.lookup_valid_cycles
+    start = bench.cycle
+    first = len(bench.scoreboard.outcomes)
+    for lookup in stream:
+        bench.send_lookup(lookup)
+    await bench.lookups.wait()
+    clocks = bench.cycle - start
+    await bench.settle()
+    stalls = bench.monitor.lookup_stalls - stalls_before
+    valid = bench.monitor.lookup_valid_cycles - valid_before
+    rate = count / clocks
+    dut._log.info("%d lookups in %d clocks (%.3f per clock, %.0f M/s at %d MHz), %d stalls in %d valid clocks",
+                  count, clocks, rate, rate * CLOCK_MHZ, CLOCK_MHZ, stalls, valid)
+    assert stalls == 0, f"lookup port stalled in {stalls} clocks"
+
+    # Latency, fixed and the same for every status, is checked on each decision
+    statuses = {decision.status for _, _, decision in bench.scoreboard.outcomes[first:]}
+    dut._log.info("latency %d clocks for statuses %s", bench.latency,
+                  sorted(F.STATUS_NAMES[status] for status in statuses))
+    assert bench.latency <= 24
+    await bench.finish()
