@@ -315,7 +315,7 @@ class StlModel:
             desc = PoolDesc(command)
             if pool >= (1 << build.pool_w):
                 return F.ERR_POOL
-            if desc.size_log > build.slot_w or desc.base % desc.size:
+            if desc.size_log > build.slot_w or desc.base % desc.size or desc.base + desc.size > build.slots:
                 return F.ERR_ALIGN
             for other, other_desc in self.shadow_desc.items():
                 if other == pool:
@@ -442,15 +442,14 @@ class StlModel:
         dynamics.stamps.append((cycle, None))
         if (command >> 40) & 1:
             source = (command >> 28) & 0xFFF
-            mapped = self.sources.setdefault(source, [])
-            if not mapped:
-                self.source_last.pop(source, None)
-            mapped.append(slot)
+            self.sources.setdefault(source, []).append(slot)
+            self.source_last.pop(source, None)
 
     def unmap_slot(self, slot):
-        for mapped in self.sources.values():
+        for source, mapped in self.sources.items():
             if slot in mapped:
                 mapped.remove(slot)
+                self.source_last.pop(source, None)
 
     def commit(self, pool, cycle):
         desc = copy.copy(self.shadow_desc[pool])
@@ -470,7 +469,7 @@ class StlModel:
             if shadow.pool == pool and shadow.admin != F.ABSENT:
                 admin[slot] = shadow.admin
                 weight[slot] = shadow.weight
-        value = (previous.value % 255) + 1 if previous else 1
+        value = (previous.value + 1) % 256 if previous else 1
         epoch = Epoch(len(history), value, desc, admin, weight, cycle)
         history.append(epoch)
         return epoch

@@ -136,7 +136,7 @@ async def test_many_commits(dut):
             for _, lookup, decision in records[:-1]:
                 assert decision.member == members[lookup], str(decision)
     epochs = bench.model.epochs[pool]
-    assert epochs[-1].value == (301 - 1) % 255 + 1
+    assert epochs[-1].value == 301 % 256
     await bench.finish()
 
 
