@@ -127,6 +127,8 @@ async def test_no_eligible_member(dut):
     records = await bench.run_lookups(known + fresh)
     for _, _, decision in records[len(known):]:
         assert decision.status == F.EMPTY and decision.member == 0
+    empty_events = [event for event in bench.model.events if event[1] & 0xF == F.EV_POOL_EMPTY]
+    assert len(empty_events) == 1, f"model expects {len(empty_events)} POOL_EMPTY events"
     if build.has_ftab:
         for _, _, decision in records[:len(known)]:
             assert decision.status == F.HIT

@@ -121,6 +121,8 @@ async def test_flow_invariant(dut):
     await bench.write(F.REG_IDLE_TMO, 1)
     await bench.advance_tick(1)
     await bench.run_scanner(2)
+    if bench.build.has_ftab:
+        assert bench.model.gcnt[F.GC_PURGED] > 0 and bench.model.gcnt[F.GC_AGED] > 0
     await bench.finish()
 
 

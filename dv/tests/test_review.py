@@ -44,12 +44,15 @@ async def test_write_then_same_flow(dut):
     victim = 640
     await bench.command(F.cmd_member_down(victim))
     await bench.command(F.cmd_epoch_commit(pool))
+    rehomes = 0
     for distance in range(1, 17):
         lookup = rehomed[distance - 1]
         records = await bench.run_lookups([lookup] + bench.filler(distance - 1) + [lookup])
         first, last = records[0][2], records[-1][2]
         if first.rehome:
+            rehomes += 1
             assert last.hit == 1 and last.member == first.member, f"distance {distance}: {last}"
+    assert rehomes, "no flow of the downed member was rehomed"
 
     # Eviction, then the victim again
     keys = keys_for_buckets(flow(pool, 5000), build.bkt_w, 4000, 4001, count=40)

@@ -1,0 +1,200 @@
+===================================
+Stilton-LB Top-Level Verification
+===================================
+
+1 Testbench
+===========
+
+The top-level tests drive ``stl_top`` through its ports only and compare every
+output with a transaction-level model written from the Stilton-LB Interface
+Specification. The model (``dv/model``) holds the commands and their error
+checks, the shadow and active pool state of every epoch, the flow table with
+exact placement, stash and eviction, SECDED error injection, the decision
+rules, the sampler's candidate banks, the tree root as an argmin, telemetry
+with EWMA, hysteresis and stale marks, events and all counters. Its own unit
+checks (``dv/model/test_model.py``, run with pytest) compare the hashes with
+the published check values of CRC-64/ECMA-182 and CRC-32/POSIX.
+
+The environment (``dv/env``) drives AXI4-Lite with the cocotbext-axi
+``AxiLiteMaster`` and the four streams with ``AxiStreamSource`` and
+``AxiStreamSink``, so backpressure on ``m_decision`` and ``m_event`` comes from
+their pause generators. A monitor samples every port at each clock edge and
+feeds the scoreboard in acceptance order: telemetry ahead of a lookup of the
+same edge, commands at the clock their CMD_HI write started, and each lookup
+once its decision has left. Commands are written by a helper that encodes them
+as in the specification and waits on DONE_COUNT. Every test sets SCAN_INTVL and
+TICK_PERIOD to zero after the initialization sweep, so scan ops and tick moves
+happen only where a test asks for them.
+
+1.1 Checks on every decision
+----------------------------
+
+The scoreboard checks the fields below on every decision.
+
+==================  ==========================================================
+Field               Check
+==================  ==========================================================
+order and seq       one decision per accepted lookup, seq counts from 0
+latency             transferred at the first edge at or after acceptance + L
+                    (and after the previous transfer) with tready high
+epoch               among the epochs possible at acceptance, never decreasing
+pool, flags         exact (hit, rehome, insert, delete, closing, reserved)
+member, status      exact from the table for HIT, otherwise among the possible
+                    winners of 1.2
+events              the model's events in operation order, free within one
+                    operation, with drops matched against EVENT_DROP
+counters            global counters at quiet points, the flow count invariant
+==================  ==========================================================
+
+1.2 Uncertainty
+---------------
+
+The model cannot see internal timing, so it treats a value as uncertain
+between the bounds of the specification and accepts any winner that some
+choice within those bounds allows. A load or pending count is taken over the
+last 40 clocks for the sampler and over 2 x 2^SLOT_W + 392 clocks for the tree.
+A stale mark is certain only from the stale limit plus one full sweep after the
+last stamp. A commit is possible from the start of its CMD_HI write and certain
+once DONE_COUNT has counted it. Within a bank the candidate is any of the
+bank's up members. When every such set has one member the check is exact, and
+the directed tests of the tree and of telemetry are built that way. While the
+scanner runs, an entry that a scan op could remove is taken as removed when the
+decision shows a miss, and a whole pass is applied when the scanner stops.
+
+2 Running
+=========
+
+``make test`` runs every line of ``dv/tests/list.txt``, each module in its own
+simulator run from a random two-state start. Modules that need the tree, the
+flow table or SECDED run in the default build only. ``TEST_FILTER`` selects
+lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
+
+3 Tests
+=======
+
+The top-level tests are listed below with what each checks and what it
+covers. Requirement items are named as in the requirements (corner cases C1
+to C6 in their order there, invariants I1 to I3), review findings as R1 to R8.
+
+==============================  =======  ==============================================  ==============
+Test                            Builds   Checks                                          Covers
+==============================  =======  ==============================================  ==============
+test_smoke                      both     two pools over commands, 1,800 lookups at one   I1, latency
+                                         per clock with hits, misses and NOPOOL, random
+                                         backpressure
+test_sparse_pool                both     5 members in 64 slots never report EMPTY        R4
+test_same_new_key               default  same new key on consecutive clocks, keys that   C1, R2
+                                         share both buckets, FIN and RST right behind
+test_tree_paths_meet            default  a record moves two slots of sibling subtrees    C2, R7
+                                         of one root child, exact root after the bound
+test_no_eligible_member         default  all draining, all down, re-added members, whole C3, I3
+                                         pool stale (FALLBACK), one member fresh again
+test_commit_in_flight           default  four commits during 3,000 lookups               C4
+test_buckets_and_stash_full     default  eight ways and eight stash entries full,        C5
+                                         eviction by age, victim location and RST
+test_ecc_errors                 default  double-bit error on a hit entry (ECC_LOST,      C6
+                                         reselect, counted), single-bit error counted
+                                         on every read
+test_write_then_same_flow       default  FIN, RST, rehome and eviction followed by the   R1
+                                         same flow at distances 1 to 16
+test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes six R3
+                                         ways of one bucket pair
+test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
+                                         takes a member down
+test_root_convergence           default  measured clocks from a record to the root       R7
+test_fin_until_close_timeout    default  closing flows stay on their member until        FIN review
+                                         CLOSE_TMO, then CLOSED
+test_readd_after_down           default  RETIRING until two scan passes, no old flow     retiring review
+                                         returns to the slot
+test_stash_hit_scan_delete      default  stash hits of a down member while scan ops      scan review
+                                         purge, every reselection eligible
+test_descriptor_only_commit     default  range shrink and weighted change move the root  commit review
+test_busy_flows_sampler         default  eight flows at 95% hits, sampler enable < 10%   sampler review
+test_error_codes                both     every error code of 5.3, no effect, ERR_INFO,   commands
+                                         ERR_CMD, ERR_COUNT and ERR_CLEAR
+test_queue_full                 both     SLVERR on a full queue, QUEUE_FULL and          commands
+                                         QUEUE_LEVEL, the refused command has no effect
+test_many_commits               both     300 commits, one member untouched keeps flows   R5
+test_drain_commit_down          both     DRAIN, commit, DOWN, commit with lookups in     R5, I3
+                                         flight
+test_sequence                   both     old, unmapped and wrapped sequence numbers      telemetry
+test_ewma_hysteresis            both     EWMA and hysteresis seen through the winner     telemetry
+test_fan_out                    both     one source on four slots, SOURCE_FULL           telemetry
+test_stale_sweep                both     silent member turns stale, a record clears it   telemetry
+test_stale_pool_fallback        both     whole pool stale, removing one member moves     R4
+                                         only its flows
+test_one_bank_pool              both     one bank at one selection per clock still       bank review
+                                         accepts telemetry and commands
+test_snapshot_counters          both     snapshot counters quiet and while counting      counters
+                                         (frozen bank is one prefix of the decisions)
+test_flow_invariant             both     mixed FIN, RST, rehome, aging and purge, event  I3
+                                         backpressure with drops
+test_reset_mid_traffic          both     reset with lookups, records and commands in     reset
+                                         flight, AXI access in the first clock after
+test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, sweep     reset
+                                         length
+test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
+                                         four clocks, no stall, rate printed             latency
+test_closed_loop                default  32 queues with rates up to 4:1, telemetry 1,000 balance
+                                         clocks late, deepest queue within 2x the mean,
+                                         least-loaded herding printed
+test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
+                                         four, P2C and least-loaded pools, each enable
+                                         at most 10%
+==============================  =======  ==============================================  ==============
+
+4 Cover points
+==============
+
+The cover points below are reached by the tests that name them, and each test
+asserts that its point was reached, except the eviction by age, which is
+checked through the victim of the EVICTED event.
+
+========================================  ==============================================
+Cover point                               Test
+========================================  ==============================================
+HIT directly behind an insert (1 clock)   test_same_new_key
+eviction with ages that differ            test_buckets_and_stash_full
+ECC_LOST and ECC_CORR events              test_ecc_errors
+status ROOT with an exact root            test_tree_paths_meet, test_descriptor_only_commit
+status FALLBACK                           test_no_eligible_member, test_stale_pool_fallback
+status EMPTY and POOL_EMPTY               test_no_eligible_member
+four or more epochs within one stream     test_commit_in_flight
+epoch wrap past 255                       test_many_commits
+SLVERR on CMD_HI                          test_queue_full
+REHOMED at distances 1 to 16              test_write_then_same_flow
+AGED, CLOSED and PURGED                   test_refresh_burst_and_scan,
+                                          test_fin_until_close_timeout, test_flow_invariant
+frozen bank cut inside a stream           test_snapshot_counters
+========================================  ==============================================
+
+5 Status
+========
+
+The model's unit checks pass. The testbench was run against a small stand-in
+of the port list to check its own timing and bus handling. At the time of
+writing ``stl_top`` did not yet elaborate, so no top-level test has run
+against the RTL, and the table of section 3 gives no results yet. With the
+stand-in the testbench itself runs at roughly 500 clocks per second, so the
+longest modules (throughput and closed loop) need a few minutes each.
+
+Not covered yet: age deletion at an exact distance before a packet of the same
+flow (scan op timing is not visible at the ports), scan ops interleaved with a
+packet burst of R3 (the test runs them apart), the syndrome values of ECC
+events (the code-word layout is not specified), and runs from X start.
+
+6 Readings of the specification
+===============================
+
+The model takes the readings below where the specification leaves a choice.
+
+* ``closing`` in a decision is set when this packet carries FIN and the entry
+  is kept (rule 2 or a rehome), and is zero on later packets of a closing flow.
+* A rehome keeps the entry's closing mark unless the packet carries FIN (set)
+  or SYN (cleared).
+* A slot is RETIRING from its MEMBER_DOWN until SCAN_PASSES has advanced by
+  two after the commit that took it down ended.
+* Telemetry uses alpha, hysteresis and the stale limit of the pool's active
+  descriptor.
+* A double-bit injection at positions 20 and 50 is taken not to hit the
+  stored valid bit, so the entry counts as lost.
