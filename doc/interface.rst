@@ -305,7 +305,8 @@ Code  Name          Condition
 1     OPCODE        opcode 0 or 7 to 15
 2     POOL          pool number not below 2^POOL_W, or EPOCH_COMMIT of a pool
                     that has no shadow descriptor
-3     ALIGN         size_log above SLOT_W, or base not a multiple of the size
+3     ALIGN         size_log above SLOT_W, base not a multiple of the size,
+                    or a range that runs past slot 2^SLOT_W - 1
 4     OVERLAP       the range overlaps the shadow range of another pool
 5     UNSUPPORTED   least-loaded policy without the tree, weighted without
                     weighting, d code 3, or stale limit above 32,767
@@ -334,7 +335,8 @@ MEMBER_ADD      32
 MEMBER_DRAIN    32
 MEMBER_DOWN     32
 EPOCH_COMMIT    4 x 2^size_log + 128 (size of the larger of the old
-                and new range)
+                and new range), or 6 x 2^size_log + 128 when the
+                new range does not meet the old one
 SNAPSHOT        2^SLOT_W + 128
 failed command  16
 ==============  ==================================================
@@ -344,7 +346,7 @@ failed command  16
 
 Every pool has an 8-bit epoch, zero until its first EPOCH_COMMIT. Each commit
 makes the shadow descriptor and the shadow member states of that pool active
-at once and increments the epoch, modulo 256 and skipping zero. Each lookup
+at once and increments the epoch, modulo 256. Each lookup
 reads its pool's active state once, when it is accepted, and is resolved
 entirely under that epoch, so it sees its pool wholly before or wholly after a
 commit. Per pool, the epochs of decisions never decrease in acceptance order.
@@ -629,7 +631,7 @@ A source maps to up to four slots (MEMBER_ADD with a source). A record from a
 source that maps no slot is dropped (TEL_UNMAPPED). A record whose sequence is
 not newer than the last accepted one of its source, by 16-bit serial-number
 comparison (``(seq - last) mod 65536`` in 1 to 32,767), is dropped (TEL_OLD).
-The first record after a source gains its first slot is accepted. Accepted
+The first record after any change of a source's mapping is accepted. Accepted
 records are counted (TEL_ACCEPT) and applied to every mapped slot in turn:
 
 1. The sample is ``min(65535, depth >> TEL_SCALE)``.

@@ -126,12 +126,11 @@ module stl_csr_engine #(
         end
     endfunction
 
-    // Epochs count modulo 256 and skip zero. Note that 255 and 1 share copy 1,
-    // so member edits made at epoch 255 reach lookups before the commit.
+    // Epochs count modulo 256 through zero, so the copy parity always flips
     function [7:0] epoch_after;
         input [7:0] epoch;
         begin
-            epoch_after = (epoch == 8'd255) ? 8'd1 : epoch + 8'd1;
+            epoch_after = epoch + 8'd1;
         end
     endfunction
 
@@ -394,7 +393,7 @@ module stl_csr_engine #(
 
     // Member edits go to the copy of the pool's next epoch
     wire [7:0] add_epoch    = epoch_after(pool_rec_reg[PS_EPOCH +: 8]);
-    wire       member_copy  = (owner_epoch_reg == 8'd255) || !owner_epoch_reg[0];
+    wire       member_copy  = !owner_epoch_reg[0];
 
     // ------------------------------------------------------------------------
     // Commit walk
@@ -593,8 +592,8 @@ module stl_csr_engine #(
                 end
             end
             S_POOL_SET:   state_next = S_DONE;
-            S_ADD_SLOT:   state_next = ma_src_valid ? S_ADD_TSLOT : S_DONE;
-            S_ADD_TSLOT:  state_next = S_ADD_SRC;
+            S_ADD_SLOT:   state_next = S_ADD_TSLOT;
+            S_ADD_TSLOT:  state_next = ma_src_valid ? S_ADD_SRC : S_DONE;
             S_ADD_SRC:    state_next = S_DONE;
             S_MEMBER:     state_next = (op_down && rec_srcv) ? S_DOWN_SRC : S_DONE;
             S_DOWN_SRC:   state_next = S_DONE;
@@ -724,7 +723,7 @@ module stl_csr_engine #(
             end
 
             S_ADD_TSLOT: begin
-                src_wr_en = 1'b1;
+                src_wr_en = ma_src_valid;
                 src_wr_data[src_col * SRC_W +: SRC_W] = src_entry_added;
             end
 

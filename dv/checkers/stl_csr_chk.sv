@@ -139,12 +139,11 @@ module stl_csr_chk #(
     bus_pool_in_range: assert property (@(posedge clk) disable iff (rst)
         cfg_valid && cfg_kind == `STL_CFG_DESC |-> cfg_addr < N_POOLS);
 
-    // Each commit moves the pool to the next epoch, skipping zero
+    // Each commit moves the pool to the next epoch, modulo 256
     epoch_advances: assert property (@(posedge clk) disable iff (rst)
         cfg_valid && cfg_kind == `STL_CFG_DESC |->
             cfg_data[`STL_DESC_VALID] &&
-            cfg_data[`STL_DESC_EPOCH] == ((last_epoch[cfg_addr[POOL_W-1:0]] == 8'd255) ? 8'd1 :
-                                          last_epoch[cfg_addr[POOL_W-1:0]] + 8'd1));
+            cfg_data[`STL_DESC_EPOCH] == 8'(last_epoch[cfg_addr[POOL_W-1:0]] + 8'd1));
 
     // ------------------------------------------------------------------------
     // Coverage

@@ -146,7 +146,7 @@ class Model:
                         self.admin[slot] = ABSENT
             self.active[pool] = new
             epoch = self.epoch.get(pool, 0) + 1
-            self.epoch[pool] = 1 if epoch == 256 else epoch
+            self.epoch[pool] = epoch % 256
             for slot in range(new[0], new[0] + (1 << new[1])):
                 if self.admin.get(slot) == DOWN and self.slot_pool.get(slot) == pool and self.down_done.get(slot, 0) is None:
                     self.down_done[slot] = passes_at_end
@@ -494,6 +494,6 @@ async def test_epoch_wrap(dut):
         pass
     bench.check_pool(3)
     epochs = [epoch for pool, epoch in bench.rx.epochs if pool == 3]
-    expected = [(n - 1) % 255 + 1 for n in range(1, 301)]
-    assert epochs == expected, "commits must count epochs 1 to 255 and then 1 again"
+    expected = [n % 256 for n in range(1, 301)]
+    assert epochs == expected, "commits must count epochs modulo 256"
     assert await bench.read(ERR_COUNT) == 0
