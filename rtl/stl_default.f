@@ -9,6 +9,8 @@ rtl/stl_csr_check.v
 rtl/stl_csr_engine.v
 rtl/stl_csr_pools.v
 rtl/stl_fifo.v
+rtl/stl_ftab.v
+rtl/stl_ftab_merge.v
 rtl/stl_hash.v
 rtl/stl_ingress.v
 rtl/stl_load.v
@@ -23,7 +25,11 @@ rtl/stl_p2c.v
 rtl/stl_p2c_ring.v
 rtl/stl_ram_1r1w.v
 rtl/stl_recip.v
-rtl/stl_top.v
+rtl/stl_secded_dec.v
+rtl/stl_secded_enc.v
+rtl/stl_sel.v
+rtl/stl_sel_view.v
 rtl/stl_tel.v
 rtl/stl_tel_slot.v
+rtl/stl_top.v
 rtl/stl_ttree.v

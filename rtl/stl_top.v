@@ -213,6 +213,35 @@ module stl_top #(
     // Flow table to selector
     // ------------------------------------------------------------------------
     // FTAB_SEL_WIRES_BEGIN
+`include "stl_ftab_fields.vh"
+
+    wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       view_way_data;
+    wire [`STL_LOC_WAYS-1:0]                  view_way_hit;
+    wire [`STL_LOC_WAYS-1:0]                  view_way_corr;
+    wire [`STL_LOC_WAYS-1:0]                  view_way_lost;
+    wire [`STL_LOC_WAYS-1:0]                  view_way_stored;
+    wire [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] view_way_syndrome;
+    wire [1:0]                                view_key_eq;
+    wire [1:0]                                view_bkt_a_eq;
+    wire [1:0]                                view_bkt_b_eq;
+    wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash;
+    wire                                      view_inject_corr;
+    wire                                      view_inject_lost;
+
+    // The minimal build has no table to take the selector's writes
+    // verilator lint_off UNUSEDSIGNAL
+    wire [BKT_W-1:0]                          wb_bkt_a;
+    wire [BKT_W-1:0]                          wb_bkt_b;
+    wire [`STL_LOC_N-1:0]                     wb_new;
+    wire [`STL_ENT_W-1:0]                     wb_entry;
+    wire                                      wb_new_flow;
+    wire [`STL_LOC_N-1:0]                     wb_inv;
+    wire [`STL_LOC_WAYS-1:0]                  wb_scrub;
+    wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data;
+    wire                                      wb_ecc_valid;
+    wire [`STL_EV_W-1:0]                      wb_ecc_data;
+    wire [3:0]                                wb_ecc_corr;
+    // verilator lint_on UNUSEDSIGNAL
     // FTAB_SEL_WIRES_END
 
     // ------------------------------------------------------------------------
@@ -354,6 +383,29 @@ module stl_top #(
                 .ev_data           (ftab_ev_data),
                 .ecc_corr_count    (ftab_ecc_corr_count),
                 // FTAB_SEL_FTAB_PORTS_BEGIN
+                .view_way_data     (view_way_data),
+                .view_way_hit      (view_way_hit),
+                .view_way_corr     (view_way_corr),
+                .view_way_lost     (view_way_lost),
+                .view_way_stored   (view_way_stored),
+                .view_way_syndrome (view_way_syndrome),
+                .view_key_eq       (view_key_eq),
+                .view_bkt_a_eq     (view_bkt_a_eq),
+                .view_bkt_b_eq     (view_bkt_b_eq),
+                .view_stash        (view_stash),
+                .view_inject_corr  (view_inject_corr),
+                .view_inject_lost  (view_inject_lost),
+                .wb_bkt_a          (wb_bkt_a),
+                .wb_bkt_b          (wb_bkt_b),
+                .wb_new            (wb_new),
+                .wb_entry          (wb_entry),
+                .wb_new_flow       (wb_new_flow),
+                .wb_inv            (wb_inv),
+                .wb_scrub          (wb_scrub),
+                .wb_scrub_data     (wb_scrub_data),
+                .wb_ecc_valid      (wb_ecc_valid),
+                .wb_ecc_data       (wb_ecc_data),
+                .wb_ecc_corr       (wb_ecc_corr),
                 // FTAB_SEL_FTAB_PORTS_END
                 .out_valid         (ftab_valid),
                 .out_ctx           (ftab_ctx),
@@ -382,6 +434,18 @@ module stl_top #(
             assign p2c_in_need_sel = ing_valid && !ing_ctx[`STL_CTX_SCAN] &&
                                      ing_ctx[`STL_CTX_PVALID];
             // FTAB_SEL_NO_FTAB_BEGIN
+            assign view_way_data     = {(`STL_LOC_WAYS*`STL_ENT_W){1'b0}};
+            assign view_way_hit      = {`STL_LOC_WAYS{1'b0}};
+            assign view_way_corr     = {`STL_LOC_WAYS{1'b0}};
+            assign view_way_lost     = {`STL_LOC_WAYS{1'b0}};
+            assign view_way_stored   = {`STL_LOC_WAYS{1'b0}};
+            assign view_way_syndrome = {(`STL_LOC_WAYS*`STL_ENT_CHECK_W){1'b0}};
+            assign view_key_eq       = 2'b00;
+            assign view_bkt_a_eq     = 2'b00;
+            assign view_bkt_b_eq     = 2'b00;
+            assign view_stash        = {(`STL_STASH*`STL_ENT_W){1'b0}};
+            assign view_inject_corr  = 1'b0;
+            assign view_inject_lost  = 1'b0;
             // FTAB_SEL_NO_FTAB_END
         end
     endgenerate
@@ -448,6 +512,29 @@ module stl_top #(
         .idle_timeout   (idle_timeout),
         .close_timeout  (close_timeout),
         // FTAB_SEL_SEL_PORTS_BEGIN
+        .view_way_data  (view_way_data),
+        .view_way_hit   (view_way_hit),
+        .view_way_corr  (view_way_corr),
+        .view_way_lost  (view_way_lost),
+        .view_way_stored (view_way_stored),
+        .view_way_syndrome (view_way_syndrome),
+        .view_key_eq    (view_key_eq),
+        .view_bkt_a_eq  (view_bkt_a_eq),
+        .view_bkt_b_eq  (view_bkt_b_eq),
+        .view_stash     (view_stash),
+        .view_inject_corr (view_inject_corr),
+        .view_inject_lost (view_inject_lost),
+        .wb_bkt_a       (wb_bkt_a),
+        .wb_bkt_b       (wb_bkt_b),
+        .wb_new         (wb_new),
+        .wb_entry       (wb_entry),
+        .wb_new_flow    (wb_new_flow),
+        .wb_inv         (wb_inv),
+        .wb_scrub       (wb_scrub),
+        .wb_scrub_data  (wb_scrub_data),
+        .wb_ecc_valid   (wb_ecc_valid),
+        .wb_ecc_data    (wb_ecc_data),
+        .wb_ecc_corr    (wb_ecc_corr),
         // FTAB_SEL_SEL_PORTS_END
         .dec_valid      (dec_valid),
         .dec_data       (dec_data),

@@ -1,0 +1,564 @@
+// ============================================================================
+// stl_sel.v : decision, table writes, events and counts per lookup
+// ============================================================================
+`include "stl_defs.vh"
+`include "stl_ftab_fields.vh"
+
+module stl_sel #(
+    // The sampler has already applied the tree and weight options
+    // verilator lint_off UNUSEDPARAM
+    parameter HAS_TREE   = `STL_DEF_HAS_TREE,
+    parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    // verilator lint_on UNUSEDPARAM
+    parameter HAS_ECC    = `STL_DEF_HAS_ECC,
+    parameter HAS_FTAB   = `STL_DEF_HAS_FTAB,
+    parameter SLOT_W     = `STL_DEF_SLOT_W,
+    parameter POOL_W     = `STL_DEF_POOL_W,
+    parameter BKT_W      = `STL_DEF_BKT_W
+) (
+    input  wire                                      clk,
+    input  wire                                      rst,
+
+    input  wire                                      in_valid,
+    input  wire [`STL_CTX_W-1:0]                     in_ctx,
+    input  wire                                      in_need_sel,
+    input  wire [2:0]                                in_sel_status,
+    input  wire [SLOT_W-1:0]                         in_sel_slot,
+
+    input  wire [(1<<SLOT_W)-1:0]                    keep_map0,
+    input  wire [(1<<SLOT_W)-1:0]                    keep_map1,
+    input  wire [`STL_TICK_W-1:0]                    tick,
+    input  wire [`STL_TICK_W-1:0]                    idle_timeout,
+    input  wire [`STL_TICK_W-1:0]                    close_timeout,
+
+    // Bucket view from the flow table at L14
+    input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       view_way_data,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_hit,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_corr,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_lost,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_stored,
+    input  wire [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] view_way_syndrome,
+    input  wire [1:0]                                view_key_eq,
+    input  wire [1:0]                                view_bkt_a_eq,
+    input  wire [1:0]                                view_bkt_b_eq,
+    input  wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
+    input  wire                                      view_inject_corr,
+    input  wire                                      view_inject_lost,
+
+    // Table writes at L16
+    output reg  [BKT_W-1:0]                          wb_bkt_a,
+    output reg  [BKT_W-1:0]                          wb_bkt_b,
+    output reg  [`STL_LOC_N-1:0]                     wb_new,
+    output reg  [`STL_ENT_W-1:0]                     wb_entry,
+    output reg                                       wb_new_flow,
+    output reg  [`STL_LOC_N-1:0]                     wb_inv,
+    output reg  [`STL_LOC_WAYS-1:0]                  wb_scrub,
+    output reg  [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
+    output reg                                       wb_ecc_valid,
+    output reg  [`STL_EV_W-1:0]                      wb_ecc_data,
+    output reg  [3:0]                                wb_ecc_corr,
+
+    output reg                                       dec_valid,
+    output reg  [`STL_DEC_W-1:0]                     dec_data,
+    output reg                                       ev_valid,
+    output reg  [`STL_EV_W-1:0]                      ev_data,
+    output reg                                       pend_inc_valid,
+    output reg  [SLOT_W-1:0]                         pend_inc_slot,
+    output reg                                       cnt_valid,
+    output reg  [POOL_W-1:0]                         cnt_pool,
+    output reg  [SLOT_W-1:0]                         cnt_slot,
+    output reg  [`STL_CF_W-1:0]                      cnt_flags,
+    output reg                                       gcnt_inserted,
+    output reg  [3:0]                                gcnt_aged,
+    output reg  [3:0]                                gcnt_closed,
+    output reg                                       gcnt_reset,
+    output reg                                       gcnt_evicted,
+    output reg  [3:0]                                gcnt_ecc_lost,
+    output reg  [3:0]                                gcnt_purged,
+    output reg                                       gcnt_scan
+);
+
+    localparam N_SLOTS = (1 << SLOT_W);
+    localparam N_POOLS = (1 << POOL_W);
+    localparam WAYS    = `STL_LOC_WAYS;
+    localparam STASH   = `STL_STASH;
+    localparam LOCS    = `STL_LOC_N;
+    localparam ENT_W   = `STL_ENT_W;
+    localparam CHK_W   = `STL_ENT_CHECK_W;
+    localparam TICK_W  = `STL_TICK_W;
+    localparam SLOT_F  = `STL_SLOT_MAX_W;
+    localparam FP_W    = `STL_FP_W;
+    localparam FTAB    = (HAS_FTAB != 0);
+    localparam ECC     = (HAS_FTAB != 0) && (HAS_ECC != 0);
+
+    // ------------------------------------------------------------------------
+    // L15 view
+    // ------------------------------------------------------------------------
+    wire                    v_valid;
+    // Only some context fields matter here, and the selection flag is read
+    // by the bound checker
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`STL_CTX_W-1:0]   v_ctx;
+    wire                    v_need_sel;
+    // verilator lint_on UNUSEDSIGNAL
+    wire [2:0]              v_sel_status;
+    wire [SLOT_W-1:0]       v_sel_slot;
+    wire [1:0]              v_sel_keep;
+    wire [TICK_W-1:0]       v_tick;
+    wire [LOCS*ENT_W-1:0]   v_entry;
+    wire [LOCS-1:0]         v_hit;
+    wire [WAYS-1:0]         v_corr;
+    wire [WAYS-1:0]         v_lost;
+    wire [WAYS-1:0]         v_stored;
+    wire [WAYS*CHK_W-1:0]   v_syndrome;
+    wire                    v_hit_closing;
+    wire [SLOT_F-1:0]       v_hit_member;
+    wire [TICK_W-1:0]       v_hit_tick;
+    wire [LOCS*TICK_W-1:0]  v_age;
+    wire [TICK_W-1:0]       v_age_new;
+    wire                    v_key_eq;
+    wire                    v_bkt_a_eq;
+    wire                    v_bkt_b_eq;
+
+    stl_sel_view #(
+        .SLOT_W (SLOT_W)
+    ) u_view (
+        .clk               (clk),
+        .rst               (rst),
+        .in_valid          (in_valid),
+        .in_ctx            (in_ctx),
+        .in_need_sel       (in_need_sel),
+        .in_sel_status     (in_sel_status),
+        .in_sel_slot       (in_sel_slot),
+        .keep_map0         (keep_map0),
+        .keep_map1         (keep_map1),
+        .tick              (tick),
+        .view_way_data     (view_way_data),
+        .view_way_hit      (view_way_hit),
+        .view_way_corr     (view_way_corr),
+        .view_way_lost     (view_way_lost),
+        .view_way_stored   (view_way_stored),
+        .view_way_syndrome (view_way_syndrome),
+        .view_key_eq       (view_key_eq),
+        .view_bkt_a_eq     (view_bkt_a_eq),
+        .view_bkt_b_eq     (view_bkt_b_eq),
+        .view_stash        (view_stash),
+        .view_inject_corr  (view_inject_corr),
+        .view_inject_lost  (view_inject_lost),
+        .wb_new            (wb_new),
+        .wb_entry          (wb_entry),
+        .wb_inv            (wb_inv),
+        .wb_scrub          (wb_scrub),
+        .wb_scrub_data     (wb_scrub_data),
+        .out_valid         (v_valid),
+        .out_ctx           (v_ctx),
+        .out_need_sel      (v_need_sel),
+        .out_sel_status    (v_sel_status),
+        .out_sel_slot      (v_sel_slot),
+        .out_sel_keep      (v_sel_keep),
+        .out_tick          (v_tick),
+        .out_entry         (v_entry),
+        .out_hit           (v_hit),
+        .out_corr          (v_corr),
+        .out_lost          (v_lost),
+        .out_stored        (v_stored),
+        .out_syndrome      (v_syndrome),
+        .out_hit_closing   (v_hit_closing),
+        .out_hit_member    (v_hit_member),
+        .out_hit_tick      (v_hit_tick),
+        .out_age           (v_age),
+        .out_age_new       (v_age_new),
+        .out_key_eq        (v_key_eq),
+        .out_bkt_a_eq      (v_bkt_a_eq),
+        .out_bkt_b_eq      (v_bkt_b_eq)
+    );
+
+    // Context fields
+    wire                    scan      = v_ctx[`STL_CTX_SCAN];
+    wire                    fin       = v_ctx[`STL_CTX_FIN];
+    wire                    reset_bit = v_ctx[`STL_CTX_RST];
+    wire                    syn       = v_ctx[`STL_CTX_SYN];
+    wire [`STL_SEQ_W-1:0]   seq       = v_ctx[`STL_CTX_SEQ];
+    wire [`STL_POOL_MAX_W-1:0] pool   = v_ctx[`STL_CTX_POOL];
+    wire [`STL_EPOCH_W-1:0] epoch     = v_ctx[`STL_CTX_EPOCH];
+    wire                    pvalid    = v_ctx[`STL_CTX_PVALID];
+    wire [SLOT_F-1:0]       base      = v_ctx[`STL_CTX_BASE];
+    wire [3:0]              size_log  = v_ctx[`STL_CTX_SIZE_LOG];
+    wire [12:0]             upcnt     = v_ctx[`STL_CTX_UPCNT];
+    wire [FP_W-1:0]         fp        = v_ctx[`STL_CTX_FP];
+    // Bucket indices use the low BKT_W bits of their context fields
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`STL_BKT_MAX_W-1:0] bkt_a_field = v_ctx[`STL_CTX_BKT_A];
+    wire [`STL_BKT_MAX_W-1:0] bkt_b_field = v_ctx[`STL_CTX_BKT_B];
+    // verilator lint_on UNUSEDSIGNAL
+    wire [BKT_W-1:0]        bkt_a     = bkt_a_field[BKT_W-1:0];
+    wire [BKT_W-1:0]        bkt_b     = bkt_b_field[BKT_W-1:0];
+
+    wire                    lookup    = v_valid && !scan;
+    wire                    scan_op   = v_valid && scan && FTAB;
+    wire                    resolved  = lookup && pvalid;
+    wire                    parity    = (epoch & 8'd1) != 8'd0;
+
+    // ------------------------------------------------------------------------
+    // Write of one ahead, applied as masks
+    // ------------------------------------------------------------------------
+    // Keep bits of the member that the write of one ahead stores
+    reg  [1:0]      wb_keep_reg;
+
+    wire [LOCS-1:0] in_view = {{STASH{1'b1}}, {4{v_bkt_b_eq}}, {4{v_bkt_a_eq}}};
+    wire [LOCS-1:0] near_new  = wb_new & in_view;
+    wire [LOCS-1:0] near_inv  = wb_inv & in_view;
+    wire [WAYS-1:0] near_scrub = wb_scrub & in_view[WAYS-1:0];
+    wire [WAYS-1:0] near_corr = near_new[WAYS-1:0] & {WAYS{view_inject_corr}};
+    wire [WAYS-1:0] near_lost = near_new[WAYS-1:0] & {WAYS{view_inject_lost}};
+    wire [LOCS-1:0] near_lost_loc = {{STASH{1'b0}}, near_lost};
+    wire [WAYS-1:0] near_touch = near_new[WAYS-1:0] | near_inv[WAYS-1:0] | near_scrub;
+
+    reg  [LOCS-1:0]         loc_valid;
+    reg  [LOCS-1:0]         loc_hit;
+    reg  [LOCS*ENT_W-1:0]   loc_entry;
+    reg  [LOCS*TICK_W-1:0]  loc_age;
+    reg  [ENT_W-1:0]        one_entry;
+
+    integer location;
+    always @(*) begin
+        for (location = 0; location < LOCS; location = location + 1) begin
+            one_entry = v_entry[location*ENT_W +: ENT_W];
+            loc_valid[location] = one_entry[`STL_ENT_VALID];
+            loc_entry[location*ENT_W +: ENT_W] = near_new[location] ? wb_entry : one_entry;
+            loc_age[location*TICK_W +: TICK_W] = near_new[location] ? v_age_new :
+                                                 v_age[location*TICK_W +: TICK_W];
+        end
+        loc_valid = (loc_valid & ~near_inv & ~near_new) | (near_new & ~near_lost_loc);
+        loc_hit   = (v_hit & ~near_inv & ~near_new) |
+                    (near_new & ~near_lost_loc & {LOCS{v_key_eq}});
+        if (!FTAB) begin
+            loc_valid = {LOCS{1'b0}};
+            loc_hit   = {LOCS{1'b0}};
+        end
+    end
+
+    wire [WAYS-1:0] way_corr   = ECC ? ((v_corr & ~near_touch) | near_corr) : {WAYS{1'b0}};
+    wire [WAYS-1:0] way_lost   = ECC ? ((v_lost & ~near_new[WAYS-1:0] & ~near_inv[WAYS-1:0]) |
+                                        near_lost) : {WAYS{1'b0}};
+    wire [WAYS-1:0] way_stored = (v_stored & ~near_new[WAYS-1:0] & ~near_inv[WAYS-1:0]) |
+                                 near_lost;
+
+    // ------------------------------------------------------------------------
+    // Hit and member check
+    // ------------------------------------------------------------------------
+    wire              hit_by_near = |(near_new & ~near_lost_loc) && v_key_eq;
+    wire              hit_any     = |loc_hit;
+    wire [SLOT_F-1:0] hit_member  = hit_by_near ? wb_entry[`STL_ENT_SLOT] : v_hit_member;
+    wire              hit_closing = hit_by_near ? wb_entry[`STL_ENT_CLOSING] : v_hit_closing;
+    wire [TICK_W-1:0] hit_tick    = hit_by_near ? wb_entry[`STL_ENT_TICK] : v_hit_tick;
+    wire [1:0]        view_keep   = {keep_map1[v_hit_member[SLOT_W-1:0]],
+                                     keep_map0[v_hit_member[SLOT_W-1:0]]};
+    wire [1:0]        hit_keep    = hit_by_near ? wb_keep_reg : view_keep;
+    wire [SLOT_F-1:0] range_mask  = {SLOT_F{1'b1}} << size_log;
+    wire              in_range    = (((hit_member ^ base) & range_mask) == {SLOT_F{1'b0}});
+    wire              member_ok   = (parity ? hit_keep[1] : hit_keep[0]) && in_range;
+
+    // ------------------------------------------------------------------------
+    // Rules
+    // ------------------------------------------------------------------------
+    wire rule_hit    = resolved && hit_any && member_ok;
+    wire rule_rehome = resolved && hit_any && !member_ok;
+    wire rule_miss   = resolved && !hit_any;
+    wire empty       = (rule_rehome || rule_miss) &&
+                       ((upcnt == 13'd0) || (v_sel_status == `STL_STS_EMPTY));
+    wire selected    = (rule_rehome || rule_miss) && !empty;
+    wire delete      = (rule_hit || (rule_rehome && selected)) && reset_bit;
+    wire rehome      = rule_rehome && selected && !reset_bit;
+    wire insert      = FTAB && rule_miss && selected && !fin && !reset_bit;
+
+    wire closing_old = hit_closing;
+    wire closing_new = fin ? 1'b1 : (syn ? 1'b0 : closing_old);
+    wire refresh     = rule_hit && !reset_bit &&
+                       ((closing_new != closing_old) || (hit_tick != v_tick));
+
+    wire [SLOT_F-1:0] sel_member = {{(SLOT_F-SLOT_W){1'b0}}, v_sel_slot};
+
+    // ------------------------------------------------------------------------
+    // Insert placement
+    // ------------------------------------------------------------------------
+    function [2:0] count4;
+        input [3:0] bits;
+        begin
+            count4 = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
+        end
+    endfunction
+
+    function [LOCS-1:0] lowest;
+        input [LOCS-1:0] bits;
+        begin
+            lowest = bits & (~bits + {{(LOCS-1){1'b0}}, 1'b1});
+        end
+    endfunction
+
+    wire [2:0]      count_a   = count4(loc_valid[3:0]);
+    wire [2:0]      count_b   = count4(loc_valid[7:4]);
+    wire            room      = (count_a != 3'd4) || (count_b != 3'd4);
+    wire            take_b    = count_b < count_a;
+    wire [LOCS-1:0] free      = ~loc_valid;
+    wire [LOCS-1:0] free_a    = {12'd0, free[3:0]};
+    wire [LOCS-1:0] free_b    = {8'd0, free[7:4], 4'd0};
+    wire [LOCS-1:0] free_s    = {free[15:8], 8'd0};
+
+    // Oldest way, the lower location winning ties
+    reg  [2:0]        victim;
+    reg  [TICK_W-1:0] pair_age [0:5];
+    reg  [2:0]        pair_way [0:5];
+
+    always @(*) begin
+        for (location = 0; location < 4; location = location + 1) begin
+            if (loc_age[(2*location+1)*TICK_W +: TICK_W] > loc_age[2*location*TICK_W +: TICK_W]) begin
+                pair_way[location] = {location[1:0], 1'b1};
+            end else begin
+                pair_way[location] = {location[1:0], 1'b0};
+            end
+            pair_age[location] = loc_age[pair_way[location]*TICK_W +: TICK_W];
+        end
+        pair_way[4] = (pair_age[1] > pair_age[0]) ? pair_way[1] : pair_way[0];
+        pair_age[4] = (pair_age[1] > pair_age[0]) ? pair_age[1] : pair_age[0];
+        pair_way[5] = (pair_age[3] > pair_age[2]) ? pair_way[3] : pair_way[2];
+        pair_age[5] = (pair_age[3] > pair_age[2]) ? pair_age[3] : pair_age[2];
+        victim      = (pair_age[5] > pair_age[4]) ? pair_way[5] : pair_way[4];
+    end
+
+    wire [LOCS-1:0] place_loc = room ? lowest(take_b ? free_b : free_a) :
+                                (|free_s) ? lowest(free_s) :
+                                ({{(LOCS-1){1'b0}}, 1'b1} << victim);
+    wire            evict     = !room && !(|free_s);
+
+    wire [SLOT_F-1:0] victim_member = loc_entry[victim*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_F];
+    wire [FP_W-1:0]   victim_fp     = loc_entry[victim*ENT_W + `STL_ENT_FP_LSB +: FP_W];
+
+    // ------------------------------------------------------------------------
+    // Scan op
+    // ------------------------------------------------------------------------
+    wire [N_SLOTS-1:0] keep_any  = keep_map0 | keep_map1;
+    wire [LOCS-1:0]    scan_loc  = {({{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0]), {WAYS{1'b1}}};
+
+    reg  [LOCS-1:0]    purge;
+    reg  [LOCS-1:0]    closed;
+    reg  [LOCS-1:0]    aged;
+    reg                retired;
+    reg  [TICK_W-1:0]  one_age;
+    reg  [SLOT_W-1:0]  one_member;
+
+    always @(*) begin
+        for (location = 0; location < LOCS; location = location + 1) begin
+            one_age    = loc_age[location*TICK_W +: TICK_W];
+            one_member = loc_entry[location*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_W];
+            retired    = near_new[location] ? !(|wb_keep_reg) : !keep_any[one_member];
+
+            purge[location]  = retired;
+            closed[location] = !retired && loc_entry[location*ENT_W + `STL_ENT_CLOSING] && (one_age >= close_timeout);
+            aged[location]   = !retired && !closed[location] && (idle_timeout != {TICK_W{1'b0}}) &&
+                               (one_age >= idle_timeout);
+        end
+        purge  = purge  & loc_valid & scan_loc & {LOCS{scan_op}};
+        closed = closed & loc_valid & scan_loc & {LOCS{scan_op}};
+        aged   = aged   & loc_valid & scan_loc & {LOCS{scan_op}};
+    end
+
+    wire [LOCS-1:0] scan_delete = purge | closed | aged;
+
+    function [3:0] count16;
+        input [LOCS-1:0] bits;
+        integer index;
+        begin
+            count16 = 4'd0;
+            for (index = 0; index < LOCS; index = index + 1) begin
+                count16 = count16 + {3'd0, bits[index]};
+            end
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // ECC reports
+    // ------------------------------------------------------------------------
+    wire            ecc_op      = ECC && (resolved || scan_op);
+    wire [WAYS-1:0] ecc_lost    = way_lost & {WAYS{ecc_op}};
+    wire [WAYS-1:0] ecc_corr    = way_corr & {WAYS{ecc_op}};
+    wire [WAYS-1:0] report      = (|ecc_lost) ? ecc_lost : ecc_corr;
+    wire [LOCS-1:0] report_one  = lowest({8'd0, report});
+
+    reg  [2:0]        report_way;
+    reg  [CHK_W-1:0]  report_syndrome;
+
+    always @(*) begin
+        report_way      = 3'd0;
+        report_syndrome = {CHK_W{1'b0}};
+        for (location = 0; location < WAYS; location = location + 1) begin
+            if (report_one[location]) begin
+                report_way      = location[2:0];
+                report_syndrome = v_syndrome[location*CHK_W +: CHK_W];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Table writes
+    // ------------------------------------------------------------------------
+    wire [LOCS-1:0] hit_loc   = lowest(loc_hit);
+    wire            write_new = refresh || rehome || insert;
+    wire [LOCS-1:0] new_loc   = !write_new ? {LOCS{1'b0}} : (insert ? place_loc : hit_loc);
+    wire [LOCS-1:0] inv_loc   = ((delete ? hit_loc : {LOCS{1'b0}}) | scan_delete |
+                                 {8'd0, ecc_lost}) & ~new_loc;
+    wire [WAYS-1:0] scrub     = scan_op ? (ecc_corr & ~inv_loc[WAYS-1:0]) : {WAYS{1'b0}};
+
+    wire [SLOT_F-1:0] new_member = rule_hit ? hit_member : sel_member;
+    wire [ENT_W-1:0]  new_entry  = {1'b1, (insert ? 1'b0 : closing_new), fp, new_member, v_tick};
+    wire [1:0]        new_keep   = rule_hit ? hit_keep : v_sel_keep;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            wb_new       <= {LOCS{1'b0}};
+            wb_inv       <= {LOCS{1'b0}};
+            wb_scrub     <= {WAYS{1'b0}};
+            wb_new_flow  <= 1'b0;
+            wb_ecc_valid <= 1'b0;
+            wb_ecc_corr  <= 4'd0;
+        end else begin
+            wb_new       <= FTAB ? new_loc : {LOCS{1'b0}};
+            wb_inv       <= FTAB ? inv_loc : {LOCS{1'b0}};
+            wb_scrub     <= scrub;
+            wb_new_flow  <= rehome || insert;
+            wb_ecc_valid <= |report;
+            wb_ecc_corr  <= count16({8'd0, ecc_corr});
+        end
+    end
+
+    always @(posedge clk) begin
+        if (v_valid) begin
+            wb_bkt_a <= bkt_a;
+            wb_bkt_b <= bkt_b;
+        end
+        if (write_new) begin
+            wb_entry    <= new_entry;
+            wb_keep_reg <= new_keep;
+        end
+        if (|scrub) begin
+            wb_scrub_data <= loc_entry[WAYS*ENT_W-1:0];
+        end
+        if (|report) begin
+            wb_ecc_data                      <= {`STL_EV_W{1'b0}};
+            wb_ecc_data[`STL_EV_TYPE]        <= (|ecc_lost) ? `STL_EVT_ECC_LOST : `STL_EVT_ECC_CORR;
+            wb_ecc_data[`STL_EV_POOL]        <= scan ? 8'd0 : pool;
+            wb_ecc_data[`STL_EV_LOC_SUB]     <= report_way[2];
+            wb_ecc_data[`STL_EV_LOC_WAY]     <= report_way[1:0];
+            wb_ecc_data[`STL_EV_LOC_INDEX]   <= {{(13-BKT_W){1'b0}}, (report_way[2] ? bkt_b : bkt_a)};
+            wb_ecc_data[`STL_EV_SYNDROME]    <= report_syndrome;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Pool empty episodes
+    // ------------------------------------------------------------------------
+    reg  [N_POOLS-1:0] had_member_reg;
+    wire [POOL_W-1:0]  pool_index = pool[POOL_W-1:0];
+    wire               with_member = rule_hit || selected;
+    wire               empty_event = empty && had_member_reg[pool_index];
+
+    always @(posedge clk) begin
+        if (rst) begin
+            had_member_reg <= {N_POOLS{1'b1}};
+        end else if (with_member) begin
+            had_member_reg[pool_index] <= 1'b1;
+        end else if (empty) begin
+            had_member_reg[pool_index] <= 1'b0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Decision, events and counts
+    // ------------------------------------------------------------------------
+    wire [2:0] status = !pvalid    ? `STL_STS_NOPOOL :
+                        rule_hit   ? `STL_STS_HIT :
+                        empty      ? `STL_STS_EMPTY :
+                                     v_sel_status;
+    wire [SLOT_F-1:0] member = rule_hit ? hit_member :
+                               selected ? sel_member : {SLOT_F{1'b0}};
+    wire has_member = rule_hit || selected;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            dec_valid      <= 1'b0;
+            ev_valid       <= 1'b0;
+            pend_inc_valid <= 1'b0;
+            cnt_valid      <= 1'b0;
+            gcnt_inserted  <= 1'b0;
+            gcnt_aged      <= 4'd0;
+            gcnt_closed    <= 4'd0;
+            gcnt_reset     <= 1'b0;
+            gcnt_evicted   <= 1'b0;
+            gcnt_ecc_lost  <= 4'd0;
+            gcnt_purged    <= 4'd0;
+            gcnt_scan      <= 1'b0;
+        end else begin
+            dec_valid      <= lookup;
+            ev_valid       <= rehome || (insert && evict) || empty_event;
+            pend_inc_valid <= selected;
+            cnt_valid      <= lookup;
+            gcnt_inserted  <= insert;
+            gcnt_aged      <= count16(aged);
+            gcnt_closed    <= count16(closed);
+            gcnt_reset     <= delete;
+            gcnt_evicted   <= insert && evict;
+            gcnt_ecc_lost  <= count16({8'd0, ecc_lost & way_stored});
+            gcnt_purged    <= count16(purge);
+            gcnt_scan      <= scan_op;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (lookup) begin
+            dec_data                   <= {`STL_DEC_W{1'b0}};
+            dec_data[`STL_DEC_MEMBER]  <= member;
+            dec_data[`STL_DEC_HIT]     <= rule_hit;
+            dec_data[`STL_DEC_STATUS]  <= status;
+            dec_data[`STL_DEC_EPOCH]   <= pvalid ? epoch : {`STL_EPOCH_W{1'b0}};
+            dec_data[`STL_DEC_POOL]    <= pool;
+            dec_data[`STL_DEC_SEQ]     <= seq;
+            dec_data[`STL_DEC_REHOME]  <= rehome;
+            dec_data[`STL_DEC_INSERT]  <= insert;
+            dec_data[`STL_DEC_DELETE]  <= delete;
+            dec_data[`STL_DEC_CLOSING] <= (rule_hit || rehome) && fin && !reset_bit;
+
+            pend_inc_slot <= v_sel_slot;
+            cnt_pool      <= pool_index;
+            cnt_slot      <= member[SLOT_W-1:0];
+            cnt_flags     <= {has_member,
+                              status == `STL_STS_EMPTY,
+                              status == `STL_STS_FALLBACK,
+                              rehome,
+                              insert,
+                              rule_hit,
+                              1'b1};
+
+            ev_data <= {`STL_EV_W{1'b0}};
+            if (rehome) begin
+                ev_data[`STL_EV_TYPE]  <= `STL_EVT_REHOMED;
+                ev_data[`STL_EV_POOL]  <= pool;
+                ev_data[`STL_EV_SLOT]  <= hit_member;
+                ev_data[`STL_EV_SLOT2] <= sel_member;
+                ev_data[`STL_EV_FP]    <= fp;
+            end else if (insert && evict) begin
+                ev_data[`STL_EV_TYPE]      <= `STL_EVT_EVICTED;
+                ev_data[`STL_EV_POOL]      <= pool;
+                ev_data[`STL_EV_SLOT]      <= victim_member;
+                ev_data[`STL_EV_SLOT2]     <= sel_member;
+                ev_data[`STL_EV_LOC_SUB]   <= victim[2];
+                ev_data[`STL_EV_LOC_WAY]   <= victim[1:0];
+                ev_data[`STL_EV_LOC_INDEX] <= {{(13-BKT_W){1'b0}}, (victim[2] ? bkt_b : bkt_a)};
+                ev_data[`STL_EV_FP]        <= victim_fp;
+            end else begin
+                ev_data[`STL_EV_TYPE] <= `STL_EVT_POOL_EMPTY;
+                ev_data[`STL_EV_POOL] <= pool;
+            end
+        end
+    end
+
+endmodule

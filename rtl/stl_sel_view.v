@@ -1,0 +1,191 @@
+// ============================================================================
+// stl_sel_view.v : selector L15 stage, table view after merge
+// ============================================================================
+`include "stl_defs.vh"
+`include "stl_ftab_fields.vh"
+
+module stl_sel_view #(
+    parameter SLOT_W = `STL_DEF_SLOT_W
+) (
+    input  wire                                      clk,
+    input  wire                                      rst,
+
+    input  wire                                      in_valid,
+    input  wire [`STL_CTX_W-1:0]                     in_ctx,
+    input  wire                                      in_need_sel,
+    input  wire [2:0]                                in_sel_status,
+    input  wire [SLOT_W-1:0]                         in_sel_slot,
+    input  wire [(1<<SLOT_W)-1:0]                    keep_map0,
+    input  wire [(1<<SLOT_W)-1:0]                    keep_map1,
+    input  wire [`STL_TICK_W-1:0]                    tick,
+
+    input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       view_way_data,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_hit,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_corr,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_lost,
+    input  wire [`STL_LOC_WAYS-1:0]                  view_way_stored,
+    input  wire [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] view_way_syndrome,
+    input  wire [1:0]                                view_key_eq,
+    input  wire [1:0]                                view_bkt_a_eq,
+    input  wire [1:0]                                view_bkt_b_eq,
+    input  wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
+    input  wire                                      view_inject_corr,
+    input  wire                                      view_inject_lost,
+
+    input  wire [`STL_LOC_N-1:0]                     wb_new,
+    input  wire [`STL_ENT_W-1:0]                     wb_entry,
+    input  wire [`STL_LOC_N-1:0]                     wb_inv,
+    input  wire [`STL_LOC_WAYS-1:0]                  wb_scrub,
+    input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
+
+    output reg                                       out_valid,
+    output reg  [`STL_CTX_W-1:0]                     out_ctx,
+    output reg                                       out_need_sel,
+    output reg  [2:0]                                out_sel_status,
+    output reg  [SLOT_W-1:0]                         out_sel_slot,
+    output reg  [1:0]                                out_sel_keep,
+    output reg  [`STL_TICK_W-1:0]                    out_tick,
+    output reg  [`STL_LOC_N*`STL_ENT_W-1:0]          out_entry,
+    output reg  [`STL_LOC_N-1:0]                     out_hit,
+    output reg  [`STL_LOC_WAYS-1:0]                  out_corr,
+    output reg  [`STL_LOC_WAYS-1:0]                  out_lost,
+    output reg  [`STL_LOC_WAYS-1:0]                  out_stored,
+    output reg  [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] out_syndrome,
+    output reg                                       out_hit_closing,
+    output reg  [`STL_SLOT_MAX_W-1:0]                out_hit_member,
+    output reg  [`STL_TICK_W-1:0]                    out_hit_tick,
+    output reg  [`STL_LOC_N*`STL_TICK_W-1:0]         out_age,
+    output reg  [`STL_TICK_W-1:0]                    out_age_new,
+    output reg                                       out_key_eq,
+    output reg                                       out_bkt_a_eq,
+    output reg                                       out_bkt_b_eq
+);
+
+    localparam WAYS   = `STL_LOC_WAYS;
+    localparam STASH  = `STL_STASH;
+    localparam LOCS   = `STL_LOC_N;
+    localparam ENT_W  = `STL_ENT_W;
+    localparam CHK_W  = `STL_ENT_CHECK_W;
+    localparam TICK_W = `STL_TICK_W;
+
+    // ------------------------------------------------------------------------
+    // Ways, with the write of two ahead
+    // ------------------------------------------------------------------------
+    wire [WAYS*ENT_W-1:0] way_data;
+    wire [WAYS-1:0]       way_hit;
+    wire [WAYS-1:0]       way_corr;
+    wire [WAYS-1:0]       way_lost;
+    wire [WAYS-1:0]       way_stored;
+    wire [WAYS*CHK_W-1:0] way_syndrome;
+
+    stl_ftab_merge u_merge (
+        .in_data        (view_way_data),
+        .in_hit         (view_way_hit),
+        .in_corr        (view_way_corr),
+        .in_lost        (view_way_lost),
+        .in_stored      (view_way_stored),
+        .in_syndrome    (view_way_syndrome),
+        .key_eq         (view_key_eq[1]),
+        .bkt_a_eq       (view_bkt_a_eq[1]),
+        .bkt_b_eq       (view_bkt_b_eq[1]),
+        .wb_new         (wb_new[WAYS-1:0]),
+        .wb_entry       (wb_entry),
+        .wb_inject_corr (view_inject_corr),
+        .wb_inject_lost (view_inject_lost),
+        .wb_inv         (wb_inv[WAYS-1:0]),
+        .wb_scrub       (wb_scrub),
+        .wb_scrub_data  (wb_scrub_data),
+        .out_data       (way_data),
+        .out_hit        (way_hit),
+        .out_corr       (way_corr),
+        .out_lost       (way_lost),
+        .out_stored     (way_stored),
+        .out_syndrome   (way_syndrome)
+    );
+
+    // ------------------------------------------------------------------------
+    // Stash, read again from its flops
+    // ------------------------------------------------------------------------
+    // The flops hold every write up to three ahead, and the write of two
+    // ahead is being made in this clock, so it is applied here.
+    reg [STASH*ENT_W-1:0] stash_data;
+    reg [STASH-1:0]       stash_hit;
+    reg [ENT_W-1:0]       stash_entry;
+
+    integer entry;
+    always @(*) begin
+        for (entry = 0; entry < STASH; entry = entry + 1) begin
+            stash_entry = view_stash[entry*ENT_W +: ENT_W];
+            stash_hit[entry] = stash_entry[`STL_ENT_VALID] &&
+                               (stash_entry[`STL_ENT_FP] == in_ctx[`STL_CTX_FP]);
+            if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
+                stash_entry      = wb_entry;
+                stash_hit[entry] = view_key_eq[1];
+            end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
+                stash_entry      = {ENT_W{1'b0}};
+                stash_hit[entry] = 1'b0;
+            end
+            stash_data[entry*ENT_W +: ENT_W] = stash_entry;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Hit entry and ages
+    // ------------------------------------------------------------------------
+    wire [LOCS*ENT_W-1:0] loc_entry = {stash_data, way_data};
+    wire [LOCS-1:0]       loc_hit   = {stash_hit, way_hit};
+
+    // A key is stored at most once, so the hit entry is an OR of the hits
+    reg  [ENT_W-1:0]        hit_entry;
+    reg  [LOCS*TICK_W-1:0]  age;
+    reg  [ENT_W-1:0]        one_entry;
+
+    integer location;
+    always @(*) begin
+        hit_entry = {ENT_W{1'b0}};
+        for (location = 0; location < LOCS; location = location + 1) begin
+            one_entry = loc_entry[location*ENT_W +: ENT_W];
+            if (loc_hit[location]) begin
+                hit_entry = hit_entry | one_entry;
+            end
+            age[location*TICK_W +: TICK_W] = tick - one_entry[`STL_ENT_TICK];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // L15 register
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (rst) begin
+            out_valid <= 1'b0;
+        end else begin
+            out_valid <= in_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (in_valid) begin
+            out_ctx        <= in_ctx;
+            out_need_sel   <= in_need_sel;
+            out_sel_status <= in_sel_status;
+            out_sel_slot   <= in_sel_slot;
+            out_sel_keep   <= {keep_map1[in_sel_slot], keep_map0[in_sel_slot]};
+            out_tick       <= tick;
+            out_entry      <= loc_entry;
+            out_hit        <= loc_hit;
+            out_corr       <= way_corr;
+            out_lost       <= way_lost;
+            out_stored     <= way_stored;
+            out_syndrome   <= way_syndrome;
+            out_hit_closing <= hit_entry[`STL_ENT_CLOSING];
+            out_hit_member  <= hit_entry[`STL_ENT_SLOT];
+            out_hit_tick    <= hit_entry[`STL_ENT_TICK];
+            out_age        <= age;
+            out_age_new    <= tick - out_tick;
+            out_key_eq     <= view_key_eq[0];
+            out_bkt_a_eq   <= view_bkt_a_eq[0];
+            out_bkt_b_eq   <= view_bkt_b_eq[0];
+        end
+    end
+
+endmodule
