@@ -48,7 +48,7 @@ module stl_p2c #(
     localparam CTX_W   = `STL_CTX_W;
     localparam LOAD_W  = `STL_LOAD_W;
     localparam PEND_W  = `STL_PEND_W;
-    localparam WGT_W   = `STL_WEIGHT_W;
+    localparam WEIGHT_W   = `STL_WEIGHT_W;
     localparam LEN_W   = `STL_LEN_W;
     localparam RECIP_W = `STL_RECIP_W;
     localparam CLASS_W = `STL_CLASS_W;
@@ -174,7 +174,7 @@ module stl_p2c #(
     wire [4:0]               draw_limit = 5'd2 << dsel0;
     wire                     draw_p2c   = policy0 == `STL_POLICY_P2C;
     wire [2*`STL_FP_W-1:0]   fp_twice   = {fp0, fp0};
-    reg  [BANKS-1:0]         draw_cand;
+    reg  [BANKS-1:0]         draw_candidate;
     reg  [BANKS*SEED_W-1:0]  draw_seed;
 
     // Candidate i is seeded by bits 15:0 of fp rotated right by 8i
@@ -183,14 +183,14 @@ module stl_p2c #(
         reg [2:0] bank;
         integer   q;
 
-        draw_cand = {BANKS{1'b0}};
+        draw_candidate = {BANKS{1'b0}};
         draw_seed = {BANKS*SEED_W{1'b0}};
         drawn     = 4'd0;
         for (q = 0; q < BANKS; q = q + 1) begin
             bank = draw_order[30-4*q -: 3];
             if (lens0[bank*LEN_W +: LEN_W] != {LEN_W{1'b0}}) begin
                 if (draw_p2c && {1'b0, drawn} < draw_limit) begin
-                    draw_cand[bank]                  = 1'b1;
+                    draw_candidate[bank]                  = 1'b1;
                     draw_seed[bank*SEED_W +: SEED_W] = fp_twice[drawn[2:0]*8 +: SEED_W];
                 end
                 drawn = drawn + 4'd1;
@@ -198,12 +198,12 @@ module stl_p2c #(
         end
     end
 
-    reg [BANKS-1:0]        cand1_reg;
+    reg [BANKS-1:0]        candidate1_reg;
     reg [BANKS*SEED_W-1:0] seed1_reg;
 
     always @(posedge clk) begin
         if (run[0]) begin
-            cand1_reg <= draw_cand;
+            candidate1_reg <= draw_candidate;
             seed1_reg <= draw_seed;
         end
     end
@@ -217,30 +217,30 @@ module stl_p2c #(
     wire [ROW_W-1:0]       base_row = base1[SLOT_W-1:`STL_BANK_W];
     wire [BANKS*ROW_W-1:0] list_row;
 
-    reg [BANKS-1:0]        cand2_reg;
-    reg [BANKS-1:0]        cand3_reg;
+    reg [BANKS-1:0]        candidate2_reg;
+    reg [BANKS-1:0]        candidate3_reg;
     reg [BANKS*ROW_W-1:0]  row3_reg;
 
-    assign list_rd_en   = run[1] ? cand1_reg : {BANKS{1'b0}};
+    assign list_rd_en   = run[1] ? candidate1_reg : {BANKS{1'b0}};
     assign list_rd_copy = epoch1[0];
     assign list_rd_row  = list_row;
 
     always @(posedge clk) begin
         if (run[1]) begin
-            cand2_reg <= cand1_reg;
+            candidate2_reg <= candidate1_reg;
         end
     end
 
     // ------------------------------------------------------------------------
     // Stage 3: member rows, state read
     // ------------------------------------------------------------------------
-    assign state_rd_en   = run[2] ? cand2_reg : {BANKS{1'b0}};
+    assign state_rd_en   = run[2] ? candidate2_reg : {BANKS{1'b0}};
     assign state_rd_copy = epoch2[0];
     assign state_rd_row  = list_rd_data;
 
     always @(posedge clk) begin
         if (run[2]) begin
-            cand3_reg <= cand2_reg;
+            candidate3_reg <= candidate2_reg;
             row3_reg  <= list_rd_data;
         end
     end
@@ -251,9 +251,9 @@ module stl_p2c #(
     wire [N_SLOTS-1:0]       up3     = epoch3[0] ? up_map1 : up_map0;
     wire                     weigh4  = (HAS_WEIGHT != 0) && weighted4;
     wire [RECIP_W-1:0]       unit    = {1'b1, {(RECIP_W-1){1'b0}}};
-    reg  [BANKS-1:0]         cand4_reg;
-    reg  [BANKS-1:0]         cand5_reg;
-    reg  [BANKS-1:0]         cand6_reg;
+    reg  [BANKS-1:0]         candidate4_reg;
+    reg  [BANKS-1:0]         candidate5_reg;
+    reg  [BANKS-1:0]         candidate6_reg;
     reg  [BANKS*ROW_W-1:0]   row4_reg;
     reg  [BANKS*ROW_W-1:0]   row5_reg;
     reg  [BANKS*ROW_W-1:0]   row6_reg;
@@ -264,16 +264,16 @@ module stl_p2c #(
 
     always @(posedge clk) begin
         if (run[3]) begin
-            cand4_reg <= cand3_reg;
+            candidate4_reg <= candidate3_reg;
             row4_reg  <= row3_reg;
         end
         if (run[4]) begin
-            cand5_reg  <= cand4_reg;
+            candidate5_reg  <= candidate4_reg;
             row5_reg   <= row4_reg;
             class5_reg <= class4_reg;
         end
         if (run[5]) begin
-            cand6_reg  <= cand5_reg;
+            candidate6_reg  <= candidate5_reg;
             row6_reg   <= row5_reg;
             class6_reg <= class5_reg;
         end
@@ -297,7 +297,7 @@ module stl_p2c #(
             // Key, saturated to 16 bits
             reg  [LOAD_W-1:0]       load4_reg;
             reg  [PEND_W-1:0]       pend4_reg;
-            reg  [WGT_W-1:0]        weight4_reg;
+            reg  [WEIGHT_W-1:0]        weight4_reg;
             wire [LOAD_W+PEND_W:0]  pend_term = {{(LOAD_W+1){1'b0}}, pend4_reg} << pend_shift;
             wire [LOAD_W+PEND_W:0]  key_sum   = {{(PEND_W+1){1'b0}}, load4_reg} + pend_term;
             wire [LOAD_W-1:0]       key       = |key_sum[LOAD_W+PEND_W:LOAD_W] ? {LOAD_W{1'b1}}
@@ -314,7 +314,7 @@ module stl_p2c #(
                     class4_reg[k*CLASS_W +: CLASS_W] <= class3;
                     load4_reg                        <= state_rd_load[k*LOAD_W +: LOAD_W];
                     pend4_reg                        <= state_rd_pend[k*PEND_W +: PEND_W];
-                    weight4_reg                      <= state_rd_weight[k*WGT_W +: WGT_W];
+                    weight4_reg                      <= state_rd_weight[k*WEIGHT_W +: WEIGHT_W];
                 end
                 if (run[4]) begin
                     key5_reg   <= key;
@@ -358,11 +358,11 @@ module stl_p2c #(
 
         fresh_next = 1'b0;
         for (b = 0; b < BANKS; b = b + 1) begin
-            value6[b*VALUE_W +: VALUE_W] = {!cand6_reg[b], class6_reg[b*CLASS_W +: CLASS_W],
+            value6[b*VALUE_W +: VALUE_W] = {!candidate6_reg[b], class6_reg[b*CLASS_W +: CLASS_W],
                                             key6_reg[b*LOAD_W +: LOAD_W],
                                             {(SLOT_F-SLOT_W){1'b0}}, row6_reg[b*ROW_W +: ROW_W],
                                             b[2:0]};
-            if (cand6_reg[b] && class6_reg[b*CLASS_W +: CLASS_W] == `STL_CLASS_FRESH) begin
+            if (candidate6_reg[b] && class6_reg[b*CLASS_W +: CLASS_W] == `STL_CLASS_FRESH) begin
                 fresh_next = 1'b1;
             end
         end

@@ -74,8 +74,8 @@ module stl_ttree #(
     wire [LAST*NODE_W-1:0]    stage_node_next;
 
     // Sibling per level
-    reg  [SLOT_W-1:0]         sibling_fwd;
-    reg  [SLOT_W*NODE_W-1:0]  sibling_fwd_node;
+    reg  [SLOT_W-1:0]         sibling_forward;
+    reg  [SLOT_W*NODE_W-1:0]  sibling_forwaread_node;
     reg  [SLOT_W*NODE_W-1:0]  sibling;
 
     // Input stage
@@ -165,37 +165,37 @@ module stl_ttree #(
         for (l = 0; l < SLOT_W; l = l + 1) begin : g_level
             localparam ADDR_W  = SLOT_W - l;
             localparam WIDTH   = TVAL_W + l;
-            localparam RD      = 2 * l;
-            localparam WR      = 2 * l + 1;
+            localparam READ_STAGE  = 2 * l;
+            localparam WRITE_STAGE = 2 * l + 1;
 
-            wire [ADDR_W-1:0] read_path  = stage_node[RD*NODE_W + l +: ADDR_W];
-            wire [NODE_W-1:0] write_node = stage_node[WR*NODE_W +: NODE_W];
-            wire [ADDR_W-1:0] upd_addr   = write_node[l +: ADDR_W];
+            wire [ADDR_W-1:0] read_path  = stage_node[READ_STAGE*NODE_W + l +: ADDR_W];
+            wire [NODE_W-1:0] write_node = stage_node[WRITE_STAGE*NODE_W +: NODE_W];
+            wire [ADDR_W-1:0] update_addr   = write_node[l +: ADDR_W];
             wire [ADDR_W-1:0] rd_addr    = read_path ^ {{(ADDR_W-1){1'b0}}, 1'b1};
-            wire [ADDR_W-1:0] sib_addr   = upd_addr ^ {{(ADDR_W-1){1'b0}}, 1'b1};
-            wire              rd_en      = stage_active[RD] &&
-                                           (stage_level[RD*LEVEL_W +: LEVEL_W] > l);
-            wire              upd_wr     = stage_active[WR];
+            wire [ADDR_W-1:0] sibling_addr   = update_addr ^ {{(ADDR_W-1){1'b0}}, 1'b1};
+            wire              rd_en      = stage_active[READ_STAGE] &&
+                                           (stage_level[READ_STAGE*LEVEL_W +: LEVEL_W] > l);
+            wire              update_write     = stage_active[WRITE_STAGE];
             wire              sweep_wr;
             wire [ADDR_W-1:0] sweep_addr = sweep_index_reg[ADDR_W-1:0];
 
-            wire              wr_en      = sweep_wr || upd_wr;
-            wire [ADDR_W-1:0] wr_addr    = init_done_reg ? upd_addr : sweep_addr;
+            wire              wr_en      = sweep_wr || update_write;
+            wire [ADDR_W-1:0] wr_addr    = init_done_reg ? update_addr : sweep_addr;
             wire [WIDTH-1:0]  wr_data;
             wire [WIDTH-1:0]  rd_data;
-            wire [NODE_W-1:0] rd_node;
+            wire [NODE_W-1:0] read_node;
 
             // Sweep writes the lowest leaf of each subtree
             if (l == 0) begin : g_leaf
                 assign sweep_wr = !init_done_reg;
                 assign wr_data = init_done_reg ? write_node[NODE_W-1:SLOT_F] : IDLE_VALUE;
-                assign rd_node = {rd_data, {(SLOT_F-SLOT_W){1'b0}}, sib_addr};
+                assign read_node = {rd_data, {(SLOT_F-SLOT_W){1'b0}}, sibling_addr};
             end else begin : g_inner
                 assign sweep_wr = !init_done_reg && sweep_index_reg[SLOT_W-1:ADDR_W] == {l{1'b0}};
                 assign wr_data = init_done_reg ? {write_node[NODE_W-1:SLOT_F], write_node[l-1:0]}
                                                : {IDLE_VALUE, {l{1'b0}}};
-                assign rd_node = {rd_data[WIDTH-1:l], {(SLOT_F-SLOT_W){1'b0}},
-                                  sib_addr, rd_data[l-1:0]};
+                assign read_node = {rd_data[WIDTH-1:l], {(SLOT_F-SLOT_W){1'b0}},
+                                  sibling_addr, rd_data[l-1:0]};
             end
 
             stl_ram_1r1w #(
@@ -214,15 +214,15 @@ module stl_ttree #(
             // Forward from the update one stage ahead
             always @(posedge clk) begin
                 if (rd_en) begin
-                    sibling_fwd[l]                       <= upd_wr && (upd_addr == rd_addr);
-                    sibling_fwd_node[l*NODE_W +: NODE_W] <= write_node;
+                    sibling_forward[l]                       <= update_write && (update_addr == rd_addr);
+                    sibling_forwaread_node[l*NODE_W +: NODE_W] <= write_node;
                 end
             end
 
             always @(posedge clk) begin
-                if (stage_active[WR] && stage_level[WR*LEVEL_W +: LEVEL_W] > l) begin
-                    sibling[l*NODE_W +: NODE_W] <= sibling_fwd[l] ? sibling_fwd_node[l*NODE_W +: NODE_W]
-                                                                  : rd_node;
+                if (stage_active[WRITE_STAGE] && stage_level[WRITE_STAGE*LEVEL_W +: LEVEL_W] > l) begin
+                    sibling[l*NODE_W +: NODE_W] <= sibling_forward[l] ? sibling_forwaread_node[l*NODE_W +: NODE_W]
+                                                                  : read_node;
                 end
             end
         end

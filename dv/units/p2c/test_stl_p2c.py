@@ -27,7 +27,7 @@ CLASS_OUT = 2
 POLICY_P2C = 0
 POLICY_LL = 1
 
-# Bank orders of the interface specification, section 7.1
+# Bank orders by seed row, first position leftmost
 BANK_ORDERS = [
     "01234567", "20134567", "03456712", "40123567", "05671234", "60123457", "07123456", "21345670",
     "13456702", "41235670", "15670234", "61234570", "17023456", "32456701", "24567013", "52346701",
