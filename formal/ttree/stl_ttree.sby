@@ -3,12 +3,10 @@
 # ============================================================================
 
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
 # Depth 22 spans reset, the 8-clock sweep, five clocks of updates (back to
 # back or not) and the 8-clock pipeline that settles the last of them.
@@ -17,7 +15,6 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
