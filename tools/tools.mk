@@ -68,10 +68,13 @@ elab_check  = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
               --threads $(NPROC) $(ELAB_MACROS) -f rtl/stl_$(1).f
 
 # The layout flow refuses arrays over 4,096 bits that are not macros, so the
-# word stage of synthesis is run to find them.
-# $(call elab_memories,BUILD)
-elab_memories = $(GATESYN) --top $(TOP) --stop-after wopt --threads $(NPROC) \
-                $(foreach lib,$(MACRO_LIBS),--lib $(lib)) -f rtl/stl_$(1).f
+# word stage of synthesis is run to find them. It also reports registers and
+# ports that are read but never driven (WIR-001), which the lint rules above
+# pass when a build leaves their drivers out.
+# $(call elab_words,BUILD,LOG)
+elab_words  = $(GATESYN) --top $(TOP) --stop-after wopt --threads $(NPROC) \
+              $(foreach lib,$(MACRO_LIBS),--lib $(lib)) -f rtl/stl_$(1).f \
+              2>&1 | tee $(2) && ! grep -q '\[WIR-001\]' $(2)
 
 # ----------------------------------------------------------------------------
 # Synthesis
