@@ -72,12 +72,13 @@ test:
 # ----------------------------------------------------------------------------
 elab:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD_DIR)
 	@status=0; \
 	for build in $(BUILDS); do \
 	  echo "== elab $$build: drivers, loops and latches"; \
 	  $(call elab_check,$$build) || status=1; \
-	  echo "== elab $$build: memories"; \
-	  $(call elab_memories,$$build) || status=1; \
+	  echo "== elab $$build: memories and undriven reads"; \
+	  $(call elab_words,$$build,$(BUILD_DIR)/elab_$$build.log) || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab FAILED"; fi; \
 	exit $$status
