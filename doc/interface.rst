@@ -477,7 +477,8 @@ lookup's epoch and not stale.
   Otherwise, and always in a build without the tree, the ring decides.
 * Ring (status FALLBACK): the pool's range is taken as a ring, and the first
   slot that is up in the lookup's epoch at or after ``base + (fp mod size)``
-  is chosen, whether or not it is stale.
+  is chosen, whether or not it is stale. If the ring holds no up slot, the
+  decision is EMPTY.
 
 6.6 Ordering
 ------------
@@ -563,7 +564,8 @@ fingerprint ``fp``.
    list is not empty, where ``k`` is the number of such banks.
 3. Candidate ``i`` (counted from 0 in that order) takes entry ``(seed_i x n) >>
    16`` of its bank's list, where ``n`` is the list length and ``seed_i`` is
-   bits 15:0 of ``fp`` rotated right by ``8 x i``.
+   bits 15:0 of the 64-bit ``fp`` rotated right by ``8 x i`` bits, that is
+   ``((fp >> 8i) | (fp << (64 - 8i)))[15:0]``.
 
 The 32 bank orders are listed below.
 

@@ -323,7 +323,7 @@ module stl_csr_engine #(
     // ------------------------------------------------------------------------
     reg [SR_W-1:0]         slot_rec_reg;
     reg [PS_W-1:0]         pool_rec_reg;
-    reg [7:0]              owner_epoch_reg;
+    reg                    owner_parity_reg;
     reg [31:0]             owner_stamp_reg;
     reg [PP_W-1:0]         param_reg;
     reg [SRC_ROW_BITS-1:0] src_row_reg;
@@ -393,7 +393,7 @@ module stl_csr_engine #(
 
     // Member edits go to the copy of the pool's next epoch
     wire [7:0] add_epoch    = epoch_after(pool_rec_reg[PS_EPOCH +: 8]);
-    wire       member_copy  = !owner_epoch_reg[0];
+    wire       member_copy  = !owner_parity_reg;
 
     // ------------------------------------------------------------------------
     // Commit walk
@@ -636,7 +636,7 @@ module stl_csr_engine #(
             param_reg    <= param_rd_data;
         end
         if (state_reg == S_READ2) begin
-            owner_epoch_reg <= state_rd_data[PS_EPOCH +: 8];
+            owner_parity_reg <= state_rd_data[PS_EPOCH];
             owner_stamp_reg <= state_rd_data[PS_STAMP +: 32];
             src_row_reg   <= src_rd_data;
         end

@@ -58,7 +58,6 @@ module stl_top #(
 );
 
     localparam N_SLOTS = (1 << SLOT_W);
-    localparam N_POOLS = (1 << POOL_W);
     localparam ROW_W   = SLOT_W - `STL_BANK_W;
 
     // ------------------------------------------------------------------------
