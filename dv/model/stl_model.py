@@ -440,6 +440,10 @@ class StlModel:
         dynamics.seeded = False
         dynamics.ewma_known = True
         dynamics.stamps.append((cycle, None))
+        if dynamics.load != (0, 0):
+            dynamics.set_load(cycle, 0, 0)
+        if dynamics.pend:
+            dynamics.set_pend(cycle, 0)
         if (command >> 40) & 1:
             source = (command >> 28) & 0xFFF
             self.sources.setdefault(source, []).append(slot)
@@ -902,10 +906,24 @@ class StlModel:
             problems.append(
                 f"selection {F.STATUS_NAMES.get(decision.status, decision.status)}/{decision.member} "
                 f"not among {[(F.STATUS_NAMES[s], m) for s, m in options]}")
+            problems.append(self.explain(epoch, fp, cycle, decision.member))
             status, member = options[0]
         expect["status"] = status
         expect["member"] = member
         return member
+
+    def explain(self, epoch, fp, cycle, member):
+        """Key bounds of the candidate banks and recent history of a slot, for failure reports."""
+        banks = self.candidate_banks(epoch, fp) if epoch.desc.policy == 0 else []
+        parts = [f"banks {banks}"]
+        for bank in banks:
+            keys = {slot: self.sampler_key(epoch, slot, cycle) for slot in epoch.lists[bank]}
+            parts.append(f"bank {bank} keys {keys}")
+        dynamics = self.slot_dynamics(member)
+        loads = list(zip(dynamics.load_cycles, dynamics.load_values))[-3:]
+        pends = list(zip(dynamics.pend_cycles, dynamics.pend_values))[-4:]
+        parts.append(f"slot {member} loads {loads} pends {pends}")
+        return "; ".join(parts)
 
     def count_decision(self, pool, expect):
         status = expect["status"]

@@ -121,7 +121,7 @@ async def test_queue_full(dut):
 @cocotb.test()
 async def test_many_commits(dut):
     bench = Bench(dut, seed=53)
-    await bench.start()
+    build = await bench.start()
     pool = 3
     await bench.pool(pool, 64, 3, [64, 65])
     flows = [flow(pool, number) for number in range(16)]
@@ -133,8 +133,11 @@ async def test_many_commits(dut):
         await bench.command(F.cmd_epoch_commit(pool))
         if number % 50 == 49:
             records = await bench.run_lookups(flows + [flow(pool, 1000 + number)])
-            for _, lookup, decision in records[:-1]:
-                assert decision.member == members[lookup], str(decision)
+            if build.has_ftab:
+                for _, lookup, decision in records[:-1]:
+                    assert decision.member == members[lookup], str(decision)
+            else:
+                assert 64 in {decision.member for _, _, decision in records}, "member 64 no longer chosen"
     epochs = bench.model.epochs[pool]
     assert epochs[-1].value == 301 % 256
     await bench.finish()

@@ -87,7 +87,7 @@ async def test_snapshot_counters(dut):
 
     # Snapshot while lookups stream, the frozen bank must be one prefix of the decisions
     first = len(bench.scoreboard.outcomes)
-    for lookup in traffic(bench, [1, 2], 3000):
+    for lookup in traffic(bench, [1, 2], 9000):
         bench.send_lookup(lookup)
     await bench.clocks(700)
     await bench.in_flight_command(F.cmd_snapshot())
