@@ -118,10 +118,10 @@ async def test_flow_invariant(dut):
     await bench.command(F.cmd_member_down(2))
     await bench.command(F.cmd_epoch_commit(1))
     await bench.run_lookups(traffic(bench, [1], 1500, new_share=0.5))
-    await bench.write(F.REG_IDLE_TMO, 1)
-    await bench.advance_tick(1)
-    await bench.run_scanner(2)
     if bench.build.has_ftab:
+        await bench.write(F.REG_IDLE_TMO, 1)
+        await bench.advance_tick(1)
+        await bench.run_scanner(2)
         assert bench.model.gcnt[F.GC_PURGED] > 0 and bench.model.gcnt[F.GC_AGED] > 0
     await bench.finish()
 
