@@ -53,18 +53,26 @@ module stl_ftab_chk #(
     // ------------------------------------------------------------------------
     // Shadow of the table contents, written like the way RAMs
     // ------------------------------------------------------------------------
+    // The sweep clears one row of every way per clock, from row 0 after reset
     logic [ENT_W-1:0] shadow [2][BUCKETS][4];
+    logic [BKT_W-1:0] sweep_row;
 
     always_ff @(posedge clk) begin
-        if (!ftab_init_done) begin
+        if (rst) begin
+            sweep_row <= '0;
+        end else if (!ftab_init_done) begin
+            sweep_row <= sweep_row + 1'b1;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (!rst && !ftab_init_done) begin
             for (int sub = 0; sub < 2; sub++) begin
-                for (int row = 0; row < BUCKETS; row++) begin
-                    for (int way = 0; way < 4; way++) begin
-                        shadow[sub][row][way] <= '0;
-                    end
+                for (int way = 0; way < 4; way++) begin
+                    shadow[sub][sweep_row][way] <= '0;
                 end
             end
-        end else begin
+        end else if (!rst) begin
             for (int way = 0; way < WAYS; way++) begin
                 if (wb_new[way]) begin
                     shadow[way / 4][(way < 4) ? wb_bkt_a : wb_bkt_b][way % 4] <= wb_entry;
@@ -84,12 +92,17 @@ module stl_ftab_chk #(
     logic [BKT_W-1:0] view_bkt_a;
     logic [BKT_W-1:0] view_bkt_b;
     logic [WAYS-1:0]  view_mismatch;
+    logic             view_check;
 
-    always_comb begin
-        view_bkt_a = ctx_pipe[TO_VIEW][`STL_CTX_BKT_A];
-        view_bkt_b = ctx_pipe[TO_VIEW][`STL_CTX_BKT_B];
+    assign view_bkt_a = ctx_pipe[TO_VIEW][`STL_CTX_BKT_A];
+    assign view_bkt_b = ctx_pipe[TO_VIEW][`STL_CTX_BKT_B];
+
+    // Compared at the clock edge, because a combinational read of the whole
+    // shadow array is re-evaluated on every write and slows simulation tenfold
+    always_ff @(posedge clk) begin
+        view_check <= !rst && valid_pipe[TO_VIEW];
         for (int way = 0; way < WAYS; way++) begin
-            view_mismatch[way] = !view_way_lost[way] &&
+            view_mismatch[way] <= !view_way_lost[way] &&
                 view_way_data[way*ENT_W +: ENT_W] !=
                 shadow[way / 4][(way < 4) ? view_bkt_a : view_bkt_b][way % 4];
         end
@@ -143,7 +156,7 @@ module stl_ftab_chk #(
                           wb_inv[WAYS-1:0] != '0 || wb_scrub != '0));
 
     no_write_lost: assert property (@(posedge clk) disable iff (rst)
-        valid_pipe[TO_VIEW] |-> view_mismatch == '0);
+        view_check |-> view_mismatch == '0);
 
     one_injection_per_arm: assert property (@(posedge clk) disable iff (rst)
         ecc_inject_done |-> !injected);
