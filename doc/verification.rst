@@ -171,12 +171,34 @@ frozen bank cut inside a stream           test_snapshot_counters
 5 Status
 ========
 
-The model's unit checks pass. The testbench was run against a small stand-in
-of the port list to check its own timing and bus handling. At the time of
-writing ``stl_top`` did not yet elaborate, so no top-level test has run
-against the RTL, and the table of section 3 gives no results yet. With the
-stand-in the testbench itself runs at roughly 500 clocks per second, so the
-longest modules (throughput and closed loop) need a few minutes each.
+The model's unit checks pass. Every module of the test list has run against
+the RTL in the simulator. The results of that run, with the three fixes to the
+tests that followed it re-run, are listed below.
+
+==========================  =======  ======  ======  ============================================
+Module                      Build    Passed  Failed  Failing test and reason
+==========================  =======  ======  ======  ============================================
+test_smoke                  default  2       0
+test_smoke                  minimal  2       0
+test_corners                default  6       0
+test_review                 default  9       0
+test_commands               default  4       0
+test_commands               minimal  4       0
+test_telemetry              default  6       0
+test_telemetry              minimal  6       0
+test_counters               default  4       0
+test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
+test_throughput             minimal  0       1       a record accepted at t is not yet seen at
+                                                     t + 40 (four decisions in 50,000)
+test_closed_loop            default  0       1       deepest queue 4.33 x the mean, and one
+                                                     decision outside the possible winners
+test_power                  default  1       0       sampler 4.8%, tree 6.2 to 6.9%, table 4.9%
+==========================  =======  ======  ======  ============================================
+
+The minimal run of test_counters is not listed because its first run waited
+on SCAN_PASSES, which does not move in a build without the flow table, and
+the corrected test had not finished at the time of writing. The testbench runs
+at roughly 1,500 clocks per second on the default build.
 
 Not covered yet: age deletion at an exact distance before a packet of the same
 flow (scan op timing is not visible at the ports), scan ops interleaved with a
@@ -196,5 +218,7 @@ The model takes the readings below where the specification leaves a choice.
   two after the commit that took it down ended.
 * Telemetry uses alpha, hysteresis and the stale limit of the pool's active
   descriptor.
+* MEMBER_ADD clears the slot's load and pending count, so a re-added slot
+  starts as a new one.
 * A double-bit injection at positions 20 and 50 is taken not to hit the
   stored valid bit, so the entry counts as lost.
