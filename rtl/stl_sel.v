@@ -436,14 +436,17 @@ module stl_sel #(
             wb_bkt_a <= bkt_a;
             wb_bkt_b <= bkt_b;
         end
-        if (write_new) begin
-            wb_entry    <= new_entry;
+        // Builds without the table or without SECDED tie these off
+        if (write_new || !FTAB) begin
+            wb_entry    <= FTAB ? new_entry : {ENT_W{1'b0}};
             wb_keep_reg <= new_keep;
         end
-        if (|scrub) begin
-            wb_scrub_data <= loc_entry[WAYS*ENT_W-1:0];
+        if ((|scrub) || !ECC) begin
+            wb_scrub_data <= ECC ? loc_entry[WAYS*ENT_W-1:0] : {(WAYS*ENT_W){1'b0}};
         end
-        if (|report) begin
+        if (!ECC) begin
+            wb_ecc_data <= {`STL_EV_W{1'b0}};
+        end else if (|report) begin
             wb_ecc_data                      <= {`STL_EV_W{1'b0}};
             wb_ecc_data[`STL_EV_TYPE]        <= (|ecc_lost) ? `STL_EVT_ECC_LOST : `STL_EVT_ECC_CORR;
             wb_ecc_data[`STL_EV_POOL]        <= scan ? 8'd0 : pool;
