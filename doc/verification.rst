@@ -187,6 +187,7 @@ test_commands               minimal  4       0
 test_telemetry              default  6       0
 test_telemetry              minimal  6       0
 test_counters               default  4       0
+test_counters               minimal  4       0
 test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
 test_throughput             minimal  0       1       a record accepted at t is not yet seen at
                                                      t + 40 (four decisions in 50,000)
@@ -195,9 +196,7 @@ test_closed_loop            default  0       1       deepest queue 4.33 x the me
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 6.9%, table 4.9%
 ==========================  =======  ======  ======  ============================================
 
-The minimal run of test_counters is not listed because its first run waited
-on SCAN_PASSES, which does not move in a build without the flow table, and
-the corrected test had not finished at the time of writing. The testbench runs
+The testbench runs
 at roughly 1,500 clocks per second on the default build.
 
 Not covered yet: age deletion at an exact distance before a packet of the same
