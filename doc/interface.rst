@@ -118,7 +118,7 @@ Bits     Field     Description
 48       rehome    the flow's member was down or out of range and was replaced
 49       insert    a new table entry was written for the flow
 50       delete    the flow's entry was deleted (RST)
-51       closing   the flow's entry is marked closing (FIN)
+51       closing   this packet carries FIN and the flow's entry is kept
 63:52    reserved  zero
 =======  ========  ====================================================
 
@@ -289,7 +289,8 @@ SNAPSHOT        6       -          none
 
 POOL_SET writes the shadow descriptor of a pool. MEMBER_ADD, MEMBER_DRAIN and
 MEMBER_DOWN edit the shadow state of one slot. Shadow changes take effect for
-lookups only at the pool's next EPOCH_COMMIT. The telemetry source mapping of
+lookups only at the pool's next EPOCH_COMMIT. MEMBER_ADD also clears the
+slot's load, pending count and EWMA and stamps its report time, at once. The telemetry source mapping of
 MEMBER_ADD and its removal by MEMBER_DOWN take effect when the command ends,
 whatever the epoch. In an unweighted pool the weight is kept but not used.
 
@@ -451,8 +452,14 @@ the greatest age, ``(tick - last_seen) mod 256``, is evicted (subtable A before
 B, then the lower way, on a tie). The new flow takes its place, and one
 EVICTED event names the victim.
 
-Entries are protected by a SECDED code of 8 check bits over 86 data bits. A
-single-bit error is corrected in flight and counted (ECC_CORR). A way with an
+Entries are protected by a SECDED code of 8 check bits over 86 data bits. The
+94-bit code word holds the data in bits 85:0 (tick 7:0, slot 19:8,
+fingerprint 83:20, closing 84, valid 85), seven Hamming check bits in bits
+92:86 and the overall parity in bit 93. Data bit ``i`` takes the ``(i+1)``-th
+Hamming position, counting from 3, that is not a power of two, and check bit
+``c`` covers the data bits whose position has bit ``c`` set. The syndrome is
+the overall parity error in bit 7 and the Hamming position of the error in
+bits 6:0. A single-bit error is corrected in flight and counted (ECC_CORR). A way with an
 uncorrectable error is treated as empty, so the lookup misses and selects. It
 is counted (ECC_LOST), reported, and invalidated by the operation that read
 it. It counts as a lost flow when its stored valid bit reads one. A single-bit
@@ -543,8 +550,8 @@ The global counters satisfy INSERTED = LIVE + AGED + CLOSED + RESET + EVICTED
 
 A slot taken down keeps no flows. From the commit that takes it down, its
 entries rehome on their next packet, and scan ops remove the rest (PURGED). A
-MEMBER_ADD of that slot is refused with RETIRING until SCAN_PASSES has
-advanced by two since that commit ended, so a replacement server never
+MEMBER_ADD of that slot is refused with RETIRING from the MEMBER_DOWN on,
+until SCAN_PASSES has advanced by two since that commit ended, so a replacement server never
 receives a flow of the old one. In the build without the flow table a slot
 never retires.
 
@@ -640,7 +647,8 @@ records are counted (TEL_ACCEPT) and applied to every mapped slot in turn:
 2. The slot's EWMA, a value with 8 fraction bits, becomes ``sample << 8`` when
    the slot has had no accepted record since MEMBER_ADD or is stale, and
    otherwise moves by ``((sample << 8) - ewma) >>> alpha`` (arithmetic shift)
-   with its pool's alpha.
+   with the alpha of its pool's active descriptor. Hysteresis and the stale
+   limit are also taken from the active descriptor.
 3. The published load becomes ``ewma >> 8`` when it was re-seeded in step 2,
    or when ``|(ewma >> 8) - load|`` is at least ``2^hyst``, and otherwise stays.
 4. The slot's pending count and stale mark are cleared, and its report time is
