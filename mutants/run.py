@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : runs every mutant of the table against its test
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+COPIED = ["rtl", "dv", "doc", "sw"]
+
+
+# ----------------------------------------------------------------------------
+# Table and list
+# ----------------------------------------------------------------------------
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def normal(text):
+    return " ".join(text.split())
+
+
+def listed_tests(path):
+    tests = set()
+    for raw in path.read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            tests.add(normal(line))
+    return tests
+
+
+# ----------------------------------------------------------------------------
+# Copy and fault
+# ----------------------------------------------------------------------------
+
+def make_copy(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    for name in COPIED:
+        shutil.copytree(REPO / name, folder / name,
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+
+
+def locate(lines, row):
+    """Line index of the old text, or None when the line is gone."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0]
+    return None
+
+
+def plant(folder, row):
+    """Writes the new text into the copy and returns the line it went to."""
+    path = folder / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate([line.rstrip("\n") for line in lines], row)
+    if index is None:
+        return None
+    old = lines[index]
+    indent = old[:len(old) - len(old.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return index + 1
+
+
+# ----------------------------------------------------------------------------
+# One run
+# ----------------------------------------------------------------------------
+
+class Result:
+    def __init__(self, name):
+        self.name = name
+        self.status = "error"
+        self.detail = ""
+        self.seconds = 0.0
+        self.log = None
+
+
+def run_test(folder, test, arguments, extra):
+    """Runs one list line in a copy through the normal runner."""
+    list_file = folder / "mutant_list.txt"
+    list_file.write_text(test + " " + " ".join(extra) + "\n")
+    out = folder / "run"
+    command = [
+        sys.executable, str(folder / "dv" / "run_cocotb.py"),
+        "--list", str(list_file), "--out", str(out), "--jobs", "1",
+        f"--run={arguments.run}", f"--param-format={arguments.param_format}",
+    ]
+    if arguments.random_start:
+        command.append(f"--random-start={arguments.random_start}")
+    summary = folder / "runner.txt"
+    with open(summary, "w") as handle:
+        subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                       stdin=subprocess.DEVNULL)
+    runs = [path for path in out.iterdir() if path.is_dir()] if out.is_dir() else []
+    return summary.read_text(errors="replace"), (runs[0] if runs else None)
+
+
+def judge(result, runner_text, workdir):
+    """Sorts a finished run into killed, survived, timeout, build error or error."""
+    if workdir is None:
+        result.status = "error"
+        result.detail = runner_text.strip().splitlines()[-1] if runner_text.strip() else "no run"
+        return
+    result.log = workdir / "run.log"
+    log = result.log.read_text(errors="replace") if result.log.is_file() else ""
+    if "timed out after" in runner_text:
+        result.status = "timeout"
+        result.detail = "wall-clock limit"
+        return
+
+    results_file = workdir / "results.xml"
+    failures = []
+    passed = 0
+    if results_file.is_file():
+        try:
+            root = ElementTree.parse(results_file).getroot()
+        except ElementTree.ParseError:
+            root = None
+        for case in (root.iter("testcase") if root is not None else []):
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            if problem is not None:
+                message = (problem.get("message") or "").strip().splitlines()
+                failures.append(f"{case.get('name')}: {message[0][:100] if message else 'failed'}")
+            elif case.find("skipped") is None:
+                passed += 1
+
+    testbench_ran = "cocotb.regression" in log
+    exited = re.search(r"run exited with (\d+)", runner_text)
+    if failures:
+        result.status = "killed"
+        result.detail = failures[0]
+    elif passed and exited:
+        # The simulator exits non-zero on a failed bound assertion
+        result.status = "killed"
+        result.detail = "assertion or $error in the simulator"
+    elif passed:
+        result.status = "survived"
+        result.detail = f"{passed} tests passed"
+    elif not testbench_ran:
+        result.status = "build error"
+        result.detail = "the simulator did not start the testbench"
+    else:
+        result.status = "error"
+        result.detail = "no results after the testbench started"
+
+
+def run_row(row, arguments):
+    result = Result(row["id"])
+    started = time.monotonic()
+    folder = Path(arguments.out).resolve() / row["id"]
+    make_copy(folder)
+
+    line = plant(folder, row)
+    if line is None:
+        result.status = "line gone"
+        result.detail = f"{row['file']}:{row['line']} no longer holds the old text"
+        return result
+    if line != int(row["line"]):
+        result.detail = f"moved to line {line}; "
+
+    runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra)
+    detail = result.detail
+    judge(result, runner_text, workdir)
+    result.detail = detail + result.detail
+    result.seconds = time.monotonic() - started
+    return result
+
+
+def run_baseline(test, index, arguments):
+    """Runs a test on the unchanged design, so a failing test kills nothing."""
+    result = Result(test)
+    started = time.monotonic()
+    folder = Path(arguments.out).resolve() / f"baseline{index:02d}"
+    make_copy(folder)
+    runner_text, workdir = run_test(folder, test, arguments, arguments.extra)
+    judge(result, runner_text, workdir)
+    result.seconds = time.monotonic() - started
+    return result
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test.")
+    parser.add_argument("--table", default=str(REPO / "mutants" / "table.csv"))
+    parser.add_argument("--list", default=str(REPO / "dv" / "tests" / "list.txt"),
+                        help="test list that every row's test must appear in")
+    parser.add_argument("--out", required=True, help="folder for the copies")
+    parser.add_argument("--run", required=True, help="simulation command template")
+    parser.add_argument("--param-format", required=True, help="template of one parameter override")
+    parser.add_argument("--random-start", help="template of the options for a random start state")
+    parser.add_argument("--only", help="comma-separated row ids")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("extra", nargs="*", help="options added to every list line, such as timeout=S")
+    arguments = parser.parse_args()
+
+    rows = read_table(arguments.table)
+    if arguments.only:
+        wanted = set(arguments.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("no mutants selected")
+        return 1
+
+    listed = listed_tests(Path(arguments.list))
+    unlisted = [row for row in rows if normal(row["test"]) not in listed]
+    rows = [row for row in rows if row not in unlisted]
+    tests = sorted({normal(row["test"]) for row in rows})
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        baseline_jobs = {test: pool.submit(run_baseline, test, index, arguments)
+                         for index, test in enumerate(tests)}
+        row_jobs = [(row, pool.submit(run_row, row, arguments)) for row in rows]
+        baselines = {test: job.result() for test, job in baseline_jobs.items()}
+        results = [(row, job.result()) for row, job in row_jobs]
+
+    for row in unlisted:
+        result = Result(row["id"])
+        result.status = "error"
+        result.detail = f"test '{normal(row['test'])}' is not in {arguments.list}"
+        results.append((row, result))
+
+    # A kill only counts where the test passes on the unchanged design
+    broken = {test for test, result in baselines.items() if result.status != "survived"}
+    for test in sorted(broken):
+        print(f"baseline FAILED: {test}: {baselines[test].status}, {baselines[test].detail}")
+    for row, result in results:
+        if normal(row["test"]) in broken and result.status == "killed":
+            result.status = "error"
+            result.detail = "its test fails on the unchanged design"
+
+    counts = {}
+    waived = 0
+    for row, result in sorted(results, key=lambda pair: pair[0]["id"]):
+        status = result.status
+        if status == "survived" and row.get("waiver", "").strip():
+            status = "waived"
+        counts[status] = counts.get(status, 0) + 1
+        print(f"{row['id']:4} {status:11} {row['file']}:{row['line']:<5} {row['kind']:7} "
+              f"{result.seconds:6.1f} s  {result.detail}", flush=True)
+        if status not in ("killed", "waived") and result.log:
+            print(f"     log: {result.log}")
+        waived += status == "waived"
+
+    passed = counts.get("killed", 0)
+    failed = len(results) - passed - waived
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    summary = f"{passed} passed, {failed} failed"
+    if waived:
+        summary += f", {waived} waived"
+    print(summary)
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
