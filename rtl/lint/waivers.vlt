@@ -3,6 +3,9 @@
 // ============================================================================
 `verilator_config
 
+// Only the minimal build drops these units, so the default build keeps the
+// full check
+`ifdef STL_MINIMAL
 
 // Builds without the flow table or the tree leave the wires of the removed
 // unit undriven or unread at the top level
@@ -14,3 +17,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/stl_top.v" -match "*Signal is not used: 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stl_top.v" -match "*Signal is not used: 'ftab_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stl_top.v" -match "*Signal is not used: 'tree_upd_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stl_top.v" -match "*Signal is not used: 'root_pool'*"
+
+`endif
