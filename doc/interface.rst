@@ -163,7 +163,13 @@ Bits     Field       Description
 
 EVICTED, ECC_CORR and ECC_LOST fill the location fields. POOL_EMPTY fills only
 the type and pool. An event type is sent only when its bit in EVENT_MASK is
-set.
+set, and a masked event is neither sent nor counted as dropped.
+
+Events leave in the order they are raised. ECC events are raised when an
+operation reads the table, 4 clocks after acceptance, and the other events
+when it is decided, 16 clocks after acceptance. An ECC event can therefore
+leave ahead of a REHOMED, EVICTED or POOL_EMPTY event of an older lookup. In
+one clock the ECC event goes first.
 
 4 Registers
 ===========
@@ -730,7 +736,9 @@ Per-slot and per-pool counters are 32 bits and saturating. They count into the
 active bank. SNAPSHOT clears the frozen bank, then swaps the two banks at one
 clock edge, and increments SNAP_COUNT. CNT_SELECT bits 15:12 choose a group
 and bits 11:0 an index, and CNT_DATA returns that counter of the frozen bank.
-The groups are listed below.
+A group above 7 or an index past the size of its group reads zero. A decision
+is counted in the interval in which it is decided, so the frozen bank holds
+every decision made before the swap. The groups are listed below.
 
 =====  ===========  ======  ====================================
 Group  Name         Index   Counts decisions with
