@@ -165,11 +165,9 @@ EVICTED, ECC_CORR and ECC_LOST fill the location fields. POOL_EMPTY fills only
 the type and pool. An event type is sent only when its bit in EVENT_MASK is
 set, and a masked event is neither sent nor counted as dropped.
 
-Events leave in the order they are raised. ECC events are raised when an
-operation reads the table, 4 clocks after acceptance, and the other events
-when it is decided, 16 clocks after acceptance. An ECC event can therefore
-leave ahead of a REHOMED, EVICTED or POOL_EMPTY event of an older lookup. In
-one clock the ECC event goes first.
+Every event is raised when its operation is decided, so events leave in
+acceptance order of their operations. An operation raises at most one ECC
+event and at most one other event, and its ECC event goes first.
 
 4 Registers
 ===========
