@@ -89,19 +89,13 @@ SLOW_LIBS   = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 MACRO_LIBS  = $(ASAP7_LIB)/fakeregfile_128x64.lib \
               $(ASAP7_LIB)/fakeregfile_64x64.lib \
               $(ASAP7_LIB)/fakeregfile_32x46.lib
-DONT_USE    = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # The macro libraries are given last because the first library sets the time
 # unit (picoseconds for the cells, nanoseconds for the macros).
-# $(call synth_run,BUILD,NETLIST,STAT)
-synth_run   = $(GATESYN) --top $(TOP) \
-              $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(lib)) \
-              $(foreach cell,$(DONT_USE),--dont-use $(cell)) \
-              --threads $(NPROC) --sdc syn/stl_top.sdc --same-polarity \
-              --stat $(3) -o $(2) -f rtl/stl_$(1).f
-
-# Static timing of the netlist for the report script (OpenSTA)
-STA         ?= sta
+# $(call synth_run,BUILD,OUT_DIR) writes OUT_DIR/$(TOP).v and the reports
+synth_run   = $(GATESYN) tools/synth.tcl $(TOP) rtl/stl_$(1).f syn/stl_top.sdc $(2) \
+              $(NPROC) "$(DONT_USE)" $(SLOW_LIBS) $(MACRO_LIBS)
 
 # ----------------------------------------------------------------------------
 # Place and route (OpenROAD-flow-scripts with the router in place of openroad)
