@@ -110,20 +110,17 @@ SYN_DIR := $(BUILD_DIR)/synth
 synth:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYN_DIR)
-	$(call synth_run,default,$(SYN_DIR)/stl_top.v,$(SYN_DIR)/stat.txt) \
-	  2>&1 | tee $(SYN_DIR)/synth.log
-	$(PYTHON) syn/report.py --netlist $(SYN_DIR)/stl_top.v --top $(TOP) \
-	  --sdc syn/stl_top.sdc --sta $(STA) --out $(SYN_DIR) \
-	  --libs $(SLOW_LIBS) $(MACRO_LIBS)
+	$(call synth_run,default,$(SYN_DIR)) 2>&1 | tee $(SYN_DIR)/synth.log
+	$(PYTHON) syn/report.py --netlist $(SYN_DIR)/$(TOP).v \
+	  --results $(SYN_DIR)/results.txt --estimate $(SYN_DIR)/estimate.txt
 
 PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(PNR_DIR)
-	$(call synth_run,layout,$(PNR_DIR)/stl_top.v,$(PNR_DIR)/stat.txt) \
-	  2>&1 | tee $(PNR_DIR)/synth.log
-	$(call pnr_flow,$(PNR_DIR)/stl_top.v,$(PNR_DIR)/flow,finish)
+	$(call synth_run,layout,$(PNR_DIR)) 2>&1 | tee $(PNR_DIR)/synth.log
+	$(call pnr_flow,$(PNR_DIR)/$(TOP).v,$(PNR_DIR)/flow,finish)
 	@report=$(PNR_DIR)/flow/reports/asap7/$(TOP)/layout; \
 	grep -A2 -E '^finish (report_tns|report_wns|report_worst_slack)' $$report/6_finish.rpt | grep -E '^(tns|wns|worst)'; \
 	count=$$(grep -c violation $$report/5_route_drc.rpt 2>/dev/null); \

@@ -1,18 +1,17 @@
 #!/usr/bin/env python3
 # ============================================================================
-# report.py : timing, cell and macro summary of a netlist
+# report.py : worst paths, slack, cell and macro counts of a synthesis run
 # ============================================================================
 
 import argparse
 import collections
 import re
-import subprocess
-import sys
 from pathlib import Path
 
 MACRO_PATTERN = re.compile(r"^fake(regfile|ram)")
 KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1"}
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\].]*)\s*\(")
+PATH_COUNT = 3
 
 
 # ----------------------------------------------------------------------------
@@ -22,99 +21,82 @@ INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\].]*)\s*\
 def count_cells(netlist):
     counts = collections.Counter()
     modules = set()
-    for line in netlist.read_text().splitlines():
-        match = re.match(r"^\s*module\s+(\S+?)\s*[(#;]", line)
-        if match:
-            modules.add(match.group(1))
-            continue
-        match = INSTANCE.match(line)
-        if match and match.group(1) not in KEYWORDS:
-            counts[match.group(1)] += 1
+    with open(netlist) as handle:
+        for line in handle:
+            match = re.match(r"^\s*module\s+(\S+?)\s*[(#;]", line)
+            if match:
+                modules.add(match.group(1))
+                continue
+            match = INSTANCE.match(line)
+            if match and match.group(1) not in KEYWORDS:
+                counts[match.group(1)] += 1
     for module in modules:
         counts.pop(module, None)
-    return counts, modules
+    return counts
 
 
 # ----------------------------------------------------------------------------
-# Static timing
+# Timing from the synthesis reports
 # ----------------------------------------------------------------------------
 
-def run_sta(arguments, out):
-    lines = [f"read_liberty {lib}" for lib in arguments.libs]
-    lines += [
-        f"read_verilog {arguments.netlist}",
-        f"link_design {arguments.top}",
-        f"read_sdc {arguments.sdc}",
-        "report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} -digits 1",
-        "report_checks -path_delay min -group_path_count 1 -digits 1",
-        "report_worst_slack -max -digits 1",
-        "report_worst_slack -min -digits 1",
-        "report_tns -max -digits 1",
-        "exit",
-    ]
-    script = out / "report.tcl"
-    script.write_text("\n".join(lines) + "\n")
-    finished = subprocess.run(
-        [arguments.sta, "-no_init", "-no_splash", "-exit", str(script)],
-        stdin=subprocess.DEVNULL,
-        capture_output=True,
-        text=True,
-    )
-    (out / "timing.txt").write_text(finished.stdout + finished.stderr)
-    if finished.returncode != 0:
-        sys.stdout.write(finished.stdout[-4000:] + finished.stderr[-4000:])
-        raise SystemExit(f"static timing failed with exit {finished.returncode}")
-    return finished.stdout
+def read_results(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"^(worst slack|total negative slack|area)\s+(\S+)", line)
+        if match:
+            values[match.group(1)] = match.group(2)
+    return values
+
+
+def worst_paths(path, count):
+    blocks = []
+    current = None
+    for line in path.read_text().splitlines():
+        if line.startswith("Path from"):
+            current = [line]
+            blocks.append(current)
+        elif current is not None and line.strip():
+            current.append(line)
+        else:
+            current = None
+    return blocks[:count]
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Summarize timing, cells and macros of a netlist.")
+    parser = argparse.ArgumentParser(description="Summarize a synthesis run.")
     parser.add_argument("--netlist", required=True, type=Path)
-    parser.add_argument("--top", required=True)
-    parser.add_argument("--sdc", required=True, type=Path)
-    parser.add_argument("--sta", default="sta")
-    parser.add_argument("--out", required=True, type=Path)
-    parser.add_argument("--libs", nargs="+", required=True)
+    parser.add_argument("--results", required=True, type=Path, help="summary report of the run")
+    parser.add_argument("--estimate", required=True, type=Path, help="path report of the run")
     arguments = parser.parse_args()
 
-    if not arguments.netlist.is_file():
-        raise SystemExit(f"no netlist at {arguments.netlist}")
-    arguments.out.mkdir(parents=True, exist_ok=True)
+    for path in (arguments.netlist, arguments.results, arguments.estimate):
+        if not path.is_file():
+            raise SystemExit(f"missing {path}")
 
-    counts, modules = count_cells(arguments.netlist)
+    counts = count_cells(arguments.netlist)
     cells = sum(counts.values())
     macros = {name: count for name, count in counts.items() if MACRO_PATTERN.match(name)}
     if cells == 0:
         raise SystemExit("the netlist holds no cells")
 
-    report = run_sta(arguments, arguments.out)
-
-    # Worst paths first, then the summary
-    paths = report.split("Startpoint:")
-    for path in paths[1:4]:
-        print("Startpoint:" + path.rstrip())
+    # Worst paths
+    paths = worst_paths(arguments.estimate, PATH_COUNT)
+    for block in paths:
+        print("\n".join(block))
         print()
 
-    slacks = {}
-    for line in report.splitlines():
-        match = re.match(r"^(worst slack|tns) (max|min) (-?[\d.]+)", line)
-        if match:
-            check = "setup" if match.group(2) == "max" else "hold"
-            slacks[f"{check} {match.group(1)}"] = float(match.group(3))
-
+    # Summary
+    results = read_results(arguments.results)
     print("=" * 60)
-    print(f"netlist                 {arguments.netlist}")
-    print(f"modules                 {len(modules)}")
-    print(f"cells                   {cells}")
-    print(f"macros                  {sum(macros.values())}")
+    print(f"netlist               {arguments.netlist}")
+    print(f"cells                 {cells}")
+    print(f"macros                {sum(macros.values())}")
     for name, count in sorted(macros.items()):
-        print(f"  {name:22}{count}")
-    for key in ("setup worst slack", "hold worst slack", "setup tns"):
-        value = slacks.get(key)
-        print(f"{key:24}{'not reported' if value is None else f'{value:.1f} ps'}")
-    print(f"full report             {arguments.out / 'timing.txt'}")
-    if len(slacks) != 3:
-        raise SystemExit("static timing gave no slack")
+        print(f"  {name:20}{count}")
+    for key in ("area", "worst slack", "total negative slack"):
+        print(f"{key:22}{results.get(key, 'not reported')}")
+    if "worst slack" not in results or not paths:
+        raise SystemExit("the reports give no timing")
 
 
 if __name__ == "__main__":
