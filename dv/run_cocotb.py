@@ -300,9 +300,14 @@ def main():
     if duplicates:
         raise SystemExit(f"duplicate list lines: {', '.join(sorted(duplicates))}")
 
+    # Top-level runs take longest, so they start first. Results are printed in
+    # list order.
+    order = sorted(entries, key=lambda entry: (entry.toplevel != "stl_top", entry.build != "default"))
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
-        for outcome in pool.map(lambda entry: run_entry(entry, arguments), entries):
+        futures = {id(entry): pool.submit(run_entry, entry, arguments) for entry in order}
+        for entry in entries:
+            outcome = futures[id(entry)].result()
             status = "ok" if outcome.ok else "FAIL"
             detail = "; ".join(outcome.problems)
             print(
