@@ -2,111 +2,114 @@
 # test_closed_loop.py : balance of a closed loop with backend queues
 # ============================================================================
 
+import math
 import random
 
 import cocotb
 
 from env import Bench
+from env.plant import Plant, connect, exact_p2c
 from model import fields as F
 from model.hashes import pack_lookup
 
-
-def flow(pool, number, flags=0):
-    return pack_lookup(pool, 0x0E000000 + number, 0x0A000006, 6000 + number, 443, 6, flags)
-
-
 # ----------------------------------------------------------------------------
-# Closed loop with backend queues
+# Loop settings
 # ----------------------------------------------------------------------------
 
-class Plant:
-    """Backend queues fed by decisions and drained at their own rates."""
-
-    def __init__(self, bench, members, rates, job, delay, tel_period, source_base):
-        self.bench = bench
-        self.members = members
-        self.rates = dict(zip(members, rates))
-        self.depth = {slot: 0.0 for slot in members}
-        self.job = job
-        self.delay = delay
-        self.tel_period = tel_period
-        self.source_base = source_base
-        self.due = []
-        self.sum_max = 0.0
-        self.sum_mean = 0.0
-        self.samples = 0
-        self.next_report = 0
-        self.seen = 0
-
-    def on_cycle(self, cycle):
-        bench = self.bench
-        outcomes = bench.scoreboard.outcomes
-        while self.seen < len(outcomes):
-            decision = outcomes[self.seen][2]
-            self.seen += 1
-            if decision.member in self.depth:
-                self.depth[decision.member] += self.job
-        for slot, rate in self.rates.items():
-            self.depth[slot] = max(0.0, self.depth[slot] - rate)
-
-        # Reports leave after the telemetry delay, one every tel_period clocks
-        if cycle % self.tel_period == 0:
-            slot = self.members[self.next_report % len(self.members)]
-            self.next_report += 1
-            self.due.append((cycle + self.delay, slot, int(self.depth[slot])))
-        while self.due and self.due[0][0] <= cycle:
-            _, slot, depth = self.due.pop(0)
-            bench.send_telemetry(self.source_base + slot, depth)
-
-        values = list(self.depth.values())
-        self.sum_max += max(values)
-        self.sum_mean += sum(values) / len(values)
-        self.samples += 1
-
-    def ratio(self):
-        return self.sum_max / self.sum_mean if self.sum_mean else float("inf")
+MEMBERS     = 32
+LOAD        = 0.90
+DELAY       = 1000
+PERIOD      = 1024
+WARMUP      = 4000
+MEASURE     = 20000
+TEL_SCALE   = 3
+ALPHA       = 0
+HYST        = 0
+TPEND_OFF   = 15
+TARGET      = 2.0
+SOURCE_BASE = 0x200
+RATE_SEED   = 82
 
 
-async def closed_loop(bench, policy, pool, base, pend_shift, tpend_shift, clocks):
-    members = list(range(base, base + 32))
-    rng = random.Random(pool)
-    # Service rates in bytes per clock, 64 to 256, so a job is about 256 load units after the shift
-    rates = [64.0 * (1.0 + 3.0 * rng.random()) for _ in members]
+def service_rates():
+    rng = random.Random(RATE_SEED)
+    rates = [64.0 * (1.0 + 3.0 * rng.random()) for _ in range(MEMBERS)]
     rates[0], rates[1] = 64.0, 256.0
-    total = sum(rates)
-    job = 0.8 * total
-    weights = [max(1, round(255 * rate / 256.0)) for rate in rates]
-    await bench.write(F.REG_TEL_SCALE, 4)
-    await bench.write(F.REG_PEND_SHIFT, pend_shift)
-    await bench.write(F.REG_TPEND_SHIFT, tpend_shift)
-    await bench.pool(pool, base, 5, members, policy=policy, weighted=1 if policy == 0 else 0,
-                     alpha=2, hyst=0, weights=weights if policy == 0 else None,
-                     sources=[0x200 + slot for slot in members])
+    return rates
 
-    plant = Plant(bench, members, rates, job, delay=1000, tel_period=4, source_base=0x200)
-    bench.monitor.on_cycle.append(plant.on_cycle)
-    for number in range(clocks):
+
+def flow(pool, number):
+    return pack_lookup(pool, 0x0E000000 + number, 0x0A000006, 6000 + number, 443, 6)
+
+
+def new_plant(rates):
+    # Every lookup is a new flow, so one flow per clock carries LOAD of the total service rate
+    return Plant(rates, LOAD * sum(rates), DELAY, PERIOD, WARMUP)
+
+
+# ----------------------------------------------------------------------------
+# One closed-loop run
+# ----------------------------------------------------------------------------
+
+async def closed_loop(bench, pool, base, policy, rates, weights):
+    slots = list(range(base, base + MEMBERS))
+    sources = [SOURCE_BASE + slot for slot in slots]
+    await bench.pool(pool, base, int(math.log2(MEMBERS)), slots, policy=policy, weighted=1,
+                     alpha=ALPHA, hyst=HYST, weights=weights, sources=sources)
+
+    plant = new_plant(rates)
+    hook = connect(bench, plant, slots, sources)
+    for number in range(WARMUP + MEASURE):
         bench.send_lookup(flow(pool, 1000000 * pool + number))
     await bench.lookups.wait()
     await bench.settle()
-    bench.monitor.on_cycle.remove(plant.on_cycle)
+    bench.monitor.on_cycle.remove(hook)
     return plant
+
+
+def report(log, name, plant):
+    log.info("%-40s %8.2f %8.2f %8.1f%% %9.0f", name, plant.ratio, plant.ratio_time, 100.0 * plant.herd,
+             plant.mean_depth)
 
 
 @cocotb.test()
 async def test_closed_loop(dut):
     bench = Bench(dut, seed=82)
     build = await bench.start()
+    log = dut._log
 
-    # Weighted P2C, d = 2, with pending counts worth about one job each
-    plant = await closed_loop(bench, 0, 1, 0, pend_shift=8, tpend_shift=2, clocks=12000)
-    ratio = plant.ratio()
-    dut._log.info("weighted P2C d=2: time-averaged deepest queue %.2f x the mean", ratio)
+    rates = service_rates()
+    weights = [max(1, round(255 * rate / 256.0)) for rate in rates]
+    job = LOAD * sum(rates)
+    pend_shift = round(math.log2(job / (1 << TEL_SCALE)))
+    log.info("rates %.0f to %.0f bytes per clock, job %.0f bytes, TEL_SCALE %d, PEND_SHIFT %d",
+             min(rates), max(rates), job, TEL_SCALE, pend_shift)
+    await bench.write(F.REG_TEL_SCALE, TEL_SCALE)
+    await bench.write(F.REG_PEND_SHIFT, pend_shift)
+    await bench.write(F.REG_TPEND_SHIFT, TPEND_OFF)
 
-    # Global least-loaded without pending counts, printed only
+    # Weighted P2C, d = 2
+    balanced = await closed_loop(bench, 1, 0, 0, rates, weights)
+
+    # Least-loaded without pending counts, printed only
+    herded = None
     if build.has_tree:
-        herd = await closed_loop(bench, 1, 2, 64, pend_shift=8, tpend_shift=15, clocks=12000)
-        dut._log.info("least-loaded without pending: time-averaged deepest queue %.2f x the mean",
-                      herd.ratio())
-    assert ratio <= 2.0, f"deepest queue averages {ratio:.2f} x the mean"
-    await bench.finish(counters=False)
+        herded = await closed_loop(bench, 2, 64, 1, rates, weights)
+
+    # P2C that sees exact depths at once, printed only
+    exact = exact_p2c(new_plant(rates), weights, WARMUP + MEASURE, RATE_SEED)
+
+    log.info("%-40s %8s %8s %9s %9s", "time-averaged deepest / mean", "bytes", "clocks", "top share", "mean")
+    report(log, "weighted P2C d=2", balanced)
+    if herded is not None:
+        report(log, "least-loaded, no pending count", herded)
+    report(log, "P2C d=2 on exact depths (reference)", exact)
+
+    problems = []
+    if balanced.ratio > TARGET:
+        problems.append(f"deepest queue averages {balanced.ratio:.2f} x the mean, target {TARGET}")
+    try:
+        await bench.finish()
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
