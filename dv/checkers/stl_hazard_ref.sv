@@ -1,0 +1,420 @@
+// ============================================================================
+// stl_hazard_ref.sv : sequential flow table reference for the hazard checks
+// ============================================================================
+`include "stl_defs.vh"
+`include "stl_ftab_fields.vh"
+
+module stl_hazard_ref #(
+    parameter SLOT_W = `STL_DEF_SLOT_W,
+    parameter BKT_W  = `STL_DEF_BKT_W
+) (
+    input  logic                                clk,
+    input  logic                                rst,
+
+    // Operation entering the selector (L14)
+    input  logic                                in_valid,
+    input  logic [`STL_CTX_W-1:0]               in_ctx,
+    input  logic                                in_need_sel,
+    input  logic [2:0]                          in_sel_status,
+    input  logic [SLOT_W-1:0]                   in_sel_slot,
+    input  logic [`STL_TICK_W-1:0]              tick,
+
+    // Configuration as the operation decides (L15)
+    input  logic [(1<<SLOT_W)-1:0]              keep_map0,
+    input  logic [(1<<SLOT_W)-1:0]              keep_map1,
+    input  logic [`STL_TICK_W-1:0]              idle_timeout,
+    input  logic [`STL_TICK_W-1:0]              close_timeout,
+    input  logic                                inject_lost,
+
+    // Expected outcome, aligned with the selector outputs (L16)
+    output logic                                exp_valid,
+    output logic [`STL_CTX_W-1:0]               exp_ctx,
+    output logic                                exp_need,
+    output logic                                exp_select,
+    output logic                                exp_hit,
+    output logic [`STL_SLOT_MAX_W-1:0]          exp_member,
+    output logic [2:0]                          exp_status,
+    output logic                                exp_rehome,
+    output logic                                exp_insert,
+    output logic                                exp_delete,
+    output logic                                exp_closing,
+    output logic [`STL_LOC_N-1:0]               exp_new,
+    output logic [`STL_ENT_W-1:0]               exp_entry,
+    output logic [`STL_LOC_N-1:0]               exp_inv,
+    output logic [`STL_LOC_WAYS*`STL_ENT_W-1:0] exp_ways
+);
+
+    localparam BUCKETS = 1 << BKT_W;
+    localparam WAYS    = `STL_LOC_WAYS;
+    localparam STASH   = `STL_STASH;
+    localparam LOCS    = `STL_LOC_N;
+    localparam ENT_W   = `STL_ENT_W;
+    localparam ROW_W   = 4 * ENT_W;
+    localparam TICK_W  = `STL_TICK_W;
+    localparam SLOT_F  = `STL_SLOT_MAX_W;
+    localparam FP_W    = `STL_FP_W;
+
+    // ------------------------------------------------------------------------
+    // Operation at L15
+    // ------------------------------------------------------------------------
+    logic                op_valid;
+    logic [`STL_CTX_W-1:0] op_ctx;
+    logic                op_need;
+    logic [2:0]          op_status;
+    logic [SLOT_W-1:0]   op_slot;
+    logic [TICK_W-1:0]   op_tick;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            op_valid <= 1'b0;
+        end else begin
+            op_valid <= in_valid;
+        end
+        if (in_valid) begin
+            op_ctx    <= in_ctx;
+            op_need   <= in_need_sel;
+            op_status <= in_sel_status;
+            op_slot   <= in_sel_slot;
+            op_tick   <= tick;
+        end
+    end
+
+    logic               scan;
+    logic               fin;
+    logic               reset_bit;
+    logic               syn;
+    logic               pvalid;
+    logic               parity;
+    logic [SLOT_F-1:0]  base;
+    logic [3:0]         size_log;
+    logic [12:0]        upcnt;
+    logic [FP_W-1:0]    fp;
+    logic [BKT_W-1:0]   bkt_a;
+    logic [BKT_W-1:0]   bkt_b;
+    logic [`STL_STASH_W-1:0] scan_stash;
+
+    always @(*) begin
+        scan       = op_ctx[`STL_CTX_SCAN];
+        fin        = op_ctx[`STL_CTX_FIN];
+        reset_bit  = op_ctx[`STL_CTX_RST];
+        syn        = op_ctx[`STL_CTX_SYN];
+        pvalid     = op_ctx[`STL_CTX_PVALID];
+        parity     = (op_ctx[`STL_CTX_EPOCH] & 8'd1) != 8'd0;
+        base       = op_ctx[`STL_CTX_BASE];
+        size_log   = op_ctx[`STL_CTX_SIZE_LOG];
+        upcnt      = op_ctx[`STL_CTX_UPCNT];
+        fp         = op_ctx[`STL_CTX_FP];
+        bkt_a      = op_ctx[`STL_CTX_BKT_A] & {BKT_W{1'b1}};
+        bkt_b      = op_ctx[`STL_CTX_BKT_B] & {BKT_W{1'b1}};
+        scan_stash = op_ctx[`STL_CTX_BKT_A] & {`STL_STASH_W{1'b1}};
+    end
+
+    // ------------------------------------------------------------------------
+    // Table state, as left by every operation already decided
+    // ------------------------------------------------------------------------
+    // lost marks a way stored with an uncorrectable injected error
+    logic [ROW_W-1:0] table_a [0:BUCKETS-1];
+    logic [ROW_W-1:0] table_b [0:BUCKETS-1];
+    logic [3:0]       lost_a  [0:BUCKETS-1];
+    logic [3:0]       lost_b  [0:BUCKETS-1];
+    logic [ENT_W-1:0] stash   [0:STASH-1];
+
+    // ------------------------------------------------------------------------
+    // Locations seen by the operation
+    // ------------------------------------------------------------------------
+    // The injection flag of the operation one ahead arrives with its write,
+    // so a way it has just written is marked lost here as well.
+    logic [LOCS*ENT_W-1:0] entry;
+    logic [LOCS-1:0]       lost;
+    logic [LOCS-1:0]       usable;
+    logic [LOCS-1:0]       match;
+    logic [LOCS*TICK_W-1:0] age;
+    logic [ENT_W-1:0]      one;
+    logic                  same_row;
+    integer                loc;
+
+    always @(*) begin
+        entry = {stash[7], stash[6], stash[5], stash[4], stash[3], stash[2], stash[1], stash[0],
+                 table_b[bkt_b], table_a[bkt_a]};
+        lost  = {{STASH{1'b0}}, lost_b[bkt_b], lost_a[bkt_a]};
+        for (loc = 0; loc < WAYS; loc = loc + 1) begin
+            same_row = (loc < 4) ? (exp_ctx[`STL_CTX_BKT_A] & {BKT_W{1'b1}}) == bkt_a :
+                                   (exp_ctx[`STL_CTX_BKT_B] & {BKT_W{1'b1}}) == bkt_b;
+            if (exp_valid && inject_lost && exp_new[loc] && same_row) begin
+                lost[loc] = 1'b1;
+            end
+        end
+        for (loc = 0; loc < LOCS; loc = loc + 1) begin
+            one = entry[loc*ENT_W +: ENT_W];
+            usable[loc] = one[`STL_ENT_VALID] && !lost[loc];
+            match[loc]  = usable[loc] && (one[`STL_ENT_FP] == fp);
+            age[loc*TICK_W +: TICK_W] = op_tick - one[`STL_ENT_TICK];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Hit and member check
+    // ------------------------------------------------------------------------
+    logic [LOCS-1:0]   hit_loc;
+    logic [ENT_W-1:0]  hit_entry;
+    logic [SLOT_F-1:0] hit_member;
+    logic              hit;
+    logic              member_ok;
+
+    always @(*) begin
+        hit_loc   = {LOCS{1'b0}};
+        hit_entry = {ENT_W{1'b0}};
+        for (loc = LOCS - 1; loc >= 0; loc = loc - 1) begin
+            if (match[loc]) begin
+                hit_loc   = {{(LOCS-1){1'b0}}, 1'b1} << loc;
+                hit_entry = entry[loc*ENT_W +: ENT_W];
+            end
+        end
+        hit        = |match;
+        hit_member = hit_entry[`STL_ENT_SLOT];
+        member_ok  = (((hit_member ^ base) >> size_log) == {SLOT_F{1'b0}}) &&
+                     (parity ? keep_map1[hit_member[SLOT_W-1:0]] :
+                               keep_map0[hit_member[SLOT_W-1:0]]);
+    end
+
+    // ------------------------------------------------------------------------
+    // Insert placement
+    // ------------------------------------------------------------------------
+    logic [2:0]       count_a;
+    logic [2:0]       count_b;
+    logic [LOCS-1:0]  place;
+    logic [2:0]       victim;
+    logic             evict;
+    integer           way;
+
+    always @(*) begin
+        count_a = 3'd0;
+        count_b = 3'd0;
+        for (way = 0; way < 4; way = way + 1) begin
+            count_a = count_a + usable[way];
+            count_b = count_b + usable[4+way];
+        end
+
+        victim = 3'd0;
+        for (way = 1; way < WAYS; way = way + 1) begin
+            if (age[way*TICK_W +: TICK_W] > age[victim*TICK_W +: TICK_W]) begin
+                victim = way;
+            end
+        end
+
+        place = {LOCS{1'b0}};
+        evict = 1'b0;
+        if (count_a != 3'd4 || count_b != 3'd4) begin
+            for (way = 3; way >= 0; way = way - 1) begin
+                if (count_b < count_a) begin
+                    if (!usable[4+way]) place = {{(LOCS-1){1'b0}}, 1'b1} << (4 + way);
+                end else begin
+                    if (!usable[way]) place = {{(LOCS-1){1'b0}}, 1'b1} << way;
+                end
+            end
+        end else begin
+            for (loc = LOCS - 1; loc >= WAYS; loc = loc - 1) begin
+                if (!usable[loc]) place = {{(LOCS-1){1'b0}}, 1'b1} << loc;
+            end
+            if (place == {LOCS{1'b0}}) begin
+                place = {{(LOCS-1){1'b0}}, 1'b1} << victim;
+                evict = 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Scan op deletions
+    // ------------------------------------------------------------------------
+    logic [LOCS-1:0]   covered;
+    logic [LOCS-1:0]   expire;
+    logic [SLOT_F-1:0] member;
+    logic [TICK_W-1:0] one_age;
+
+    always @(*) begin
+        covered = {{STASH{1'b0}}, {WAYS{1'b1}}};
+        covered[WAYS + scan_stash] = 1'b1;
+        for (loc = 0; loc < LOCS; loc = loc + 1) begin
+            one     = entry[loc*ENT_W +: ENT_W];
+            member  = one[`STL_ENT_SLOT];
+            one_age = age[loc*TICK_W +: TICK_W];
+            expire[loc] = usable[loc] && covered[loc] &&
+                          ((!keep_map0[member[SLOT_W-1:0]] && !keep_map1[member[SLOT_W-1:0]]) ||
+                           (one[`STL_ENT_CLOSING] && one_age >= close_timeout) ||
+                           (idle_timeout != {TICK_W{1'b0}} && one_age >= idle_timeout));
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Rules in order
+    // ------------------------------------------------------------------------
+    logic              lookup;
+    logic              resolved;
+    logic              empty;
+    logic              select;
+    logic              rule_hit;
+    logic              rehome;
+    logic              insert;
+    logic              delete;
+    logic              closing_new;
+    logic [LOCS-1:0]   new_loc;
+    logic [LOCS-1:0]   inv_loc;
+    logic [ENT_W-1:0]  new_entry;
+    logic [SLOT_F-1:0] dec_member;
+    logic [2:0]        dec_status;
+    logic [SLOT_F-1:0] sel_member;
+
+    always @(*) begin
+        lookup      = op_valid && !scan;
+        resolved    = lookup && pvalid;
+        sel_member  = {{(SLOT_F-SLOT_W){1'b0}}, op_slot};
+        empty       = (upcnt == 13'd0) || (op_status == `STL_STS_EMPTY);
+        rule_hit    = resolved && hit && member_ok;
+        select      = resolved && !rule_hit;
+        rehome      = select && hit && !empty && !reset_bit;
+        insert      = select && !hit && !empty && !fin && !reset_bit;
+        delete      = reset_bit && (rule_hit || (select && hit && !empty));
+        closing_new = fin ? 1'b1 : (syn ? 1'b0 : hit_entry[`STL_ENT_CLOSING]);
+
+        new_loc   = {LOCS{1'b0}};
+        inv_loc   = {LOCS{1'b0}};
+        new_entry = {ENT_W{1'b0}};
+        if (delete) begin
+            inv_loc = hit_loc;
+        end else if (rule_hit) begin
+            if (closing_new != hit_entry[`STL_ENT_CLOSING] || op_tick != hit_entry[`STL_ENT_TICK]) begin
+                new_loc   = hit_loc;
+                new_entry = {1'b1, closing_new, fp, hit_member, op_tick};
+            end
+        end else if (rehome) begin
+            new_loc   = hit_loc;
+            new_entry = {1'b1, closing_new, fp, sel_member, op_tick};
+        end else if (insert) begin
+            new_loc   = place;
+            new_entry = {1'b1, 1'b0, fp, sel_member, op_tick};
+        end
+
+        // A lost way is dropped by the lookup or scan op that reads it
+        if (resolved || (op_valid && scan)) begin
+            inv_loc = inv_loc | (lost & {{STASH{1'b0}}, {WAYS{1'b1}}});
+        end
+        if (op_valid && scan) begin
+            inv_loc = inv_loc | expire;
+        end
+        inv_loc = inv_loc & ~new_loc;
+
+        dec_member = rule_hit ? hit_member :
+                     (select && !empty) ? sel_member : {SLOT_F{1'b0}};
+        dec_status = !pvalid ? `STL_STS_NOPOOL :
+                     rule_hit ? `STL_STS_HIT :
+                     empty ? `STL_STS_EMPTY : op_status;
+    end
+
+    // ------------------------------------------------------------------------
+    // Expected outcome
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (rst) begin
+            exp_valid <= 1'b0;
+            exp_new   <= {LOCS{1'b0}};
+            exp_inv   <= {LOCS{1'b0}};
+        end else begin
+            exp_valid <= op_valid;
+            exp_new   <= op_valid ? new_loc : {LOCS{1'b0}};
+            exp_inv   <= op_valid ? inv_loc : {LOCS{1'b0}};
+        end
+        exp_ctx     <= op_ctx;
+        exp_need    <= op_need;
+        exp_select  <= select;
+        exp_hit     <= rule_hit;
+        exp_member  <= dec_member;
+        exp_status  <= dec_status;
+        exp_rehome  <= rehome;
+        exp_insert  <= insert;
+        exp_delete  <= delete;
+        exp_closing <= (rule_hit || rehome) && fin && !reset_bit;
+        exp_entry   <= new_entry;
+        exp_ways    <= entry[WAYS*ENT_W-1:0];
+    end
+
+    // ------------------------------------------------------------------------
+    // Table update
+    // ------------------------------------------------------------------------
+    logic [ROW_W-1:0] row_a;
+    logic [ROW_W-1:0] row_b;
+    logic [3:0]       row_lost_a;
+    logic [3:0]       row_lost_b;
+    integer           bucket;
+
+    always @(*) begin
+        row_a      = table_a[bkt_a];
+        row_b      = table_b[bkt_b];
+        row_lost_a = lost[3:0];
+        row_lost_b = lost[7:4];
+        for (way = 0; way < 4; way = way + 1) begin
+            if (new_loc[way]) begin
+                row_a[way*ENT_W +: ENT_W] = new_entry;
+                row_lost_a[way]           = 1'b0;
+            end else if (inv_loc[way]) begin
+                row_a[way*ENT_W +: ENT_W] = {ENT_W{1'b0}};
+                row_lost_a[way]           = 1'b0;
+            end
+            if (new_loc[4+way]) begin
+                row_b[way*ENT_W +: ENT_W] = new_entry;
+                row_lost_b[way]           = 1'b0;
+            end else if (inv_loc[4+way]) begin
+                row_b[way*ENT_W +: ENT_W] = {ENT_W{1'b0}};
+                row_lost_b[way]           = 1'b0;
+            end
+        end
+    end
+
+    // The injected way of the operation one ahead is marked first, so a write
+    // of the same way by this operation clears the mark again.
+    logic [BKT_W-1:0] ahead_bkt_a;
+    logic [BKT_W-1:0] ahead_bkt_b;
+
+    always @(*) begin
+        ahead_bkt_a = exp_ctx[`STL_CTX_BKT_A] & {BKT_W{1'b1}};
+        ahead_bkt_b = exp_ctx[`STL_CTX_BKT_B] & {BKT_W{1'b1}};
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
+                table_a[bucket] <= {ROW_W{1'b0}};
+                table_b[bucket] <= {ROW_W{1'b0}};
+                lost_a[bucket]  <= 4'd0;
+                lost_b[bucket]  <= 4'd0;
+            end
+        end else begin
+            if (exp_valid && inject_lost) begin
+                if (|exp_new[3:0]) begin
+                    lost_a[ahead_bkt_a] <= lost_a[ahead_bkt_a] | exp_new[3:0];
+                end
+                if (|exp_new[7:4]) begin
+                    lost_b[ahead_bkt_b] <= lost_b[ahead_bkt_b] | exp_new[7:4];
+                end
+            end
+            if (op_valid) begin
+                table_a[bkt_a] <= row_a;
+                table_b[bkt_b] <= row_b;
+                lost_a[bkt_a]  <= row_lost_a;
+                lost_b[bkt_b]  <= row_lost_b;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        for (loc = 0; loc < STASH; loc = loc + 1) begin
+            if (rst) begin
+                stash[loc] <= {ENT_W{1'b0}};
+            end else if (op_valid && new_loc[WAYS+loc]) begin
+                stash[loc] <= new_entry;
+            end else if (op_valid && inv_loc[WAYS+loc]) begin
+                stash[loc] <= {ENT_W{1'b0}};
+            end
+        end
+    end
+
+endmodule
