@@ -97,8 +97,8 @@ test_ecc_errors                 default  double-bit error on a hit entry (ECC_LO
                                          on every read
 test_write_then_same_flow       default  FIN, RST, rehome and eviction followed by the   R1
                                          same flow at distances 1 to 16
-test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes six R3
-                                         ways of one bucket pair
+test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes     R3
+                                         six ways of one bucket pair
 test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
                                          takes a member down
 test_root_convergence           default  measured clocks from a record to the root       R7
@@ -136,12 +136,104 @@ test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, s
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
                                          four clocks, no stall, rate printed             latency
 test_closed_loop                default  32 queues with rates up to 4:1, telemetry 1,000 balance
-                                         clocks late, deepest queue within 2x the mean,
-                                         least-loaded herding printed
+                                         clocks late, deepest queue within 2x the mean
+                                         (3.1), least-loaded herding printed
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
 ==============================  =======  ==============================================  ==============
+
+3.1 Closed-loop balance
+-----------------------
+
+The balance test closes the loop through a plant of backend queues
+(``dv/env/plant.py``). Every decision that names a member adds one flow's bytes
+to that member's queue, and every queue drains at its own service rate in every
+clock. Each member's depth is sampled once per report period, with the members
+spread evenly over the period, and the record enters ``s_tel`` 1,000 clocks
+after its sample. From the end of the warm-up the plant takes, in every clock,
+the deepest queue and the mean queue in bytes. The figure is the ratio of their
+time averages, and it must not exceed 2.0. The same ratio of queue depth
+divided by service rate (the queueing delay in clocks) is printed as well. It
+is not checked, because the requirement speaks of queue depth, and weights
+proportional to service rate aim at equal delay, which puts the fastest
+member's queue at 1.6 times the mean in bytes even when the balance is
+perfect.
+
+The settings of the loop are listed below with the reason for each. The
+members, the rate spread, the delay, the policy and ``d`` are fixed by the
+requirement. The others are the choices a user of the block would make.
+
+==============  ===============================  ==========================================
+Setting         Value                            Reason
+==============  ===============================  ==========================================
+members         32 slots of one pool             requirement
+service rates   64 to 256 bytes per clock,       4:1 spread of the requirement, with both
+                uniform, seed 82                 ends present
+weights         round(255 x rate / 256)          proportional to service rate
+offered load    90% of the total service rate    upper end of a realistic load, where queues
+                                                 hold more than one flow
+new flows       one per clock                    every lookup is a new flow, the densest
+                                                 arrival the port takes, so flows are as
+                                                 small as the load allows
+flow size       fixed, 4,547 bytes               the block cannot see a flow's size, so a
+                                                 spread of sizes only adds noise that no
+                                                 policy can remove
+report period   1,024 clocks per member          per-queue telemetry every 1.8 µs, one
+                                                 record every 32 clocks at the port
+TEL_SCALE       3 (8 bytes per load unit)        depths stay far below 16-bit saturation,
+                                                 and weighted keys keep a useful resolution
+PEND_SHIFT      9 (512 load units)               nearest power of two to one flow in load
+                                                 units (568)
+alpha           0                                each sample is taken as it is, because the
+                                                 records are already 1,000 clocks old
+hyst            0                                every change of load is published
+stale limit     0                                late records are normal here, and a stale
+                                                 mark would hand the pool to the ring
+TPEND_SHIFT     15                               the least-loaded run has no pending counts
+warm-up         4,000 clocks, then 20,000        every member's first record has arrived
+                measured                         by clock 2,024
+==============  ===============================  ==========================================
+
+The least-loaded run uses the same plant, rates and weights in a weighted
+least-loaded pool. For each record interval (32 clocks) it also takes the share
+of new flows that went to the single most chosen member, and prints the
+average share. As a reference that does not involve the block, the test also
+runs weighted P2C with ``d = 2`` in Python on the same plant, drawing
+candidates from two banks as the block does but comparing exact current depths
+with no pending count.
+
+The figures measured in the simulator are listed below. The second attempt
+differs from the committed settings only in PEND_SHIFT 10, so that a pending
+selection counts about two flows.
+
+==================================  =====  ======  =========  ===========
+Run                                 Bytes  Clocks  Top share  Mean depth
+==================================  =====  ======  =========  ===========
+weighted P2C, PEND_SHIFT 9          2.52   3.41    12.6%      22,076 B
+weighted P2C, PEND_SHIFT 10         2.47   3.46    12.6%      23,880 B
+least-loaded, no pending count      5.45   11.50   99.9%      1,638,604 B
+P2C on exact depths (reference)     2.42   2.71    9.9%       5,456 B
+==================================  =====  ======  =========  ===========
+
+With PEND_SHIFT 9 the scoreboard also finds 33 P2C decisions outside the
+possible winners, and with PEND_SHIFT 10 none.
+
+The target is missed for three reasons. First, even the exact reference
+reaches only 2.42, because at 90% load a queue holds about one flow on
+average while the deepest of 32 holds several. Second, candidates are drawn
+uniformly, so a member is a candidate in about one lookup in 16, and the
+fastest member (5% of the service rate) must win about 80% of its draws. It
+does so only when its key is well below the others', so the slow members run
+at longer delays, as the higher ratio in clocks shows. Third, every record
+clears the member's pending count, while the depth it carries predates the
+last 1,000 clocks of selections (about 50 flows for the fastest member). The
+key forgets those flows until the queue shows them. At these settings the
+block stays 0.1 above the exact reference. An earlier version of the test
+(records every 128 clocks per member, TEL_SCALE 4, PEND_SHIFT 8, alpha 2, 80%
+load) measured 4.33. Without pending counts, least-loaded sends nearly every
+new flow of a record interval to one member while others run idle, so the
+queues keep growing through the run.
 
 4 Cover points
 ==============
@@ -191,8 +283,8 @@ test_counters               minimal  4       0
 test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
 test_throughput             minimal  0       1       a record accepted at t is not yet seen at
                                                      t + 40 (four decisions in 50,000)
-test_closed_loop            default  0       1       deepest queue 4.33 x the mean, and one
-                                                     decision outside the possible winners
+test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), and
+                                                     33 decisions outside the possible winners
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 6.9%, table 4.9%
 ==========================  =======  ======  ======  ============================================
 
