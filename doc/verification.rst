@@ -87,8 +87,9 @@ test_same_new_key               default  same new key on consecutive clocks, key
                                          share both buckets, FIN and RST right behind
 test_tree_paths_meet            default  a record moves two slots of sibling subtrees    C2, R7
                                          of one root child, exact root after the bound
-test_no_eligible_member         default  all draining, all down, re-added members, whole C3, I3
-                                         pool stale (FALLBACK), one member fresh again
+test_no_eligible_member         default  all draining, all down, re-added members,       C3, I3
+                                         whole pool stale (FALLBACK), one member fresh
+                                         again
 test_commit_in_flight           default  four commits during 3,000 lookups               C4
 test_buckets_and_stash_full     default  eight ways and eight stash entries full,        C5
                                          eviction by age, victim location and RST
@@ -135,9 +136,9 @@ test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, s
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
                                          four clocks, no stall, rate printed             latency
-test_closed_loop                default  32 queues with rates up to 4:1, telemetry 1,000 balance
-                                         clocks late, deepest queue within 2x the mean
-                                         (3.1), least-loaded herding printed
+test_closed_loop                default  32 queues with rates up to 4:1, telemetry       balance
+                                         1,000 clocks late, deepest queue within 2x the
+                                         mean (3.1), least-loaded herding printed
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
