@@ -217,8 +217,8 @@ least-loaded, no pending count      5.45   11.50   99.9%      1,638,604 B
 P2C on exact depths (reference)     2.42   2.71    9.9%       5,456 B
 ==================================  =====  ======  =========  ===========
 
-With PEND_SHIFT 9 the scoreboard also finds 33 P2C decisions outside the
-possible winners, and with PEND_SHIFT 10 none.
+The scoreboard also finds P2C decisions outside the possible winners, 33
+with PEND_SHIFT 9 and 16 with PEND_SHIFT 10.
 
 The target is missed for three reasons. First, even the exact reference
 reaches only 2.42, because at 90% load a queue holds about one flow on
