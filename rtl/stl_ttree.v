@@ -231,23 +231,32 @@ module stl_ttree #(
     // ------------------------------------------------------------------------
     // Pool roots
     // ------------------------------------------------------------------------
-    reg  [NODE_W-1:0] root_reg [0:N_POOLS-1];
-    wire              root_wr_en   = stage_valid[LAST] && stage_root_en[LAST];
-    wire [POOL_W-1:0] root_wr_pool = stage_pool[LAST*POOL_W +: POOL_W];
-    wire [NODE_W-1:0] root_wr_node = stage_node[LAST*NODE_W +: NODE_W];
+    // Roots are registers, not a RAM, because stl_p2c registers root_value
+    // in the clock that it drives root_pool.
+    wire                      root_wr_en   = stage_valid[LAST] && stage_root_en[LAST];
+    wire [POOL_W-1:0]         root_wr_pool = stage_pool[LAST*POOL_W +: POOL_W];
+    wire [NODE_W-1:0]         root_wr_node = stage_node[LAST*NODE_W +: NODE_W];
+    wire [N_POOLS*NODE_W-1:0] root_all;
 
-    integer p;
+    genvar p;
+    generate
+        for (p = 0; p < N_POOLS; p = p + 1) begin : g_root
+            localparam [POOL_W-1:0] POOL = p;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            for (p = 0; p < N_POOLS; p = p + 1) begin
-                root_reg[p] <= {IDLE_VALUE, {SLOT_F{1'b0}}};
+            reg [NODE_W-1:0] root_reg;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    root_reg <= {IDLE_VALUE, {SLOT_F{1'b0}}};
+                end else if (root_wr_en && root_wr_pool == POOL) begin
+                    root_reg <= root_wr_node;
+                end
             end
-        end else if (root_wr_en) begin
-            root_reg[root_wr_pool] <= root_wr_node;
-        end
-    end
 
-    assign root_value = root_reg[root_pool];
+            assign root_all[p*NODE_W +: NODE_W] = root_reg;
+        end
+    endgenerate
+
+    assign root_value = root_all[root_pool*NODE_W +: NODE_W];
 
 endmodule
