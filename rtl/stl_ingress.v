@@ -88,7 +88,6 @@ module stl_ingress #(
     reg                    l0_rst_reg;
     reg  [`STL_SEQ_W-1:0]  l0_seq_reg;
     reg  [KEY_W-1:0]       l0_key_reg;
-    reg  [BKT_W-1:0]       l0_index_reg;
     reg  [`STL_SEQ_W-1:0]  seq_reg;
 
     always @(posedge clk) begin
@@ -112,9 +111,6 @@ module stl_ingress #(
             l0_fin_reg <= is_tcp && flags[`STL_TCP_FIN];
             l0_syn_reg <= is_tcp && flags[`STL_TCP_SYN];
             l0_rst_reg <= is_tcp && flags[`STL_TCP_RST];
-        end
-        if (scan_take) begin
-            l0_index_reg <= scan_req_index;
         end
     end
 
@@ -205,7 +201,6 @@ module stl_ingress #(
     reg  [`STL_SEQ_W-1:0]      l1_seq_reg;
     reg  [`STL_POOL_MAX_W-1:0] l1_pool_reg;
     reg                        l1_pool_fits_reg;
-    reg  [BKT_W-1:0]           l1_index_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -224,9 +219,33 @@ module stl_ingress #(
             l1_seq_reg       <= l0_seq_reg;
             l1_pool_reg      <= l0_pool;
             l1_pool_fits_reg <= l0_pool_fits;
-            l1_index_reg     <= l0_index_reg;
         end
     end
+
+    // ------------------------------------------------------------------------
+    // Scan index
+    // ------------------------------------------------------------------------
+    wire [BKT_W-1:0] l1_index;
+
+    generate
+        if (HAS_FTAB != 0) begin : g_scan_index
+            reg [BKT_W-1:0] l0_index_reg;
+            reg [BKT_W-1:0] l1_index_reg;
+
+            always @(posedge clk) begin
+                if (scan_take) begin
+                    l0_index_reg <= scan_req_index;
+                end
+                if (l0_valid_reg) begin
+                    l1_index_reg <= l0_index_reg;
+                end
+            end
+
+            assign l1_index = l1_index_reg;
+        end else begin : g_no_scan_index
+            assign l1_index = {BKT_W{1'b0}};
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // L2 context
@@ -237,11 +256,11 @@ module stl_ingress #(
 
     generate
         if (BKT_W < `STL_BKT_MAX_W) begin : g_bucket_pad
-            assign scan_bucket    = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, l1_index_reg};
+            assign scan_bucket    = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, l1_index};
             assign bucket_a_index = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, bucket_a[BKT_W-1:0]};
             assign bucket_b_index = {{(`STL_BKT_MAX_W - BKT_W){1'b0}}, bucket_b[BKT_W-1:0]};
         end else begin : g_bucket_full
-            assign scan_bucket    = l1_index_reg;
+            assign scan_bucket    = l1_index;
             assign bucket_a_index = bucket_a[BKT_W-1:0];
             assign bucket_b_index = bucket_b[BKT_W-1:0];
         end
@@ -309,6 +328,7 @@ module stl_ingress #(
                            desc[`STL_DESC_HYST],
                            desc[`STL_DESC_STALE],
                            bucket_a,
-                           bucket_b};
+                           bucket_b,
+                           scan_req_index};
 
 endmodule
