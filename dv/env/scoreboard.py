@@ -103,13 +103,23 @@ class Scoreboard:
             cycle, raw = self.decisions.popleft()
             self.fail(f"decision {F.Decision(raw)} at cycle {cycle} has no accepted lookup")
 
+    def records_before(self, cycle):
+        """Telemetry records still queued that were accepted before this cycle."""
+        records = []
+        for queued, kind, payload in self.inputs:
+            if queued >= cycle:
+                break
+            if kind == "tel":
+                records.append((queued, payload))
+        return records
+
     def check_decision(self, accepted, data, transferred, raw):
         bench = self.bench
         decision = F.Decision(raw)
         sequence = self.lookups_checked
         self.lookups_checked_cycle = accepted
         self.lookups_checked += 1
-        problems, expect = bench.model.lookup(accepted, data, decision)
+        problems, expect = bench.model.lookup(accepted, data, decision, self.records_before(accepted + bench.latency))
         if decision.seq != sequence & 0xFFFF:
             problems.append(f"seq {decision.seq}, expected {sequence & 0xFFFF}")
 

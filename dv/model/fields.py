@@ -148,7 +148,7 @@ class Decision:
                 f"{STATUS_NAMES.get(self.status, self.status)} member={self.member} [{flags}]")
 
 
-def pack_event(kind, pool=0, slot=0, slot2=0, stash=0, sub=0, way=0, index=0, fp=0):
+def pack_event(kind, pool=0, slot=0, slot2=0, stash=0, sub=0, way=0, index=0, fp=0, syndrome=0):
     return (
         (kind & 0xF)
         | (pool & 0xFF) << 8
@@ -159,6 +159,7 @@ def pack_event(kind, pool=0, slot=0, slot2=0, stash=0, sub=0, way=0, index=0, fp
         | (way & 3) << 42
         | (index & 0x1FFF) << 44
         | (fp & ((1 << 64) - 1)) << 64
+        | (syndrome & 0xFF) << 64
     )
 
 

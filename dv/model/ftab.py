@@ -9,9 +9,32 @@ OK = 0
 CORRECTABLE = 1
 LOST = 2
 
+# SECDED code word
+DATA_BITS = 86
+CHECK_BITS = 7
+PARITY_BIT = 93
+VALID_BIT = 85
+DATA_POSITIONS = [position for position in range(3, 128) if position & (position - 1)][:DATA_BITS]
+
+
+def hamming_position(bit):
+    if bit < DATA_BITS:
+        return DATA_POSITIONS[bit]
+    if bit < PARITY_BIT:
+        return 1 << (bit - DATA_BITS)
+    return 0
+
+
+def syndrome(flips):
+    """Syndrome of a code word with the given bits inverted."""
+    position = 0
+    for bit in flips:
+        position ^= hamming_position(bit)
+    return (len(flips) & 1) << 7 | position
+
 
 class Entry:
-    __slots__ = ("valid", "closing", "fp", "member", "last_seen", "error")
+    __slots__ = ("valid", "closing", "fp", "member", "last_seen", "error", "flips")
 
     def __init__(self):
         self.valid = 0
@@ -20,6 +43,7 @@ class Entry:
         self.member = 0
         self.last_seen = 0
         self.error = OK
+        self.flips = ()
 
     def write(self, fp, member, last_seen, closing=0):
         self.valid = 1
@@ -28,11 +52,13 @@ class Entry:
         self.member = member
         self.last_seen = last_seen
         self.error = OK
+        self.flips = ()
 
     def clear(self):
         self.valid = 0
         self.closing = 0
         self.error = OK
+        self.flips = ()
 
 
 class Location:

@@ -6,7 +6,7 @@ import bisect
 import copy
 
 from . import fields as F
-from .ftab import CORRECTABLE, LOST, OK, FlowTable
+from .ftab import CORRECTABLE, LOST, OK, FlowTable, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
 
 INFINITY = float("inf")
@@ -170,9 +170,8 @@ class SlotDynamics:
     def __init__(self):
         self.load_cycles = [-INFINITY]
         self.load_values = [(0, 0)]
-        self.pend_cycles = [-INFINITY]
-        self.pend_values = [0]
         self.select_cycles = []
+        self.clear_cycles = [-INFINITY]
         self.stamps = []
         self.ewma = 0
         self.seeded = False
@@ -184,31 +183,37 @@ class SlotDynamics:
 
     @property
     def pend(self):
-        return self.pend_values[-1]
+        start = bisect.bisect_left(self.select_cycles, self.clear_cycles[-1])
+        return min(255, len(self.select_cycles) - start)
 
     def set_load(self, cycle, low, high):
         self.load_cycles.append(cycle)
         self.load_values.append((low, high))
 
-    def set_pend(self, cycle, value):
-        self.pend_cycles.append(cycle)
-        self.pend_values.append(value)
+    def clear_pend(self, cycle):
+        self.clear_cycles.append(cycle)
 
-    @staticmethod
-    def _window(cycles, values, start, end):
-        first = max(bisect.bisect_right(cycles, start) - 1, 0)
-        last = bisect.bisect_left(cycles, end)
-        return values[first:max(last, first + 1)]
-
-    def load_range(self, cycle, window):
-        values = self._window(self.load_cycles, self.load_values, cycle - window, cycle)
+    def load_range(self, cycle, window, future=()):
+        first = bisect.bisect_right(self.load_cycles, cycle - window) - 1
+        last = bisect.bisect_right(self.load_cycles, cycle)
+        values = self.load_values[first:max(last, first + 1)] + list(future)
         return min(low for low, _ in values), max(high for _, high in values)
 
-    def pend_range(self, cycle, window):
-        values = self._window(self.pend_cycles, self.pend_values, cycle - window, cycle)
-        start = bisect.bisect_right(self.select_cycles, cycle - window)
-        end = bisect.bisect_left(self.select_cycles, cycle)
-        return min(values), min(255, max(values) + (end - start))
+    def pend_range(self, cycle, select_window, clear_window, future_clear=False):
+        """Lowest and highest pending count a reader at this cycle may see.
+
+        Clears after cycle - clear_window and selections after cycle -
+        select_window may each be applied or not, in any combination. A
+        selection in the clock of a clear counts after it.
+        """
+        sure_clear = self.clear_cycles[bisect.bisect_right(self.clear_cycles, cycle - clear_window) - 1]
+        last = bisect.bisect_left(self.select_cycles, cycle)
+        high = last - bisect.bisect_left(self.select_cycles, sure_clear)
+        if future_clear:
+            return 0, min(255, high)
+        sure = bisect.bisect_right(self.select_cycles, cycle - select_window)
+        low = max(0, sure - bisect.bisect_left(self.select_cycles, self.clear_cycles[-1]))
+        return min(255, low), min(255, high)
 
 
 # ----------------------------------------------------------------------------
@@ -254,6 +259,9 @@ class StlModel:
         self.err_count = 0
         self.done_count = 0
         self.scan_unknown = False
+        self.future_records = []
+        self.future_cache = None
+        self.tel_version = 0
 
     # ------------------------------------------------------------------
     # Counters
@@ -285,6 +293,7 @@ class StlModel:
     # ------------------------------------------------------------------
     def write_register(self, address, value):
         address &= 0xFFC
+        self.tel_version += 1
         if address in REG_MASK:
             self.regs[address] = value & REG_MASK[address]
         elif address == F.REG_ECC_INJECT:
@@ -379,6 +388,7 @@ class StlModel:
 
     def command(self, command, cycle):
         """Apply a command as the engine takes it and return its error code."""
+        self.tel_version += 1
         error = self.check_command(command)
         record = {"command": command, "issue": cycle, "done": None, "error": error, "epoch": None}
         self.commands.append(record)
@@ -442,8 +452,8 @@ class StlModel:
         dynamics.stamps.append((cycle, None))
         if dynamics.load != (0, 0):
             dynamics.set_load(cycle, 0, 0)
-        if dynamics.pend:
-            dynamics.set_pend(cycle, 0)
+        dynamics.clear_pend(cycle)
+        self.tel_version += 1
         if (command >> 40) & 1:
             source = (command >> 28) & 0xFFF
             self.sources.setdefault(source, []).append(slot)
@@ -556,6 +566,7 @@ class StlModel:
     # ------------------------------------------------------------------
     def telemetry(self, record, cycle):
         self.operation += 1
+        self.tel_version += 1
         source = record & 0xFFF
         seq = (record >> 16) & 0xFFFF
         depth = (record >> 32) & 0xFFFFFFFF
@@ -572,39 +583,73 @@ class StlModel:
 
         sample = min(65535, depth >> self.regs[F.REG_TEL_SCALE])
         for slot in mapped:
-            shadow = self.slots[slot]
-            desc = self.pool_desc_now(shadow.pool)
-            alpha = desc.alpha if desc else 0
-            hyst = desc.hyst if desc else 0
             dynamics = self.slot_dynamics(slot)
-            sure, possible = self.stale_range(slot, cycle)
-            low, high = dynamics.load
-            if not dynamics.seeded or sure:
-                dynamics.ewma = sample << 8
-                dynamics.ewma_known = True
-                low = high = dynamics.ewma >> 8
-            elif possible or not dynamics.ewma_known:
-                # The stale mark may or may not be set, so the load is unknown
-                dynamics.ewma_known = False
-                low, high = 0, 0xFFFF
-            else:
-                dynamics.ewma += ((sample << 8) - dynamics.ewma) >> alpha
-                if low != high:
-                    low = high = dynamics.ewma >> 8
-                elif abs((dynamics.ewma >> 8) - low) >= (1 << hyst):
-                    low = high = dynamics.ewma >> 8
-            dynamics.seeded = True
-            if (low, high) != dynamics.load:
-                dynamics.set_load(cycle, low, high)
-            if dynamics.pend:
-                dynamics.set_pend(cycle, 0)
+            state = (dynamics.ewma, dynamics.seeded, dynamics.ewma_known, dynamics.load)
+            dynamics.ewma, dynamics.seeded, dynamics.ewma_known, load = self.tel_step(slot, state, sample, cycle)
+            if load != dynamics.load:
+                dynamics.set_load(cycle, *load)
+            dynamics.clear_pend(cycle)
             dynamics.stamps.append((cycle, cycle))
         return "accepted"
 
+    def tel_step(self, slot, state, sample, cycle):
+        """One record applied to (ewma, seeded, ewma_known, (low, high)) of a slot."""
+        ewma, seeded, known, (low, high) = state
+        shadow = self.slots[slot]
+        desc = self.pool_desc_now(shadow.pool)
+        alpha = desc.alpha if desc else 0
+        hyst = desc.hyst if desc else 0
+        sure, possible = self.stale_range(slot, cycle)
+        if not seeded or sure:
+            ewma = sample << 8
+            known = True
+            low = high = ewma >> 8
+        elif possible or not known:
+            # The stale mark may or may not be set, so the load is unknown
+            known = False
+            low, high = 0, 0xFFFF
+        else:
+            ewma += ((sample << 8) - ewma) >> alpha
+            if low != high:
+                low = high = ewma >> 8
+            elif abs((ewma >> 8) - low) >= (1 << hyst):
+                low = high = ewma >> 8
+        return ewma, True, known, (low, high)
+
+    def future_effects(self):
+        """Loads and clears of records accepted after the lookup but before its decision.
+
+        The records are not applied yet, so they are run on copies of the
+        slot state. Returns slot -> [list of (low, high) loads].
+        """
+        key = (tuple(cycle for cycle, _ in self.future_records), self.tel_version)
+        if self.future_cache is not None and self.future_cache[0] == key:
+            return self.future_cache[1]
+        effects = {}
+        states = {}
+        last_seq = {}
+        scale = self.regs[F.REG_TEL_SCALE]
+        for cycle, record in self.future_records:
+            source = record & 0xFFF
+            seq = (record >> 16) & 0xFFFF
+            mapped = self.sources.get(source, [])
+            if not mapped:
+                continue
+            last = last_seq.get(source, self.source_last.get(source))
+            if last is not None and not 1 <= (seq - last) % 65536 <= 32767:
+                continue
+            last_seq[source] = seq
+            sample = min(65535, ((record >> 32) & 0xFFFFFFFF) >> scale)
+            for slot in mapped:
+                dynamics = self.slot_dynamics(slot)
+                state = states.get(slot, (dynamics.ewma, dynamics.seeded, dynamics.ewma_known, dynamics.load))
+                states[slot] = self.tel_step(slot, state, sample, cycle)
+                effects.setdefault(slot, []).append(states[slot][3])
+        self.future_cache = (key, effects)
+        return effects
+
     def raise_pending(self, slot, cycle):
-        dynamics = self.slot_dynamics(slot)
-        dynamics.select_cycles.append(cycle)
-        dynamics.set_pend(cycle, min(dynamics.pend + 1, 255))
+        self.slot_dynamics(slot).select_cycles.append(cycle)
 
     # ------------------------------------------------------------------
     # Keys
@@ -613,12 +658,15 @@ class StlModel:
         if epoch.state(slot) != F.UP:
             return 2, 2
         sure, possible = self.stale_range(slot, cycle, window)
+        if sure and slot in self.future_effects():
+            sure = 0
         return sure, possible
 
     def sampler_key(self, epoch, slot, cycle):
         dynamics = self.slot_dynamics(slot)
-        load_low, load_high = dynamics.load_range(cycle, TEL_VISIBLE)
-        pend_low, pend_high = dynamics.pend_range(cycle, TEL_VISIBLE)
+        future = self.future_effects().get(slot, [])
+        load_low, load_high = dynamics.load_range(cycle, TEL_VISIBLE, future)
+        pend_low, pend_high = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, bool(future))
         shift = self.regs[F.REG_PEND_SHIFT]
         weighted = epoch.desc.weighted and self.build.has_weight
         weight = epoch.weight.get(slot, 1)
@@ -629,8 +677,9 @@ class StlModel:
     def tree_key(self, epochs, slot, cycle):
         dynamics = self.slot_dynamics(slot)
         window = self.tree_window
-        load_low, load_high = dynamics.load_range(cycle, window)
-        pend_low, pend_high = dynamics.pend_range(cycle, window)
+        future = self.future_effects().get(slot, [])
+        load_low, load_high = dynamics.load_range(cycle, window, future)
+        pend_low, pend_high = dynamics.pend_range(cycle, window, window, bool(future))
         shift = self.regs[F.REG_TPEND_SHIFT]
         lows = []
         highs = []
@@ -734,18 +783,18 @@ class StlModel:
                 if entry.valid:
                     self.count(F.GC_ECC_LOST)
                     self.count(F.GC_LIVE, -1)
-                entry.clear()
                 if lost_event is None:
-                    lost_event = location
+                    lost_event = (location, syndrome(entry.flips))
+                entry.clear()
             elif entry.error == CORRECTABLE:
                 self.count(F.GC_ECC_CORR)
                 if corr_event is None:
-                    corr_event = location
-        syndrome_free = ~(0xFF << 64) & ((1 << 128) - 1)
-        for kind, location in ((F.EV_ECC_LOST, lost_event), (F.EV_ECC_CORR, corr_event)):
-            if location is not None:
-                self.emit(kind, mask=syndrome_free, pool=pool, stash=location.stash, sub=location.sub,
-                          way=location.way, index=location.index)
+                    corr_event = (location, syndrome(entry.flips))
+        for kind, found in ((F.EV_ECC_LOST, lost_event), (F.EV_ECC_CORR, corr_event)):
+            if found is not None:
+                location, value = found
+                self.emit(kind, pool=pool, stash=location.stash, sub=location.sub, way=location.way,
+                          index=location.index, syndrome=value)
                 break
 
     def write_way(self, location, fp, member, closing, new_flow):
@@ -753,15 +802,24 @@ class StlModel:
         entry.write(fp, member, self.tick, closing)
         inject = self.regs[F.REG_ECC_INJECT]
         if new_flow and not location.stash and inject & 1 and self.build.has_ecc:
-            entry.error = LOST if (inject >> 24) & 1 and ((inject >> 8) & 0x7F) != ((inject >> 16) & 0x7F) else CORRECTABLE
+            flips = {(inject >> 8) & 0x7F}
+            if (inject >> 24) & 1:
+                flips.add((inject >> 16) & 0x7F)
+            entry.flips = tuple(sorted(flips))
+            entry.error = (OK, CORRECTABLE, LOST)[len(flips)]
             self.regs[F.REG_ECC_INJECT] = inject & ~1
 
     # ------------------------------------------------------------------
     # Lookup
     # ------------------------------------------------------------------
-    def lookup(self, cycle, data, decision):
-        """Resolve one lookup against the decision the block gave, return mismatches."""
+    def lookup(self, cycle, data, decision, future_records=()):
+        """Resolve one lookup against the decision the block gave, return mismatches.
+
+        future_records are the telemetry records accepted after the lookup and
+        before its decision was formed, which its sampler may still see.
+        """
         self.operation += 1
+        self.future_records = list(future_records)
         problems = []
         pool = data & 0xFF
         key = flow_key(data)
@@ -913,16 +971,24 @@ class StlModel:
         return member
 
     def explain(self, epoch, fp, cycle, member):
-        """Key bounds of the candidate banks and recent history of a slot, for failure reports."""
+        """Key bounds of the candidate banks and recent history of their slots, for failure reports."""
         banks = self.candidate_banks(epoch, fp) if epoch.desc.policy == 0 else []
         parts = [f"banks {banks}"]
+        future = self.future_effects()
         for bank in banks:
             keys = {slot: self.sampler_key(epoch, slot, cycle) for slot in epoch.lists[bank]}
             parts.append(f"bank {bank} keys {keys}")
-        dynamics = self.slot_dynamics(member)
-        loads = list(zip(dynamics.load_cycles, dynamics.load_values))[-3:]
-        pends = list(zip(dynamics.pend_cycles, dynamics.pend_values))[-4:]
-        parts.append(f"slot {member} loads {loads} pends {pends}")
+        slots = {member}
+        for bank in banks:
+            slots.update(epoch.lists[bank])
+        for slot in sorted(slots):
+            dynamics = self.slot_dynamics(slot)
+            load = dynamics.load_range(cycle, TEL_VISIBLE, future.get(slot, []))
+            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, slot in future)
+            recent = [number - cycle for number in dynamics.select_cycles[-40:] if number > cycle - 64]
+            parts.append(f"slot {slot} w{epoch.weight.get(slot, 1)} load {load} pend {pend} "
+                         f"clears {[number - cycle for number in dynamics.clear_cycles[-2:]]} "
+                         f"selections {recent}")
         return "; ".join(parts)
 
     def count_decision(self, pool, expect):
@@ -980,6 +1046,7 @@ class StlModel:
             entry = self.table.entry(location)
             if entry.error == CORRECTABLE:
                 entry.error = OK
+                entry.flips = ()
             if not entry.valid:
                 continue
             counter = self.removal_reason(entry)
