@@ -57,6 +57,8 @@ class Monitor:
         self.decision_ready = []
         self.lookup_stalls = 0
         self.lookup_valid_cycles = 0
+        self.tel_accepted = []
+        self.lookup_accepted = False
         self.watch = {}
         self.watch_counts = {}
         self.limit = None
@@ -79,10 +81,13 @@ class Monitor:
 
             # Telemetry goes ahead of a lookup of the same edge
             if int(dut.s_tel_tvalid.value) and int(dut.s_tel_tready.value):
-                scoreboard.telemetry(cycle, int(dut.s_tel_tdata.value))
+                record = int(dut.s_tel_tdata.value)
+                self.tel_accepted.append((cycle, record))
+                scoreboard.telemetry(cycle, record)
 
             lookup_valid = int(dut.s_lookup_tvalid.value)
             lookup_ready = int(dut.s_lookup_tready.value)
+            self.lookup_accepted = bool(lookup_valid and lookup_ready)
             if lookup_valid:
                 self.lookup_valid_cycles += 1
                 if lookup_ready:
@@ -250,6 +255,57 @@ class Bench:
         await self.clocks(2)
         return passes_now
 
+    async def stream_with_gaps(self, frames, gaps, tail=60):
+        """Send frames back to back with the scanner on and one idle clock before each index in gaps.
+
+        The scanner can only work in a clock without a lookup, so every idle
+        clock inside the stream holds exactly one scan op, of the next index.
+        Returns the idle cycles and the scan op count the block reports.
+        """
+        bkt_mask = (1 << self.build.bkt_w) - 1
+        ops_before = await self.gcnt(F.GC_SCAN_OPS)
+        state = {"index": ops_before & bkt_mask, "armed": False, "accepted": 0, "idle": []}
+
+        def hook(cycle):
+            if self.monitor.lookup_accepted:
+                state["armed"] = True
+                state["accepted"] += 1
+            elif state["armed"]:
+                self.scoreboard.call(cycle, self.model.scan_op, state["index"])
+                state["index"] = (state["index"] + 1) & bkt_mask
+                state["idle"].append(cycle)
+
+        # The pause generator runs one clock ahead of the first frame
+        pattern = [False]
+        for position in range(len(frames)):
+            if position in gaps:
+                pattern.append(True)
+            pattern.append(False)
+
+        def pauses():
+            yield from pattern
+            while True:
+                yield False
+
+        await self.settle(extra=0)
+        self.monitor.on_cycle.append(hook)
+        self.lookups.set_pause_generator(pauses())
+        for frame in frames + self.filler(tail):
+            self.send_lookup(frame)
+        await self.write(F.REG_SCAN_INTVL, 1)
+        while state["accepted"] < len(frames):
+            await self.clocks(1)
+        await self.write(F.REG_SCAN_INTVL, 0)
+        idle_at_stop = len(state["idle"])
+        await self.lookups.wait()
+        self.monitor.on_cycle.remove(hook)
+        self.lookups.clear_pause_generator()
+        if len(state["idle"]) != idle_at_stop:
+            raise BenchError(f"the stream went idle at {state['idle'][idle_at_stop:]} after the scanner stopped")
+        await self.settle()
+        ops = (await self.gcnt(F.GC_SCAN_OPS) - ops_before) % (1 << 32)
+        return state["idle"], ops
+
     async def in_flight_command(self, command):
         """Push a command and wait for it without waiting for the lookup stream."""
         await self.push(command)
@@ -374,6 +430,10 @@ class Bench:
     # ------------------------------------------------------------------
     async def clocks(self, count):
         await ClockCycles(self.dut.clk, count)
+
+    async def until(self, cycle):
+        while self.cycle < cycle:
+            await RisingEdge(self.dut.clk)
 
     async def settle(self, extra=8):
         """Wait until every accepted lookup has its decision and the model has caught up."""

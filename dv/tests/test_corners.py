@@ -284,3 +284,73 @@ async def test_ecc_errors(dut):
     assert bench.model.gcnt[F.GC_ECC_CORR] == 3
     await bench.check_counters(["ECC_CORR", "ECC_LOST"])
     await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Syndromes of single-bit and double-bit errors
+# ----------------------------------------------------------------------------
+
+# Code word bit: syndrome, worked out by hand from the code word layout
+SINGLE_SYNDROMES = {
+    0:  0x83,
+    1:  0x85,
+    8:  0x8D,
+    20: 0x9A,
+    84: 0xDC,
+    85: 0xDD,
+    86: 0x81,
+    89: 0x88,
+    92: 0xC0,
+    93: 0x80,
+}
+
+# Pairs that leave the valid bit (85) alone, so the flow counts as lost
+DOUBLE_SYNDROMES = {
+    (20, 50): 0x23,
+    (0, 93):  0x03,
+    (86, 92): 0x41,
+    (1, 2):   0x03,
+    (84, 91): 0x7C,
+}
+
+
+@cocotb.test()
+async def test_ecc_syndromes(dut):
+    bench = Bench(dut, seed=27)
+    build = await bench.start()
+    if not build.has_ecc:
+        raise AssertionError("this test needs SECDED, run it in the default build")
+    pool = 22
+    await bench.pool(pool, 1408, 3, [1408, 1409, 1410, 1411])
+    number = 0
+
+    async def inject_and_read(value):
+        nonlocal number
+        number += 1
+        lookup = flow(pool, 20000 + number)
+        await bench.write(F.REG_ECC_INJECT, value)
+        await bench.run_lookups([lookup])
+        assert await bench.read(F.REG_ECC_INJECT) & 1 == 0, "ARM did not clear after the injection"
+        received = len(bench.scoreboard.received_events)
+        records = await bench.run_lookups([lookup])
+        await bench.clocks(32)
+        events = bench.scoreboard.received_events[received:]
+        assert len(events) == 1, f"{len(events)} events after reading an injected way"
+        return records[0][2], events[0][1]
+
+    for bit, expected in SINGLE_SYNDROMES.items():
+        decision, event = await inject_and_read(inject(bit))
+        assert decision.status == F.HIT, f"bit {bit}: {decision}"
+        assert event & 0xF == F.EV_ECC_CORR, f"bit {bit}: {F.event_name(event)}"
+        assert (event >> 64) & 0xFF == expected, f"bit {bit}: syndrome {(event >> 64) & 0xFF:#04x}, expected {expected:#04x}"
+
+    for (first, second), expected in DOUBLE_SYNDROMES.items():
+        decision, event = await inject_and_read(inject(first, second))
+        assert decision.hit == 0 and decision.insert == 1, f"bits {first}, {second}: {decision}"
+        assert event & 0xF == F.EV_ECC_LOST, f"bits {first}, {second}: {F.event_name(event)}"
+        syndrome = (event >> 64) & 0xFF
+        assert syndrome == expected, f"bits {first}, {second}: syndrome {syndrome:#04x}, expected {expected:#04x}"
+
+    assert bench.model.gcnt[F.GC_ECC_LOST] == len(DOUBLE_SYNDROMES)
+    await bench.check_counters(["ECC_CORR", "ECC_LOST", "LIVE", "INSERTED"])
+    await bench.finish()

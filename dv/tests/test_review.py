@@ -327,3 +327,135 @@ async def test_busy_flows_sampler(dut):
     dut._log.info("sampler enable high in %d of %d clocks (%.1f%%)", count, clocks, 100 * rate)
     assert rate < 0.10
     await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# R1: an age deletion followed by the same flow at every distance from 1 to 16
+# ----------------------------------------------------------------------------
+
+LEAD = 40
+
+
+@cocotb.test()
+async def test_age_delete_then_same_flow(dut):
+    bench = Bench(dut, seed=44)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 23
+    await bench.pool(pool, 1472, 3, [1472, 1473, 1474, 1475])
+    await bench.write(F.REG_IDLE_TMO, 1)
+
+    # Each try inserts a flow in the bucket of the next scan op and ages it
+    results = {}
+    correction = 0
+    for distance in range(1, 17):
+        for _ in range(3):
+            index = await bench.gcnt(F.GC_SCAN_OPS) & ((1 << build.bkt_w) - 1)
+            lookup = keys_for_buckets(flow(pool, 30000 + 100 * distance + len(results)), build.bkt_w,
+                                      bucket_a=index)[0]
+            records = await bench.run_lookups([lookup])
+            assert records[0][2].insert == 1, str(records[0][2])
+            await bench.advance_tick(1)
+
+            # One idle clock for the scan op, the flow comes back behind it
+            frames = bench.filler(LEAD + distance - 1) + [lookup]
+            idle, ops = await bench.stream_with_gaps(frames, {LEAD + correction})
+            assert ops == len(idle) == 1, f"{len(idle)} idle clocks, {ops} scan ops"
+            accepted, _, decision = next(record for record in reversed(bench.scoreboard.outcomes)
+                                         if record[1] == lookup)
+            measured = accepted - idle[0]
+            results.setdefault(measured, decision)
+            if measured == distance:
+                break
+            correction += measured - distance
+
+    missing = [distance for distance in range(1, 17) if distance not in results]
+    assert not missing, f"distances {missing} were never placed"
+    for distance in range(1, 17):
+        decision = results[distance]
+        assert decision.hit == 0 and decision.insert == 1, f"distance {distance}: {decision}"
+    assert bench.model.gcnt[F.GC_AGED] >= 16
+    await bench.check_counters(exact_scan_ops=True)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# R3: tick advance, refreshing hits and a six-way scan delete in one window
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_refresh_burst_with_scan(dut):
+    bench = Bench(dut, seed=45)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 24
+    await bench.pool(pool, 1536, 3, [1536, 1537, 1538, 1539])
+    await bench.write(F.REG_IDLE_TMO, 2)
+
+    # Eight flows fill bucket i of both subtables, where i is the third scan op to come
+    index = (await bench.gcnt(F.GC_SCAN_OPS) + 2) & ((1 << build.bkt_w) - 1)
+    keys = keys_for_buckets(flow(pool, 40000), build.bkt_w, index, index, count=8)
+    others = [flow(pool, 41000 + number) for number in range(12)]
+    await bench.run_lookups(keys + others)
+    assert bench.model.table.live() == 20
+
+    # Right after the tick moves, 14 refreshing hits with a scan op after each of the first seven
+    await bench.advance_tick(2)
+    burst = keys[:2] + others
+    idle, ops = await bench.stream_with_gaps(bench.filler(LEAD) + burst, set(range(LEAD + 1, LEAD + 8)))
+    assert ops == len(idle) == 7, f"{len(idle)} idle clocks, {ops} scan ops"
+    assert bench.model.gcnt[F.GC_AGED] == 6
+    await bench.check_counters(["AGED", "LIVE", "INSERTED", "SCAN_OPS"], exact_scan_ops=True)
+
+    records = await bench.run_lookups(keys + others)
+    for number, (_, _, decision) in enumerate(records):
+        assert decision.hit == (0 if 2 <= number < 8 else 1), f"flow {number}: {decision}"
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# R12: a stash hit one clock behind the scan op that purges its entry
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_stash_purge_one_clock_ahead(dut):
+    bench = Bench(dut, seed=46)
+    build = await bench.start()
+    if not build.has_ftab:
+        raise AssertionError("this test needs the flow table, run it in the default build")
+    pool = 25
+    await bench.pool(pool, 1600, 3, [1600, 1601])
+    keys = keys_for_buckets(flow(pool, 50000), build.bkt_w, 21, 22, count=16)
+
+    # Bucket flows stay on draining members, the stash flows go to 1602 and 1603
+    await bench.run_lookups(keys[:8])
+    for command in (F.cmd_member_drain(1600), F.cmd_member_drain(1601), F.cmd_member_add(1602, pool),
+                    F.cmd_member_add(1603, pool), F.cmd_epoch_commit(pool)):
+        await bench.command(command)
+    await bench.run_lookups(keys[8:])
+    await bench.command(F.cmd_member_down(1602))
+    await bench.command(F.cmd_epoch_commit(pool))
+
+    # For each stash entry of 1602, idle clocks walk the scanner to that entry
+    # number and its scan op comes one clock before the entry's lookup
+    purged = 0
+    for entry in range(8):
+        stash = bench.model.table.stash[entry]
+        if not stash.valid or stash.member != 1602:
+            continue
+        key = next(key for key in keys[8:] if flow_hash(key, build.bkt_w).fp == stash.fp)
+        index = await bench.gcnt(F.GC_SCAN_OPS)
+        walk = (entry - index) % 8
+        gaps = set(range(LEAD - walk, LEAD)) | {LEAD + 1}
+        frames = bench.filler(LEAD + 1) + [key]
+        idle, ops = await bench.stream_with_gaps(frames, gaps)
+        assert ops == len(idle) == walk + 1, f"{len(idle)} idle clocks, {ops} scan ops, {walk + 1} planned"
+        accepted, _, decision = next(record for record in reversed(bench.scoreboard.outcomes) if record[1] == key)
+        assert accepted == idle[-1] + 1, f"lookup at {accepted}, last scan op at {idle[-1]}"
+        assert decision.hit == 0 and decision.insert == 1 and decision.member == 1603, str(decision)
+        purged += 1
+    assert purged, "no stash entry held a flow of the downed member"
+    assert bench.model.gcnt[F.GC_PURGED] >= purged
+    await bench.finish()

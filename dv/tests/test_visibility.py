@@ -1,0 +1,190 @@
+# ============================================================================
+# test_visibility.py : pending counts and loads around one record
+# ============================================================================
+
+import cocotb
+
+from env import Bench
+from model import fields as F
+from model.hashes import pack_lookup
+
+POOL       = 21
+BASE       = 1344
+FIRST      = 1344
+SECOND     = 1345
+SOURCE     = 0x700
+LOAD_FIRST = 1000
+LOAD_GAP   = 8
+PEND_SHIFT = 4
+RAISED     = 2000
+SPAN       = 50
+SETTLE     = 60
+
+
+def flow(number):
+    return pack_lookup(POOL, 0x0F000000 + number, 0x0A000007, 7000 + number % 50000, 443, 6)
+
+
+class Trials:
+    def __init__(self, bench):
+        self.bench = bench
+        self.number = 0
+
+    def new_flow(self):
+        self.number += 1
+        return flow(self.number)
+
+    async def rest(self):
+        """Both members back at their base loads with no pending selection."""
+        bench = self.bench
+        bench.send_telemetry(SOURCE, LOAD_FIRST)
+        bench.send_telemetry(SOURCE + 1, LOAD_FIRST + LOAD_GAP)
+        await bench.settle(extra=SETTLE + 20)
+
+    async def record_and_lookup(self, offset, depth, probe_after=SETTLE, burst=1):
+        """One record of FIRST and one new flow about offset clocks after it, then a probe.
+
+        Returns the measured distance and the decisions of the flow and the probe.
+        """
+        bench = self.bench
+        await self.rest()
+        start = bench.cycle + 4
+        record_at = start + max(0, -offset)
+        lookup_at = start + max(0, offset)
+        selection = self.new_flow()
+        probe = self.new_flow()
+        for cycle, action in sorted([(record_at, 0), (lookup_at, 1)]):
+            await bench.until(cycle)
+            if action == 0:
+                for _ in range(burst):
+                    bench.send_telemetry(SOURCE, depth)
+            else:
+                bench.send_lookup(selection)
+        await bench.until(max(record_at, lookup_at + probe_after))
+        bench.send_lookup(probe)
+        await bench.settle()
+
+        accepted = {data: (cycle, decision) for cycle, data, decision in bench.scoreboard.outcomes[-4:]}
+        recorded = [cycle for cycle, record in bench.monitor.tel_accepted if record & 0xFFF == SOURCE][-1]
+        selected_at, selected = accepted[selection]
+        probed_at, probed = accepted[probe]
+        self.probe_distance = probed_at - selected_at
+        return selected_at - recorded, selected, probed
+
+    async def sweep(self, depth, burst=1):
+        """Run every distance from -SPAN to SPAN once, correcting for the stream delays."""
+        results = {}
+        correction = 0
+        for offset in range(-SPAN, SPAN + 1):
+            for _ in range(3):
+                distance, selected, probed = await self.record_and_lookup(offset + correction, depth, burst=burst)
+                results.setdefault(distance, (selected, probed))
+                if distance == offset:
+                    break
+                correction += offset - distance
+        missing = [offset for offset in range(-SPAN, SPAN + 1) if offset not in results]
+        assert not missing, f"distances {missing} were never placed"
+        return results
+
+
+async def start_pool(bench):
+    await bench.write(F.REG_PEND_SHIFT, PEND_SHIFT)
+    await bench.pool(POOL, BASE, 3, [FIRST, SECOND], sources=[SOURCE, SOURCE + 1])
+
+
+# ----------------------------------------------------------------------------
+# Pending count: a selection after the record counts, one before it is cleared
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_pending_around_record(dut):
+    bench = Bench(dut, seed=91)
+    await bench.start()
+    await start_pool(bench)
+    trials = Trials(bench)
+
+    # The record keeps FIRST at its load, so only its clear matters. FIRST
+    # wins every flow, and one pending selection puts it above SECOND. The
+    # second sweep ends a burst of eight records at the measured distance.
+    wrong = []
+    for burst in (1, 8):
+        results = await trials.sweep(LOAD_FIRST, burst)
+        for distance, (selected, probed) in sorted(results.items()):
+            expected = SECOND if distance >= 0 else FIRST
+            if selected.member != FIRST or probed.member != expected:
+                wrong.append(f"{burst} records, distance {distance}: flow to {selected.member}, "
+                             f"probe to {probed.member}, expected {FIRST} then {expected}")
+    for line in wrong[:20]:
+        dut._log.error(line)
+    await bench.finish()
+    assert not wrong, f"{len(wrong)} distances pick the wrong member, first: {wrong[0]}"
+
+
+# ----------------------------------------------------------------------------
+# Load: a record is seen by every lookup 40 clocks after it
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_load_around_record(dut):
+    bench = Bench(dut, seed=92)
+    await bench.start()
+    await start_pool(bench)
+    trials = Trials(bench)
+
+    # The record raises FIRST far above SECOND. Below 40 clocks both winners
+    # are allowed, and the scoreboard checks that the choice fits the window.
+    results = await trials.sweep(RAISED)
+    seen_early = 0
+    wrong = []
+    for distance, (selected, _) in sorted(results.items()):
+        if distance >= 40 and selected.member != SECOND:
+            wrong.append(f"distance {distance}: flow to {selected.member}, expected {SECOND}")
+        if distance < 40 and selected.member == SECOND:
+            seen_early += 1
+    dut._log.info("the raised load was seen at %d of the distances below 40", seen_early)
+    for line in wrong[:20]:
+        dut._log.error(line)
+    await bench.finish()
+    assert not wrong, f"{len(wrong)} distances pick the wrong member, first: {wrong[0]}"
+
+
+# ----------------------------------------------------------------------------
+# Selection: seen by every lookup 12 clocks after it
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_selection_seen(dut):
+    bench = Bench(dut, seed=93)
+    await bench.start()
+    await start_pool(bench)
+    trials = Trials(bench)
+
+    # The record is long past, the probe follows the selection at each distance
+    results = {}
+    correction = 0
+    for gap in range(1, 25):
+        for _ in range(3):
+            _, selected, probed = await trials.record_and_lookup(SETTLE, LOAD_FIRST, probe_after=gap + correction)
+            results.setdefault(trials.probe_distance, (selected, probed))
+            if trials.probe_distance == gap:
+                break
+            correction += gap - trials.probe_distance
+    wrong = []
+    for distance, (selected, probed) in sorted(results.items()):
+        if selected.member != FIRST or (distance >= 12 and probed.member != SECOND):
+            wrong.append(f"probe {distance} clocks after the selection: flow to {selected.member}, "
+                         f"probe to {probed.member}")
+    seen = sorted(distance for distance, (_, probed) in results.items() if probed.member == SECOND)
+    dut._log.info("the selection was seen by probes at distances %s", seen)
+    for line in wrong[:20]:
+        dut._log.error(line)
+
+    # Two members at one lookup per clock with a record of each every 64 clocks
+    stream = [trials.new_flow() for _ in range(1500)]
+    for lookup in stream:
+        bench.send_lookup(lookup)
+    for number in range(20):
+        await bench.clocks(32)
+        bench.send_telemetry(SOURCE + number % 2, LOAD_FIRST + LOAD_GAP * (number % 2))
+    await bench.finish()
+    assert not wrong, f"{len(wrong)} probes pick the wrong member, first: {wrong[0]}"
