@@ -34,6 +34,9 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
+# The RAM wrapper maps arrays over 4,096 bits to the register-file macros
+lappend defines -define STL_RAM_MACROS
+
 read_rtl -top $top {*}$includes {*}$defines {*}$sources
 
 # ----------------------------------------------------------------------------

@@ -59,9 +59,11 @@ cov_report  = $(VERILATOR_COVERAGE) --annotate $(2) $(1)
 # ----------------------------------------------------------------------------
 GATESYN     ?= gatesyn
 
-# Port declarations of the register-file macros, which the RAM wrapper's
-# synthesis branch instantiates
-ELAB_MACROS = --ours syn/fakeregfile_ports.v --empty-blackboxes
+# The RAM wrapper maps large arrays to the register-file macros only under
+# STL_RAM_MACROS, which the elaboration checks and synthesis define. The lint
+# step reads the macros' port declarations.
+RAM_MACROS  = -D STL_RAM_MACROS
+ELAB_MACROS = $(RAM_MACROS) --ours syn/fakeregfile_ports.v --empty-blackboxes
 
 # $(call elab_check,BUILD)
 elab_check  = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
@@ -72,7 +74,7 @@ elab_check  = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
 # ports that are read but never driven (WIR-001), which the lint rules above
 # pass when a build leaves their drivers out.
 # $(call elab_words,BUILD,LOG)
-elab_words  = $(GATESYN) --top $(TOP) --stop-after wopt --threads $(NPROC) \
+elab_words  = $(GATESYN) --top $(TOP) --stop-after wopt --threads $(NPROC) $(RAM_MACROS) \
               $(foreach lib,$(MACRO_LIBS),--lib $(lib)) -f rtl/stl_$(1).f \
               2>&1 | tee $(2) && ! grep -q '\[WIR-001\]' $(2)
 
