@@ -6,10 +6,12 @@
 import argparse
 import concurrent.futures
 import csv
+import io
 import re
 import shutil
 import subprocess
 import sys
+import tarfile
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -44,13 +46,28 @@ def listed_tests(path):
 # Copy and fault
 # ----------------------------------------------------------------------------
 
-def make_copy(folder):
+def export_tree(folder, worktree):
+    """The copied folders as committed, or as they stand with --worktree."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
+    if not worktree:
+        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "--"] + COPIED,
+                                 cwd=REPO, capture_output=True)
+        if archive.returncode == 0:
+            with tarfile.open(fileobj=io.BytesIO(archive.stdout)) as tar:
+                tar.extractall(folder, filter="data")
+            return
+        print("git archive failed, copying the working tree")
     for name in COPIED:
         shutil.copytree(REPO / name, folder / name,
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+
+
+def make_copy(folder, source):
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(source, folder)
 
 
 def locate(lines, row):
@@ -162,11 +179,32 @@ def judge(result, runner_text, workdir):
         result.detail = "no results after the testbench started"
 
 
+def run_proof(folder, template, arguments):
+    """Proves the mutated copy equal to the unchanged one with eqy."""
+    text = (REPO / template).read_text()
+    text = text.replace("{gold}", str(arguments.source)).replace("{gate}", str(folder))
+    config = folder / "proof.eqy"
+    config.write_text(text)
+    log = folder / "proof.log"
+    try:
+        with open(log, "w") as handle:
+            process = subprocess.run([arguments.eqy, "-f", "-d", str(folder / "proof"), str(config)],
+                                     cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                     stdin=subprocess.DEVNULL, timeout=arguments.proof_timeout)
+    except FileNotFoundError:
+        return "error", f"{arguments.eqy} not found", log
+    except subprocess.TimeoutExpired:
+        return "timeout", "proof hit the wall-clock limit", log
+    if process.returncode == 0:
+        return "equivalent", f"proved by {template}", log
+    return "not proved", f"eqy exited with {process.returncode}", log
+
+
 def run_row(row, arguments):
     result = Result(row["id"])
     started = time.monotonic()
     folder = Path(arguments.out).resolve() / row["id"]
-    make_copy(folder)
+    make_copy(folder, arguments.source)
 
     line = plant(folder, row)
     if line is None:
@@ -176,9 +214,13 @@ def run_row(row, arguments):
     if line != int(row["line"]):
         result.detail = f"moved to line {line}; "
 
-    runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra)
     detail = result.detail
-    judge(result, runner_text, workdir)
+    words = row["test"].split()
+    if words[0] == "eqy":
+        result.status, result.detail, result.log = run_proof(folder, words[1], arguments)
+    else:
+        runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra)
+        judge(result, runner_text, workdir)
     result.detail = detail + result.detail
     result.seconds = time.monotonic() - started
     return result
@@ -189,7 +231,7 @@ def run_baseline(test, index, arguments):
     result = Result(test)
     started = time.monotonic()
     folder = Path(arguments.out).resolve() / f"baseline{index:02d}"
-    make_copy(folder)
+    make_copy(folder, arguments.source)
     runner_text, workdir = run_test(folder, test, arguments, arguments.extra)
     judge(result, runner_text, workdir)
     result.seconds = time.monotonic() - started
@@ -211,9 +253,15 @@ def main():
     parser.add_argument("--random-start", help="template of the options for a random start state")
     parser.add_argument("--only", help="comma-separated row ids")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--eqy", default="eqy", help="equivalence checker of proof rows")
+    parser.add_argument("--proof-timeout", type=int, default=600)
+    parser.add_argument("--worktree", action="store_true",
+                        help="copy the working tree instead of the last commit")
     parser.add_argument("extra", nargs="*", help="options added to every list line, such as timeout=S")
     arguments = parser.parse_args()
 
+    arguments.source = Path(arguments.out).resolve() / "source"
+    export_tree(arguments.source, arguments.worktree)
     rows = read_table(arguments.table)
     if arguments.only:
         wanted = set(arguments.only.split(","))
@@ -223,9 +271,10 @@ def main():
         return 1
 
     listed = listed_tests(Path(arguments.list))
-    unlisted = [row for row in rows if normal(row["test"]) not in listed]
+    unlisted = [row for row in rows
+                if not row["test"].startswith("eqy ") and normal(row["test"]) not in listed]
     rows = [row for row in rows if row not in unlisted]
-    tests = sorted({normal(row["test"]) for row in rows})
+    tests = sorted({normal(row["test"]) for row in rows if not row["test"].startswith("eqy ")})
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
         baseline_jobs = {test: pool.submit(run_baseline, test, index, arguments)
@@ -251,6 +300,7 @@ def main():
 
     counts = {}
     waived = 0
+    equivalent = 0
     for row, result in sorted(results, key=lambda pair: pair[0]["id"]):
         status = result.status
         if status == "survived" and row.get("waiver", "").strip():
@@ -258,14 +308,17 @@ def main():
         counts[status] = counts.get(status, 0) + 1
         print(f"{row['id']:4} {status:11} {row['file']}:{row['line']:<5} {row['kind']:7} "
               f"{result.seconds:6.1f} s  {result.detail}", flush=True)
-        if status not in ("killed", "waived") and result.log:
+        if status not in ("killed", "waived", "equivalent") and result.log:
             print(f"     log: {result.log}")
         waived += status == "waived"
+        equivalent += status == "equivalent"
 
     passed = counts.get("killed", 0)
-    failed = len(results) - passed - waived
+    failed = len(results) - passed - waived - equivalent
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     summary = f"{passed} passed, {failed} failed"
+    if equivalent:
+        summary += f", {equivalent} equivalent"
     if waived:
         summary += f", {waived} waived"
     print(summary)
