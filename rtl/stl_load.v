@@ -6,6 +6,7 @@
 module stl_load #(
     parameter HAS_TREE   = `STL_DEF_HAS_TREE,
     parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    parameter HAS_FTAB   = `STL_DEF_HAS_FTAB,
     parameter SLOT_W     = `STL_DEF_SLOT_W,
     parameter POOL_W     = `STL_DEF_POOL_W
 ) (
@@ -66,6 +67,9 @@ module stl_load #(
     localparam ROWS    = (1 << ROW_W);
     localparam INIT_W  = (SLOT_W > POOL_W) ? SLOT_W : POOL_W;
     localparam CFG_W   = `STL_DESC_WEIGHTED + 1;
+
+    // Clocks from the last telemetry write of a record to its pending clear
+    localparam CLEAR_DELAY = (HAS_FTAB != 0) ? 4 : 0;
 
     wire [N_SLOTS-1:0] slot_one = {{(N_SLOTS-1){1'b0}}, 1'b1};
 
@@ -141,9 +145,10 @@ module stl_load #(
     // Telemetry writes
     // ========================================================================
 
-    // A slot reset rewrites the load rows at the edge a telemetry write
-    // would use, so telemetry waits for that one clock.
-    assign tel_wr_ready = init_done_reg && !c1_reset;
+    // Writes are never held back, because the pending clears below count
+    // on their timing. A slot reset zeroes the load through a flag instead
+    // of the load rows.
+    assign tel_wr_ready = init_done_reg;
 
     wire                   tel_accept   = tel_wr_valid && tel_wr_ready;
     wire                   tel_clear    = tel_accept && (tel_wr_kind == `STL_TW_ACCEPT);
@@ -151,6 +156,96 @@ module stl_load #(
     wire                   tel_load_wr  = tel_clear && tel_wr_load_en;
     wire [`STL_BANK_W-1:0] tel_bank     = tel_wr_slot[`STL_BANK_W-1:0];
     wire [ROW_W-1:0]       tel_row      = tel_wr_slot[SLOT_W-1:`STL_BANK_W];
+
+    // ========================================================================
+    // Pending clears of records
+    // ========================================================================
+    // The telemetry unit takes a record at most every four clocks and sends
+    // the writes of its mapped slots in the clocks 9 to 12 after acceptance,
+    // first entry first. The clears of one record are gathered and applied
+    // together 12 clocks after acceptance (16 with the flow table), in the
+    // clock in which the increments of lookups accepted with the record
+    // arrive. Such an increment counts after the clear, an earlier one is
+    // cleared, which keeps the count in acceptance order.
+    reg                    window_active_reg;
+    reg  [1:0]             window_pos_reg;
+    reg  [2:0]             gather_valid_reg;
+    reg  [3*SLOT_W-1:0]    gather_slot_reg;
+
+    wire [1:0]             window_pos    = window_active_reg ? window_pos_reg : 2'd0;
+    wire                   window_last   = window_active_reg && (window_pos_reg == 2'd3);
+    wire [3:0]             release_valid = window_last ? {tel_clear, gather_valid_reg} : 4'd0;
+    wire [4*SLOT_W-1:0]    release_slot  = {tel_wr_slot, gather_slot_reg};
+
+    always @(posedge clk) begin
+        if (rst) begin
+            window_active_reg <= 1'b0;
+            window_pos_reg    <= 2'd0;
+            gather_valid_reg  <= 3'd0;
+        end else if (window_active_reg) begin
+            window_pos_reg <= window_pos_reg + 1'b1;
+            if (window_last) begin
+                window_active_reg <= 1'b0;
+                gather_valid_reg  <= 3'd0;
+            end else if (tel_clear) begin
+                gather_valid_reg[window_pos_reg] <= 1'b1;
+            end
+        end else if (tel_clear) begin
+            window_active_reg <= 1'b1;
+            window_pos_reg    <= 2'd1;
+            gather_valid_reg  <= 3'b001;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (tel_clear && !window_last) begin
+            gather_slot_reg[window_pos*SLOT_W +: SLOT_W] <= tel_wr_slot;
+        end
+    end
+
+    // Delay to the increment arrival of the build
+    wire [3:0]             clear_valid;
+    wire [4*SLOT_W-1:0]    clear_slot;
+
+    generate
+        if (CLEAR_DELAY != 0) begin : g_clear_delay
+            reg [3:0]          delay_valid_reg [1:CLEAR_DELAY];
+            reg [4*SLOT_W-1:0] delay_slot_reg  [1:CLEAR_DELAY];
+            integer            d;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    for (d = 1; d <= CLEAR_DELAY; d = d + 1) begin
+                        delay_valid_reg[d] <= 4'd0;
+                    end
+                end else begin
+                    delay_valid_reg[1] <= release_valid;
+                    for (d = 2; d <= CLEAR_DELAY; d = d + 1) begin
+                        delay_valid_reg[d] <= delay_valid_reg[d-1];
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                delay_slot_reg[1] <= release_slot;
+                for (d = 2; d <= CLEAR_DELAY; d = d + 1) begin
+                    delay_slot_reg[d] <= delay_slot_reg[d-1];
+                end
+            end
+
+            assign clear_valid = delay_valid_reg[CLEAR_DELAY];
+            assign clear_slot  = delay_slot_reg[CLEAR_DELAY];
+        end else begin : g_clear_now
+            assign clear_valid = release_valid;
+            assign clear_slot  = release_slot;
+        end
+    endgenerate
+
+    wire [N_SLOTS-1:0] clear_vec =
+        (clear_valid[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_valid[1] ? (slot_one << clear_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_valid[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_valid[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
 
     // ========================================================================
     // Pending increments
@@ -174,8 +269,7 @@ module stl_load #(
     // consumes it and writes one. A set in the clock of the consuming
     // write keeps the flag, so a record after the increment still wins.
     wire [N_SLOTS-1:0] zero_set =
-        (tel_clear ? (slot_one << tel_wr_slot) : {N_SLOTS{1'b0}}) |
-        (c1_reset  ? (slot_one << c1_slot)     : {N_SLOTS{1'b0}});
+        clear_vec | (c1_reset ? (slot_one << c1_slot) : {N_SLOTS{1'b0}});
     wire [N_SLOTS-1:0] zero_use =
         i1_valid_reg ? (slot_one << i1_slot_reg) : {N_SLOTS{1'b0}};
 
@@ -241,6 +335,12 @@ module stl_load #(
     wire [N_SLOTS-1:0] stale_next = tel_stale ? (stale_cfg | tel_vec) :
                                     tel_clear ? (stale_cfg & ~tel_vec) : stale_cfg;
 
+    // Load flags: a slot reset makes the load read zero until a record
+    // writes it again. A reset in the clock of the write wins.
+    reg  [N_SLOTS-1:0] load_zero_reg;
+    wire [N_SLOTS-1:0] load_zero_next = (c1_reset ? c1_vec : {N_SLOTS{1'b0}}) |
+                                        (load_zero_reg & ~(tel_load_wr ? tel_vec : {N_SLOTS{1'b0}}));
+
     always @(posedge clk) begin
         if (rst) begin
             up_map0   <= {N_SLOTS{1'b0}};
@@ -248,12 +348,14 @@ module stl_load #(
             keep_map0 <= {N_SLOTS{1'b0}};
             keep_map1 <= {N_SLOTS{1'b0}};
             stale_map <= {N_SLOTS{1'b0}};
+            load_zero_reg <= {N_SLOTS{1'b0}};
         end else begin
             up_map0   <= (up_map0   & ~slot_copy0) | (c1_up   ? slot_copy0 : {N_SLOTS{1'b0}});
             up_map1   <= (up_map1   & ~slot_copy1) | (c1_up   ? slot_copy1 : {N_SLOTS{1'b0}});
             keep_map0 <= (keep_map0 & ~slot_copy0) | (c1_keep ? slot_copy0 : {N_SLOTS{1'b0}});
             keep_map1 <= (keep_map1 & ~slot_copy1) | (c1_keep ? slot_copy1 : {N_SLOTS{1'b0}});
             stale_map <= stale_next;
+            load_zero_reg <= load_zero_next;
         end
     end
 
@@ -264,12 +366,13 @@ module stl_load #(
     generate
         for (j = 0; j < `STL_BANKS; j = j + 1) begin : g_bank
             wire [ROWS-1:0] bank_zero;
+            wire [ROWS-1:0] bank_load_zero;
             genvar r;
             for (r = 0; r < ROWS; r = r + 1) begin : g_row
-                assign bank_zero[r] = pend_zero_next[r*`STL_BANKS + j];
+                assign bank_zero[r]      = pend_zero_next[r*`STL_BANKS + j];
+                assign bank_load_zero[r] = load_zero_next[r*`STL_BANKS + j];
             end
 
-            wire load_cfg = c1_reset && (c1_bank == j);
             wire load_tel = tel_load_wr && (tel_bank == j);
             wire pend_wr  = i1_valid_reg && (i1_slot_reg[`STL_BANK_W-1:0] == j);
 
@@ -289,12 +392,13 @@ module stl_load #(
                 .state_rd_pend   (state_rd_pend[j*`STL_PEND_W +: `STL_PEND_W]),
                 .state_rd_weight (state_rd_weight[j*`STL_WEIGHT_W +: `STL_WEIGHT_W]),
                 .pend_zero       (bank_zero),
+                .load_zero       (bank_load_zero),
                 .list_wr_en      (init_active_reg || (c1_is_list && (c1_list_bank == j))),
                 .list_wr_addr    (init_active_reg ? init_row_reg[ROW_W:0] : {c1_copy_reg, c1_list_row}),
                 .list_wr_data    (init_active_reg ? {ROW_W{1'b0}} : c1_data_reg[ROW_W-1:0]),
-                .load_wr_en      (init_active_reg || load_cfg || load_tel),
-                .load_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : load_cfg ? c1_row : tel_row),
-                .load_wr_data    ((init_active_reg || load_cfg) ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
+                .load_wr_en      (init_active_reg || load_tel),
+                .load_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : tel_row),
+                .load_wr_data    (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
                 .pend_wr_en      (init_active_reg || pend_wr),
                 .pend_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : i1_slot_reg[SLOT_W-1:`STL_BANK_W]),
                 .pend_wr_data    (init_active_reg ? {`STL_PEND_W{1'b0}} : i1_pend_next),
@@ -310,10 +414,10 @@ module stl_load #(
     // ========================================================================
     generate
         if (HAS_TREE != 0) begin : g_feeder
-            // A record marks its slot unless it changes nothing: no load
-            // write, the count already reads zero and the slot is not stale.
-            wire tel_mark = tel_clear ? (tel_wr_load_en || !pend_zero_reg[tel_wr_slot] ||
-                                         stale_map[tel_wr_slot]) :
+            // A record write marks its slot unless it changes nothing: no
+            // load write and the slot is not stale. Every pending clear
+            // marks its slot again when it lands.
+            wire tel_mark = tel_clear ? (tel_wr_load_en || stale_map[tel_wr_slot]) :
                             tel_stale && !stale_map[tel_wr_slot];
             wire cfg_mark = c1_is_slot || c1_is_tslot || c1_is_dirty;
 
@@ -321,17 +425,18 @@ module stl_load #(
                 .HAS_WEIGHT (HAS_WEIGHT),
                 .SLOT_W     (SLOT_W),
                 .POOL_W     (POOL_W),
-                .INIT_W     (INIT_W)
+                .INIT_W     (INIT_W),
+                .MARKS      (7)
             ) u_feeder (
                 .clk              (clk),
                 .rst              (rst),
                 .init_active      (init_active_reg),
                 .init_row         (init_row_reg),
-                .mark_valid       ({inc_mark, cfg_mark, tel_mark}),
-                .mark_slot        ({i2_slot_reg, c1_slot, tel_wr_slot}),
-                .load_wr_en       (c1_reset || tel_load_wr),
-                .load_wr_slot     (c1_reset ? c1_slot : tel_wr_slot),
-                .load_wr_data     (c1_reset ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
+                .mark_valid       ({clear_valid, inc_mark, cfg_mark, tel_mark}),
+                .mark_slot        ({clear_slot, i2_slot_reg, c1_slot, tel_wr_slot}),
+                .load_wr_en       (tel_load_wr),
+                .load_wr_slot     (tel_wr_slot),
+                .load_wr_data     (tel_wr_load),
                 .pend_wr_en       (i1_valid_reg),
                 .pend_wr_slot     (i1_slot_reg),
                 .pend_wr_data     (i1_pend_next),
@@ -353,6 +458,7 @@ module stl_load #(
                 .up_map1          (up_map1),
                 .stale_map        (stale_map),
                 .pend_zero_next   (pend_zero_next),
+                .load_zero_next   (load_zero_next),
                 .tree_pend_shift  (tree_pend_shift),
                 .tree_upd_valid   (tree_upd_valid),
                 .tree_upd_slot    (tree_upd_slot),

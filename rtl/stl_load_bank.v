@@ -21,6 +21,7 @@ module stl_load_bank #(
     output wire [`STL_PEND_W-1:0]      state_rd_pend,
     output wire [`STL_WEIGHT_W-1:0]    state_rd_weight,
     input  wire [(1<<ROW_W)-1:0]       pend_zero,
+    input  wire [(1<<ROW_W)-1:0]       load_zero,
 
     // Writes
     input  wire                        list_wr_en,
@@ -56,6 +57,9 @@ module stl_load_bank #(
     // ------------------------------------------------------------------------
     // Published load
     // ------------------------------------------------------------------------
+    wire [`STL_LOAD_W-1:0] load_data;
+    reg                    load_zero_reg;
+
     stl_ram_1r1w #(
         .WIDTH  (`STL_LOAD_W),
         .ADDR_W (ROW_W)
@@ -66,8 +70,16 @@ module stl_load_bank #(
         .wr_data (load_wr_data),
         .rd_en   (state_rd_en),
         .rd_addr (state_rd_row),
-        .rd_data (state_rd_load)
+        .rd_data (load_data)
     );
+
+    always @(posedge clk) begin
+        if (state_rd_en) begin
+            load_zero_reg <= load_zero[state_rd_row];
+        end
+    end
+
+    assign state_rd_load = load_zero_reg ? {`STL_LOAD_W{1'b0}} : load_data;
 
     // ------------------------------------------------------------------------
     // Pending count

@@ -7,7 +7,8 @@ module stl_load_feeder #(
     parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
     parameter SLOT_W     = `STL_DEF_SLOT_W,
     parameter POOL_W     = `STL_DEF_POOL_W,
-    parameter INIT_W     = `STL_DEF_SLOT_W
+    parameter INIT_W     = `STL_DEF_SLOT_W,
+    parameter MARKS      = 3
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -15,8 +16,8 @@ module stl_load_feeder #(
     input  wire [INIT_W-1:0]           init_row,
 
     // Candidate key changes
-    input  wire [2:0]                  mark_valid,
-    input  wire [3*SLOT_W-1:0]         mark_slot,
+    input  wire [MARKS-1:0]            mark_valid,
+    input  wire [MARKS*SLOT_W-1:0]     mark_slot,
 
     // State writes mirrored from the banks
     input  wire                        load_wr_en,
@@ -45,6 +46,7 @@ module stl_load_feeder #(
     input  wire [(1<<SLOT_W)-1:0]      up_map1,
     input  wire [(1<<SLOT_W)-1:0]      stale_map,
     input  wire [(1<<SLOT_W)-1:0]      pend_zero_next,
+    input  wire [(1<<SLOT_W)-1:0]      load_zero_next,
     input  wire [3:0]                  tree_pend_shift,
 
     // Tree updates
@@ -113,10 +115,17 @@ module stl_load_feeder #(
     wire                  load_group = (work_rest == {GROUP_SIZE{1'b0}}) && next_valid_reg;
 
     wire [N_SLOTS-1:0] pick_vec = pick_valid ? (slot_one << pick_slot) : {N_SLOTS{1'b0}};
-    wire [N_SLOTS-1:0] mark_vec =
-        (mark_valid[0] ? (slot_one << mark_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (mark_valid[1] ? (slot_one << mark_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (mark_valid[2] ? (slot_one << mark_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
+    reg  [N_SLOTS-1:0] mark_vec;
+    integer m;
+
+    always @(*) begin
+        mark_vec = {N_SLOTS{1'b0}};
+        for (m = 0; m < MARKS; m = m + 1) begin
+            if (mark_valid[m]) begin
+                mark_vec = mark_vec | (slot_one << mark_slot[m*SLOT_W +: SLOT_W]);
+            end
+        end
+    end
 
     // Group summaries
     reg [GROUPS-1:0] group_any;
@@ -293,6 +302,7 @@ module stl_load_feeder #(
     reg                    f2_up1_reg;
     reg                    f2_stale_reg;
     reg                    f2_zero_reg;
+    reg                    f2_load_zero_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -314,6 +324,7 @@ module stl_load_feeder #(
             f2_up1_reg   <= up_map1[f1_slot_reg];
             f2_stale_reg <= stale_map[f1_slot_reg];
             f2_zero_reg  <= pend_zero_next[f1_slot_reg];
+            f2_load_zero_reg <= load_zero_next[f1_slot_reg];
         end
     end
 
@@ -415,7 +426,7 @@ module stl_load_feeder #(
     always @(posedge clk) begin
         if (f2_valid_reg) begin
             f3_slot_reg    <= f2_slot_reg;
-            f3_load_reg    <= load_data;
+            f3_load_reg    <= f2_load_zero_reg ? {`STL_LOAD_W{1'b0}} : load_data;
             f3_pend_reg    <= pend_data;
             f3_weight0_reg <= weight0_data;
             f3_weight1_reg <= weight1_data;

@@ -49,8 +49,7 @@ module stl_tel #(
     localparam MAP_W       = 4 * ENTRY_W;
     localparam PARAM_W     = 24;
     localparam CFG_W       = `STL_DESC_LENS_LSB;
-    localparam REC_DEPTH_W = 3;
-    localparam REC_W       = MAP_W + `STL_LOAD_W;
+    localparam TSLOT_W     = SLOT_W + POOL_W + 1;
 
     localparam [1:0] OP_RECORD = 2'd0;
     localparam [1:0] OP_SWEEP  = 2'd1;
@@ -183,13 +182,14 @@ module stl_tel #(
     wire [MAP_W-1:0]         map_data;
     wire [`STL_SEQ_W-1:0]    seq_data;
 
-    wire [REC_DEPTH_W:0]     rec_count;
-    wire [1:0]               rec_in_flight = {1'b0, r1_valid_reg} + {1'b0, r2_valid_reg} +
-                                             {1'b0, r3_valid_reg};
+    reg  [1:0]               accept_gap_reg;
+    wire                     intake_hold;
 
-    // Records in the three intake stages hold a queue entry each
+    // One record every four clocks at most. Each record then owns four
+    // issue clocks and its writes leave at a fixed distance from acceptance,
+    // which the load unit needs to order pending clears against increments.
     assign s_tel_tready = !rst && init_done && init_done_reg &&
-                          (({1'b0, rec_count} + {3'b0, rec_in_flight}) < (1 << REC_DEPTH_W));
+                          (&accept_gap_reg) && !intake_hold;
 
     wire                     rec_accept = s_tel_tvalid && s_tel_tready;
 
@@ -243,6 +243,7 @@ module stl_tel #(
 
     always @(posedge clk) begin
         if (rst) begin
+            accept_gap_reg   <= 2'd3;
             r1_valid_reg     <= 1'b0;
             r2_valid_reg     <= 1'b0;
             r3_valid_reg     <= 1'b0;
@@ -252,6 +253,11 @@ module stl_tel #(
             cnt_tel_old      <= 1'b0;
             cnt_tel_unmapped <= 1'b0;
         end else begin
+            if (rec_accept) begin
+                accept_gap_reg <= 2'd0;
+            end else if (!(&accept_gap_reg)) begin
+                accept_gap_reg <= accept_gap_reg + 1'b1;
+            end
             r1_valid_reg     <= rec_accept;
             r2_valid_reg     <= r1_valid_reg;
             r3_valid_reg     <= r2_valid_reg;
@@ -291,46 +297,80 @@ module stl_tel #(
     // ========================================================================
     // Fan-out of accepted records
     // ========================================================================
-    wire                 rec_valid;
-    wire [REC_W-1:0]     rec_data;
-    wire                 rec_pop;
-    wire                 rec_space;
-    reg  [3:0]           rec_done_reg;
+    reg                    fan_valid_reg;
+    reg  [MAP_W-1:0]       fan_map_reg;
+    reg  [`STL_LOAD_W-1:0] fan_sample_reg;
+    reg  [3:0]             fan_done_reg;
 
-    stl_fifo #(
-        .WIDTH   (REC_W),
-        .DEPTH_W (REC_DEPTH_W)
-    ) u_records (
-        .clk     (clk),
-        .rst     (rst),
-        .s_valid (r3_take),
-        .s_ready (rec_space),
-        .s_data  ({r3_map_reg, r3_sample_reg}),
-        .m_valid (rec_valid),
-        .m_ready (rec_pop),
-        .m_data  (rec_data),
-        .count   (rec_count)
-    );
-
-    wire [MAP_W-1:0]       rec_map    = rec_data[REC_W-1:`STL_LOAD_W];
-    wire [`STL_LOAD_W-1:0] rec_sample = rec_data[`STL_LOAD_W-1:0];
-    wire [3:0]             rec_entry_valid = {rec_map[3*ENTRY_W + SLOT_W], rec_map[2*ENTRY_W + SLOT_W],
-                                              rec_map[1*ENTRY_W + SLOT_W], rec_map[0*ENTRY_W + SLOT_W]};
-    wire [3:0]             rec_left   = rec_entry_valid & ~rec_done_reg;
+    wire [3:0]             rec_entry_valid = {fan_map_reg[3*ENTRY_W + SLOT_W], fan_map_reg[2*ENTRY_W + SLOT_W],
+                                              fan_map_reg[1*ENTRY_W + SLOT_W], fan_map_reg[0*ENTRY_W + SLOT_W]};
+    wire [3:0]             rec_left   = rec_entry_valid & ~fan_done_reg;
     wire [1:0]             rec_entry  = rec_left[0] ? 2'd0 : rec_left[1] ? 2'd1 :
                                         rec_left[2] ? 2'd2 : 2'd3;
     wire [3:0]             rec_pick   = 4'b0001 << rec_entry;
-    wire [SLOT_W-1:0]      rec_slot   = rec_map[rec_entry*ENTRY_W +: SLOT_W];
-    wire                   rec_req    = rec_valid && (rec_left != 4'd0);
+    wire [SLOT_W-1:0]      rec_slot   = fan_map_reg[rec_entry*ENTRY_W +: SLOT_W];
     wire                   rec_last   = ((rec_left & ~rec_pick) == 4'd0);
 
-    wire unused_tel = &{1'b0, s_tel_tdata[15:12], rec_space};
+    // Mapped entries issue in consecutive clocks from the one after stage 3
+    wire                   rec_grant  = fan_valid_reg && (rec_left != 4'd0);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            fan_valid_reg <= 1'b0;
+            fan_done_reg  <= 4'd0;
+        end else if (r3_take) begin
+            fan_valid_reg <= 1'b1;
+            fan_done_reg  <= 4'd0;
+        end else if (rec_grant) begin
+            fan_valid_reg <= !rec_last;
+            fan_done_reg  <= fan_done_reg | rec_pick;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (r3_take) begin
+            fan_map_reg    <= r3_map_reg;
+            fan_sample_reg <= r3_sample_reg;
+        end
+    end
+
+    wire unused_tel = &{1'b0, s_tel_tdata[15:12]};
+
+    // ========================================================================
+    // Slot resets from configuration
+    // ========================================================================
+    wire                 tslot_valid;
+    wire                 tslot_grant;
+    wire                 tslot_space;
+    wire [TSLOT_W-1:0]   tslot_data;
+    wire [2:0]           tslot_count;
+
+    stl_fifo #(
+        .WIDTH   (TSLOT_W),
+        .DEPTH_W (2)
+    ) u_tslots (
+        .clk     (clk),
+        .rst     (rst),
+        .s_valid (c1_is_tslot),
+        .s_ready (tslot_space),
+        .s_data  ({c1_data_reg[`STL_CFGT_ASSIGNED], c1_data_reg[POOL_W-1:0], c1_slot}),
+        .m_valid (tslot_valid),
+        .m_ready (tslot_grant),
+        .m_data  (tslot_data),
+        .count   (tslot_count)
+    );
+
+    wire [SLOT_W-1:0]    tslot_slot     = tslot_data[SLOT_W-1:0];
+    wire [POOL_W-1:0]    tslot_pool     = tslot_data[SLOT_W +: POOL_W];
+    wire                 tslot_assigned = tslot_data[TSLOT_W-1];
+    wire                 unused_tslot   = &{1'b0, tslot_space, tslot_count};
 
     // ========================================================================
     // Stale sweep timer
     // ========================================================================
     reg  [15:0]          sweep_timer_reg;
     reg  [SLOT_W-1:0]    sweep_slot_reg;
+    reg                  sweep_yield_reg;
     wire                 sweep_req = (stale_rate != 16'd0) && (|limit_set_reg) &&
                                      (sweep_timer_reg >= stale_rate);
 
@@ -340,32 +380,32 @@ module stl_tel #(
     wire                 hold_valid;
     wire [SLOT_W-1:0]    hold_slot;
     wire                 credit_ok;
-    reg                  last_sweep_reg;
 
-    // A slot operation issued in the previous clock is still reading its
-    // state, so an operation on the same slot waits one clock.
-    wire rec_ok   = rec_req && credit_ok && !c1_is_tslot &&
-                    !(hold_valid && (hold_slot == rec_slot));
-    wire sweep_ok = sweep_req && credit_ok && !c1_is_tslot &&
-                    !(hold_valid && (hold_slot == sweep_slot_reg));
+    // Record entries never wait. A slot reset or sweep step takes a clock
+    // with no entry in it or in the next one, so no entry ever meets the
+    // one-clock read hazard of the slot pipeline. Stage 3 blocks whether or
+    // not its record is taken, to keep the check off the sequence compare.
+    wire lane_free = !rec_grant && !r3_valid_reg;
 
-    // Records and sweep steps take turns when both wait
-    wire rec_grant   = rec_ok && (!sweep_ok || last_sweep_reg);
-    wire sweep_grant = sweep_ok && !rec_grant;
+    assign tslot_grant = tslot_valid && lane_free;
 
-    assign rec_pop = rec_grant && rec_last;
+    wire sweep_grant = sweep_req && lane_free && !tslot_valid && credit_ok &&
+                       !(hold_valid && (hold_slot == sweep_slot_reg));
+
+    // A waiting reset, including one still on its way from the bus, closes
+    // the intake so it follows the records accepted before it. A waiting
+    // sweep step does the same, but lets one record in after each step.
+    wire cfg_tslot = cfg_valid && (cfg_kind == `STL_CFG_TSLOT);
+
+    assign intake_hold = cfg_tslot || c1_is_tslot || tslot_valid ||
+                         (sweep_req && !sweep_yield_reg);
 
     always @(posedge clk) begin
         if (rst) begin
-            rec_done_reg    <= 4'd0;
             sweep_timer_reg <= 16'd0;
             sweep_slot_reg  <= {SLOT_W{1'b0}};
-            last_sweep_reg  <= 1'b0;
+            sweep_yield_reg <= 1'b0;
         end else begin
-            if (rec_grant) begin
-                rec_done_reg <= rec_last ? 4'd0 : (rec_done_reg | rec_pick);
-            end
-
             if (sweep_grant) begin
                 sweep_timer_reg <= 16'd1;
                 sweep_slot_reg  <= sweep_slot_reg + 1'b1;
@@ -373,15 +413,17 @@ module stl_tel #(
                 sweep_timer_reg <= sweep_timer_reg + 1'b1;
             end
 
-            if (rec_grant || sweep_grant) begin
-                last_sweep_reg <= sweep_grant;
+            if (sweep_grant) begin
+                sweep_yield_reg <= 1'b1;
+            end else if (rec_accept) begin
+                sweep_yield_reg <= 1'b0;
             end
         end
     end
 
-    wire                 op_valid = c1_is_tslot || rec_grant || sweep_grant;
-    wire [1:0]           op_kind  = c1_is_tslot ? OP_RESET : sweep_grant ? OP_SWEEP : OP_RECORD;
-    wire [SLOT_W-1:0]    op_slot  = c1_is_tslot ? c1_slot : sweep_grant ? sweep_slot_reg : rec_slot;
+    wire                 op_valid = rec_grant || tslot_grant || sweep_grant;
+    wire [1:0]           op_kind  = rec_grant ? OP_RECORD : tslot_grant ? OP_RESET : OP_SWEEP;
+    wire [SLOT_W-1:0]    op_slot  = rec_grant ? rec_slot : tslot_grant ? tslot_slot : sweep_slot_reg;
 
     stl_tel_slot #(
         .SLOT_W (SLOT_W),
@@ -394,9 +436,9 @@ module stl_tel #(
         .op_valid       (op_valid),
         .op_kind        (op_kind),
         .op_slot        (op_slot),
-        .op_sample      (rec_sample),
-        .op_pool        (c1_data_reg[`STL_CFGT_POOL]),
-        .op_assigned    (c1_data_reg[`STL_CFGT_ASSIGNED]),
+        .op_sample      (fan_sample_reg),
+        .op_pool        (tslot_pool),
+        .op_assigned    (tslot_assigned),
         .now_units      (now_reg),
         .hold_valid     (hold_valid),
         .hold_slot      (hold_slot),

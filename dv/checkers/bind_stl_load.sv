@@ -3,8 +3,9 @@
 // ============================================================================
 
 bind stl_load stl_load_chk #(
-    .SLOT_W (SLOT_W),
-    .POOL_W (POOL_W)
+    .SLOT_W      (SLOT_W),
+    .POOL_W      (POOL_W),
+    .CLEAR_DELAY (CLEAR_DELAY)
 ) u_load_chk (
     .clk              (clk),
     .rst              (rst),
@@ -18,6 +19,8 @@ bind stl_load stl_load_chk #(
     .inc_valid        (i1_valid_reg),
     .inc_zero         (i1_zero_reg),
     .inc_next         (i1_pend_next),
+    .clear_valid      (clear_valid),
+    .clear_slot       (clear_slot),
     .tel_wr_valid     (tel_wr_valid),
     .tel_wr_ready     (tel_wr_ready),
     .tel_wr_kind      (tel_wr_kind),
@@ -32,7 +35,9 @@ bind stl_load stl_load_chk #(
 );
 
 bind stl_load_feeder stl_load_feeder_chk #(
-    .SLOT_W (SLOT_W)
+    .SLOT_W (SLOT_W),
+    .MARKS  (MARKS),
+    .SENT_W (SENT_W)
 ) u_feeder_chk (
     .clk            (clk),
     .rst            (rst),
@@ -41,5 +46,10 @@ bind stl_load_feeder stl_load_feeder_chk #(
     .pick_valid     (pick_valid),
     .pick_slot      (pick_slot),
     .mark_valid     (mark_valid),
-    .tree_upd_valid (tree_upd_valid)
+    .tree_upd_valid (tree_upd_valid),
+    .sent_init      (SENT_INIT),
+    .last_valid     (f6_valid_reg),
+    .last_slot      (f6_slot_reg),
+    .last_entry     (f6_entry_reg),
+    .last_sent      (f6_sent_reg)
 );

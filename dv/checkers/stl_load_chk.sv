@@ -4,8 +4,9 @@
 `include "stl_defs.vh"
 
 module stl_load_chk #(
-    parameter SLOT_W = `STL_DEF_SLOT_W,
-    parameter POOL_W = `STL_DEF_POOL_W
+    parameter SLOT_W      = `STL_DEF_SLOT_W,
+    parameter POOL_W      = `STL_DEF_POOL_W,
+    parameter CLEAR_DELAY = 0
 ) (
     input  logic                    clk,
     input  logic                    rst,
@@ -19,6 +20,8 @@ module stl_load_chk #(
     input  logic                    inc_valid,
     input  logic                    inc_zero,
     input  logic [`STL_PEND_W-1:0]  inc_next,
+    input  logic [3:0]              clear_valid,
+    input  logic [4*SLOT_W-1:0]     clear_slot,
     input  logic                    tel_wr_valid,
     input  logic                    tel_wr_ready,
     input  logic                    tel_wr_kind,
@@ -33,29 +36,118 @@ module stl_load_chk #(
 );
 
     localparam int INIT_LIMIT  = (1 << SLOT_W) + 64;
-    localparam int STALL_LIMIT = 4;
+
+    // A record write is cleared at most this many clocks after it arrives
+    localparam int CLEAR_LIMIT = 3 + CLEAR_DELAY;
+    localparam int OPEN_MAX    = 8;
 
     // ------------------------------------------------------------------------
-    // Reference counters
+    // Reference counters and open clears
     // ------------------------------------------------------------------------
-    int  init_clocks;
-    int  stall_clocks;
+    int   init_clocks;
     logic tel_clear;
+    logic inc_cleared;
+
+    // Record writes whose pending clear has not landed yet
+    logic              open_valid [OPEN_MAX];
+    logic [SLOT_W-1:0] open_slot  [OPEN_MAX];
+    int                open_age   [OPEN_MAX];
+    logic              clear_unmatched;
+    logic              clear_overdue;
 
     assign tel_clear = tel_wr_valid && tel_wr_ready && (tel_wr_kind == `STL_TW_ACCEPT);
 
+    always_comb begin
+        inc_cleared = 1'b0;
+        for (int k = 0; k < 4; k++) begin
+            if (clear_valid[k] && (clear_slot[k*SLOT_W +: SLOT_W] == pend_inc_slot)) begin
+                inc_cleared = 1'b1;
+            end
+        end
+    end
+
     always_ff @(posedge clk) begin
         if (rst) begin
-            init_clocks  <= 0;
-            stall_clocks <= 0;
-        end else begin
-            if (!load_init_done) begin
-                init_clocks <= init_clocks + 1;
+            init_clocks <= 0;
+        end else if (!load_init_done) begin
+            init_clocks <= init_clocks + 1;
+        end
+    end
+
+    // Scratch copies of the open list, rebuilt every clock
+    logic              scan_valid [OPEN_MAX];
+    int                scan_age   [OPEN_MAX];
+    logic [SLOT_W-1:0] scan_slot  [OPEN_MAX];
+    logic              scan_unmatched;
+    logic              scan_overdue;
+    int                pick;
+
+    always_comb begin
+        for (int e = 0; e < OPEN_MAX; e++) begin
+            scan_valid[e] = open_valid[e];
+            scan_age[e]   = open_age[e] + 1;
+            scan_slot[e]  = open_slot[e];
+        end
+
+        // The write of this clock opens an entry first, since its own clear
+        // may land in the same clock
+        if (tel_clear) begin
+            pick = -1;
+            for (int e = 0; e < OPEN_MAX; e++) begin
+                if (!scan_valid[e] && pick < 0) begin
+                    pick = e;
+                end
             end
-            if (tel_wr_valid && !tel_wr_ready && load_init_done) begin
-                stall_clocks <= stall_clocks + 1;
-            end else begin
-                stall_clocks <= 0;
+            if (pick >= 0) begin
+                scan_valid[pick] = 1'b1;
+                scan_age[pick]   = 0;
+                scan_slot[pick]  = tel_wr_slot;
+            end
+        end
+
+        // Each clear closes the oldest open write of its slot
+        scan_unmatched = 1'b0;
+        for (int k = 0; k < 4; k++) begin
+            if (clear_valid[k]) begin
+                pick = -1;
+                for (int e = 0; e < OPEN_MAX; e++) begin
+                    if (scan_valid[e] && (scan_slot[e] == clear_slot[k*SLOT_W +: SLOT_W]) &&
+                        (pick < 0 || scan_age[e] > scan_age[pick])) begin
+                        pick = e;
+                    end
+                end
+                if (pick >= 0) begin
+                    scan_valid[pick] = 1'b0;
+                end else begin
+                    scan_unmatched = 1'b1;
+                end
+            end
+        end
+
+        scan_overdue = 1'b0;
+        for (int e = 0; e < OPEN_MAX; e++) begin
+            if (scan_valid[e] && scan_age[e] >= CLEAR_LIMIT) begin
+                scan_overdue = 1'b1;
+            end
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            clear_unmatched <= 1'b0;
+            clear_overdue   <= 1'b0;
+            for (int e = 0; e < OPEN_MAX; e++) begin
+                open_valid[e] <= 1'b0;
+                open_age[e]   <= 0;
+                open_slot[e]  <= '0;
+            end
+        end else begin
+            clear_unmatched <= scan_unmatched;
+            clear_overdue   <= scan_overdue;
+            for (int e = 0; e < OPEN_MAX; e++) begin
+                open_valid[e] <= scan_valid[e];
+                open_age[e]   <= scan_age[e];
+                open_slot[e]  <= scan_slot[e];
             end
         end
     end
@@ -75,20 +167,24 @@ module stl_load_chk #(
     // ------------------------------------------------------------------------
     // Telemetry writes and pending increments
     // ------------------------------------------------------------------------
-    telemetry_never_starved: assert property (@(posedge clk) disable iff (rst)
-        stall_clocks < STALL_LIMIT);
-
-    telemetry_held_while_stalled: assert property (@(posedge clk) disable iff (rst)
-        tel_wr_valid && !tel_wr_ready |=>
-            tel_wr_valid && $stable(tel_wr_kind) && $stable(tel_wr_slot) &&
-            $stable(tel_wr_load_en) && $stable(tel_wr_load));
+    telemetry_never_waits: assert property (@(posedge clk) disable iff (rst)
+        tel_wr_valid && load_init_done |-> tel_wr_ready);
 
     increment_always_taken: assert property (@(posedge clk) disable iff (rst)
         pend_inc_valid && load_init_done |=> inc_valid);
 
     clear_then_increment: assert property (@(posedge clk) disable iff (rst)
-        pend_inc_valid && load_init_done && tel_clear && (tel_wr_slot == pend_inc_slot) |=>
+        pend_inc_valid && load_init_done && inc_cleared |=>
             inc_zero && (inc_next == `STL_PEND_W'(1)));
+
+    // ------------------------------------------------------------------------
+    // Pending clears of records
+    // ------------------------------------------------------------------------
+    clear_follows_write: assert property (@(posedge clk) disable iff (rst)
+        !clear_unmatched);
+
+    clear_within_bound: assert property (@(posedge clk) disable iff (rst)
+        !clear_overdue);
 
     // ------------------------------------------------------------------------
     // Maps and tree updates
@@ -108,11 +204,11 @@ module stl_load_chk #(
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    telemetry_stalled: cover property (@(posedge clk) disable iff (rst)
-        tel_wr_valid && !tel_wr_ready && load_init_done);
-
     clear_meets_increment: cover property (@(posedge clk) disable iff (rst)
-        pend_inc_valid && tel_clear && (tel_wr_slot == pend_inc_slot));
+        pend_inc_valid && inc_cleared);
+
+    four_clears_at_once: cover property (@(posedge clk) disable iff (rst)
+        &clear_valid);
 
     increment_back_to_back: cover property (@(posedge clk) disable iff (rst)
         pend_inc_valid ##1 pend_inc_valid && $stable(pend_inc_slot));

@@ -4,7 +4,9 @@
 `include "stl_defs.vh"
 
 module stl_load_feeder_chk #(
-    parameter SLOT_W = `STL_DEF_SLOT_W
+    parameter SLOT_W = `STL_DEF_SLOT_W,
+    parameter MARKS  = 3,
+    parameter SENT_W = 32
 ) (
     input  logic                    clk,
     input  logic                    rst,
@@ -12,8 +14,13 @@ module stl_load_feeder_chk #(
     input  logic [(1<<SLOT_W)-1:0]  dirty,
     input  logic                    pick_valid,
     input  logic [SLOT_W-1:0]       pick_slot,
-    input  logic [2:0]              mark_valid,
-    input  logic                    tree_upd_valid
+    input  logic [MARKS-1:0]        mark_valid,
+    input  logic                    tree_upd_valid,
+    input  logic [SENT_W-1:0]       sent_init,
+    input  logic                    last_valid,
+    input  logic [SLOT_W-1:0]       last_slot,
+    input  logic [SENT_W-1:0]       last_entry,
+    input  logic [SENT_W-1:0]       last_sent
 );
 
     localparam int N_SLOTS = 1 << SLOT_W;
@@ -23,6 +30,23 @@ module stl_load_feeder_chk #(
     localparam int WAIT_LIMIT = 2 * N_SLOTS + 64;
 
     int oldest_wait;
+
+    // Last value sent to the tree per slot
+    logic [SENT_W-1:0] sent_model [1 << SLOT_W];
+    logic              sent_known;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            sent_known <= 1'b0;
+        end else if (init_active && !sent_known) begin
+            sent_known <= 1'b1;
+            for (int slot = 0; slot < N_SLOTS; slot++) begin
+                sent_model[slot] <= sent_init;
+            end
+        end else if (last_valid && (last_entry != last_sent)) begin
+            sent_model[last_slot] <= last_entry;
+        end
+    end
 
     // Clocks that slot 0 has waited since its last pick, as a sample of the
     // whole map
@@ -42,6 +66,15 @@ module stl_load_feeder_chk #(
 
     dirty_slot_served: assert property (@(posedge clk) disable iff (rst)
         oldest_wait < WAIT_LIMIT);
+
+    // The sent copy read back at the last stage, through the forwarding of
+    // sends still in flight, must be the last value sent for the slot. An
+    // update equal to a stale copy would otherwise be dropped for good.
+    sent_copy_current: assert property (@(posedge clk) disable iff (rst || !sent_known)
+        last_valid |-> last_sent == sent_model[last_slot]);
+
+    slot_resent_in_flight: cover property (@(posedge clk) disable iff (rst)
+        last_valid && (last_entry != last_sent) ##[1:4] last_valid && $stable(last_slot));
 
     slot_marked_twice: cover property (@(posedge clk) disable iff (rst)
         pick_valid && (mark_valid != '0));

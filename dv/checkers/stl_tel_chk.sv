@@ -21,13 +21,19 @@ module stl_tel_chk #(
     input  logic                    cnt_tel_accept,
     input  logic                    cnt_tel_old,
     input  logic                    cnt_tel_unmapped,
-    input  logic                    rec_push,
-    input  logic                    rec_space,
+    input  logic                    r3_take,
+    input  logic [3:0]              r3_entries,
+    input  logic                    fan_valid,
+    input  logic                    rec_grant,
+    input  logic                    rec_last,
+    input  logic                    credit_ok,
     input  logic                    out_push,
     input  logic                    out_space,
-    input  logic                    rec_ok,
-    input  logic                    rec_grant,
-    input  logic                    sweep_ok,
+    input  logic                    tslot_push,
+    input  logic                    tslot_space,
+    input  logic                    tslot_valid,
+    input  logic                    tslot_grant,
+    input  logic                    sweep_req,
     input  logic                    sweep_grant,
     input  logic                    op_valid,
     input  logic [1:0]              op_kind,
@@ -38,9 +44,49 @@ module stl_tel_chk #(
 
     localparam logic [1:0] OP_RESET = 2'd2;
 
+    // Clocks from stage 3 of a record to its first write, less one
+    localparam int WRITE_START = 6;
+
+    // Longest wait of a slot reset and of a sweep step
+    localparam int TSLOT_LIMIT = 12;
+    localparam int SWEEP_LIMIT = 16;
+
     logic record_taken;
+    logic accept_write;
 
     assign record_taken = s_tel_tvalid && s_tel_tready;
+    assign accept_write = tel_wr_valid && tel_wr_ready && (tel_wr_kind == `STL_TW_ACCEPT);
+
+    // ------------------------------------------------------------------------
+    // Reference schedule and wait counters
+    // ------------------------------------------------------------------------
+    logic [15:0] expected_writes;
+    logic [3:0]  entry_mask;
+    int          tslot_wait;
+    int          sweep_wait;
+
+    always_comb begin
+        case ($countones(r3_entries))
+            1:       entry_mask = 4'b0001;
+            2:       entry_mask = 4'b0011;
+            3:       entry_mask = 4'b0111;
+            4:       entry_mask = 4'b1111;
+            default: entry_mask = 4'b0000;
+        endcase
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            expected_writes <= '0;
+            tslot_wait      <= 0;
+            sweep_wait      <= 0;
+        end else begin
+            expected_writes <= (expected_writes >> 1) |
+                               (r3_take ? (16'(entry_mask) << WRITE_START) : 16'd0);
+            tslot_wait      <= (tslot_valid && !tslot_grant) ? tslot_wait + 1 : 0;
+            sweep_wait      <= (sweep_req && !sweep_grant) ? sweep_wait + 1 : 0;
+        end
+    end
 
     // ------------------------------------------------------------------------
     // Stream and initialization
@@ -54,6 +100,9 @@ module stl_tel_chk #(
     init_stays_done: assert property (@(posedge clk) disable iff (rst)
         tel_init_done |=> tel_init_done);
 
+    records_four_apart: assert property (@(posedge clk) disable iff (rst)
+        record_taken |=> !s_tel_tready [*3]);
+
     one_count_per_record: assert property (@(posedge clk) disable iff (rst)
         record_taken |-> ##4 (cnt_tel_accept + cnt_tel_old + cnt_tel_unmapped == 2'd1));
 
@@ -61,30 +110,40 @@ module stl_tel_chk #(
         $onehot0({cnt_tel_accept, cnt_tel_old, cnt_tel_unmapped}));
 
     // ------------------------------------------------------------------------
-    // Queues
+    // Fixed write schedule of records
     // ------------------------------------------------------------------------
-    record_queue_never_full: assert property (@(posedge clk) disable iff (rst)
-        rec_push |-> rec_space);
+    // The load unit orders pending clears by this schedule: mapped entries
+    // leave 9 to 12 clocks after acceptance, one a clock, and nothing else
+    // ever delays them.
+    writes_on_schedule: assert property (@(posedge clk) disable iff (rst)
+        accept_write == expected_writes[0]);
 
+    fan_out_free_for_next: assert property (@(posedge clk) disable iff (rst)
+        r3_take |-> !fan_valid || (rec_grant && rec_last));
+
+    entry_never_waits: assert property (@(posedge clk) disable iff (rst)
+        fan_valid |-> rec_grant && credit_ok && !(hold_valid && (hold_slot == op_slot)));
+
+    writes_never_held: assert property (@(posedge clk) disable iff (rst)
+        tel_wr_valid |-> tel_wr_ready);
+
+    // ------------------------------------------------------------------------
+    // Queues and waits
+    // ------------------------------------------------------------------------
     write_queue_never_full: assert property (@(posedge clk) disable iff (rst)
         out_push |-> out_space);
 
-    write_held_while_stalled: assert property (@(posedge clk) disable iff (rst)
-        tel_wr_valid && !tel_wr_ready |=>
-            tel_wr_valid && $stable(tel_wr_kind) && $stable(tel_wr_slot) &&
-            $stable(tel_wr_load_en) && $stable(tel_wr_load));
+    reset_queue_never_full: assert property (@(posedge clk) disable iff (rst)
+        tslot_push |-> tslot_space);
 
-    // ------------------------------------------------------------------------
-    // Arbitration of records and sweep steps
-    // ------------------------------------------------------------------------
-    record_after_sweep: assert property (@(posedge clk) disable iff (rst)
-        rec_ok && sweep_grant ##1 rec_ok |-> rec_grant);
+    reset_wait_bounded: assert property (@(posedge clk) disable iff (rst)
+        tslot_wait < TSLOT_LIMIT);
 
-    sweep_after_record: assert property (@(posedge clk) disable iff (rst)
-        sweep_ok && rec_grant ##1 sweep_ok |-> sweep_grant);
+    sweep_wait_bounded: assert property (@(posedge clk) disable iff (rst)
+        sweep_wait < SWEEP_LIMIT);
 
     one_grant: assert property (@(posedge clk) disable iff (rst)
-        !(rec_grant && sweep_grant));
+        $onehot0({rec_grant, tslot_grant, sweep_grant}));
 
     slot_not_reread: assert property (@(posedge clk) disable iff (rst)
         op_valid && (op_kind != OP_RESET) && hold_valid |-> op_slot != hold_slot);
@@ -92,13 +151,16 @@ module stl_tel_chk #(
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    records_meet_sweep: cover property (@(posedge clk) disable iff (rst)
-        rec_ok && sweep_ok);
+    records_back_to_back: cover property (@(posedge clk) disable iff (rst)
+        record_taken ##4 record_taken);
+
+    sweep_waits_for_record: cover property (@(posedge clk) disable iff (rst)
+        sweep_req && rec_grant);
+
+    reset_waits_for_record: cover property (@(posedge clk) disable iff (rst)
+        tslot_valid && rec_grant);
 
     stale_written: cover property (@(posedge clk) disable iff (rst)
         tel_wr_valid && tel_wr_ready && tel_wr_kind == `STL_TW_STALE);
-
-    load_writes_stalled: cover property (@(posedge clk) disable iff (rst)
-        tel_wr_valid && !tel_wr_ready);
 
 endmodule
