@@ -36,7 +36,8 @@ unless another target is named.
      - A record lives until every operation that read before its write has
        merged. The early check covers every older undecided operation and
        every live record.
-     - TBD
+     - ``test_review.test_write_then_same_flow``,
+       ``test_review.test_age_delete_then_same_flow``
    * - R2
      - Two packets of a new flow one clock apart. The second merges while the
        first decides, misses the insert and inserts the flow again. Two new
@@ -45,14 +46,16 @@ unless another target is named.
      - The merge is split: records of operations two or more ahead at the
        first selector stage, the decision of the one ahead as masks at the
        second.
-     - TBD
+     - ``test_corners.test_same_new_key``,
+       ``test_corners.test_buckets_and_stash_full``
    * - R3
      - A tick advance, twelve refreshing hits and a six-way scan delete need
        eighteen records, more than the table held.
      - high
      - One record per operation, holding both bucket indices, one written
        entry and a mask of invalidated ways and stash entry.
-     - TBD
+     - ``test_review.test_refresh_burst_and_scan``,
+       ``test_review.test_refresh_burst_with_scan``
    * - R4
      - A pool of 64 slots with five members. Sampling slots instead of
        members reports an empty pool on about 44% of lookups.
@@ -60,42 +63,44 @@ unless another target is named.
      - Per-bank packed lists of up members per epoch copy. Candidates are
        drawn from non-empty lists, the fallback is a ring search over the up
        map, and EMPTY needs an up count of zero.
-     - TBD
+     - ``test_smoke.test_sparse_pool``
    * - R5
      - Epoch stamps wrap after 128 commits, and copies were never folded, so
        in DRAIN, commit, DOWN the draining member takes new flows.
      - high
      - Copies indexed by epoch parity. After each commit the engine waits the
        pipeline depth and folds the pool before its next command.
-     - TBD
+     - ``test_commands.test_many_commits``,
+       ``test_commands.test_drain_commit_down``
    * - R6
      - A new flow selects slot 1030 in epoch 7. A commit downs 1030, and the
        flow's next packet in epoch 8 gets 1030 through the merge with
        ``hit=1``.
      - medium
      - The merged member is checked under the reading lookup's own epoch.
-     - TBD
+     - ``test_review.test_commit_between_packets``
    * - R7
      - Registered reads give three stages per tree level, 29 clocks for the
        full tree, and understate convergence.
      - medium
      - Sibling reads issued two stages ahead of the compare, with forwarding
        of the node written one clock ahead.
-     - TBD
+     - ``test_corners.test_tree_paths_meet``,
+       ``test_review.test_root_convergence``
    * - R8
      - Pending increments and telemetry mark 11% of clocks dirty in the power
        test.
      - medium
      - A slot is dirty only when its tree key changes. P2C pools leave
        pending out of the tree key, least-loaded pools shift it.
-     - TBD
+     - ``test_power.test_power``
    * - R9
      - A FIN deletes the flow, and the client's last ACK misses and goes to
        another member, which resets the half-closed connection.
      - high
      - FIN marks the entry closing. The scanner deletes closing entries
        after CLOSE_TMO ticks. RST still deletes at once.
-     - TBD
+     - ``test_review.test_fin_until_close_timeout``
    * - R10
      - A slot is taken down and later added again for a new server. Old
        flows still in the table hit the new server with ``hit=1``.
@@ -103,7 +108,7 @@ unless another target is named.
      - Scan ops purge entries of slots absent or down in both copies, and a
        MEMBER_ADD of a retiring slot is refused until two scanner passes have
        ended after the commit.
-     - TBD
+     - ``test_review.test_readd_after_down``
    * - R11
      - One up member, one selection per clock. Pending increments take the
        bank's update port every clock and lock telemetry and configuration
@@ -111,21 +116,22 @@ unless another target is named.
      - high
      - Pending counts are kept apart from load and weights. Telemetry clears
        them through a per-slot flag that the next increment consumes.
-     - TBD
+     - ``test_telemetry.test_one_bank_pool``
    * - R12
      - A stash hit is deleted by a scan op one clock ahead. The early check
        sees no bucket or key match, selection does not run, and the merge
        turns the hit into a miss with no selection result.
      - high
      - The early check also covers a scan op of the lookup's stash entry.
-     - TBD
+     - ``test_review.test_stash_purge_one_clock_ahead``,
+       ``test_review.test_stash_hit_scan_delete``
    * - R13
      - A commit that only changes the descriptor (size or weighting) marks
        no slot dirty. The root stays out of range and left-out slots stay up.
      - medium
      - A commit sends every slot of the new range through the tree and makes
        slots that left the range absent in both copies.
-     - TBD
+     - ``test_review.test_descriptor_only_commit``
    * - R14
      - Eight busy flows repeat within the pipeline window. Every repeat
        packet matches an older undecided one, so the sampler runs on nearly
@@ -135,4 +141,4 @@ unless another target is named.
        change the entry (same-key RST or rehome, an operation that may insert
        in a shared bucket, a scan op covering the entry), never behind plain
        hits.
-     - TBD
+     - ``test_review.test_busy_flows_sampler``
