@@ -68,6 +68,14 @@ class Monitor:
         self.watch[name] = handle
         self.watch_counts[name] = 0
 
+    def known(self, cycle, name, value):
+        """Integer of a transferred word, with unknown bits reported and read as zero."""
+        if value.is_resolvable:
+            return int(value)
+        text = str(value)
+        self.bench.scoreboard.fail(f"{name} at cycle {cycle} has unknown bits: {text}")
+        return int("".join(char if char in "01" else "0" for char in text), 2)
+
     async def run(self):
         dut = self.bench.dut
         scoreboard = self.bench.scoreboard
@@ -98,10 +106,10 @@ class Monitor:
             ready = int(dut.m_decision_tready.value)
             self.decision_ready.append(ready)
             if ready and int(dut.m_decision_tvalid.value):
-                scoreboard.decision(cycle, int(dut.m_decision_tdata.value))
+                scoreboard.decision(cycle, self.known(cycle, "decision", dut.m_decision_tdata.value))
 
             if int(dut.m_event_tvalid.value) and int(dut.m_event_tready.value):
-                scoreboard.event(cycle, int(dut.m_event_tdata.value))
+                scoreboard.event(cycle, self.known(cycle, "event", dut.m_event_tdata.value))
 
             for name, handle in self.watch.items():
                 if int(handle.value):

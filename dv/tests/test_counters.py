@@ -130,6 +130,52 @@ async def test_flow_invariant(dut):
 # Reset in mid-traffic, then an access in the first clock after reset
 # ----------------------------------------------------------------------------
 
+async def release_with_access(bench, mask):
+    """Drop rst with a read of ID and a write of EVENT_MASK already on the bus.
+
+    The bus master starts a transfer one clock after it is asked, so the
+    requests are driven here to be present at the first edge with rst low.
+    Returns the read data and the clocks each handshake took.
+    """
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    dut.s_axil_araddr.value = F.REG_ID
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_awaddr.value = F.REG_EVENT_MASK
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = mask
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    taken = {}
+    data = None
+    for clock in range(1, 40):
+        await RisingEdge(dut.clk)
+        for channel in ("ar", "aw", "w"):
+            if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
+                    and int(getattr(dut, f"s_axil_{channel}ready").value):
+                taken[channel] = clock
+        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+            data = int(dut.s_axil_rdata.value)
+            taken["r"] = clock
+        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+            taken["b"] = clock
+        await FallingEdge(dut.clk)
+        for channel in ("ar", "aw", "w"):
+            if channel in taken:
+                getattr(dut, f"s_axil_{channel}valid").value = 0
+        if "r" in taken and "b" in taken:
+            break
+
+    # The master's response sinks took the beats, which belong to no request of theirs
+    for sink in (bench.axil.read_if.r_channel, bench.axil.write_if.b_channel):
+        while not sink.empty():
+            sink.recv_nowait()
+    return data, taken
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     bench = Bench(dut, seed=73)
@@ -153,16 +199,16 @@ async def test_reset_mid_traffic(dut):
     bench.lookups.clear()
     bench.tel.clear()
 
-    # A read issued in the first clock after reset
+    # A read and a write on the bus at the first edge after reset
     bench.scoreboard.reset()
     bench.model.reset()
     bench.pushed = 0
     bench.tel_seq = {}
-    dut.rst.value = 0
-    read = cocotb.start_soon(bench.read(F.REG_ID))
-    write = cocotb.start_soon(bench.axil.write(F.REG_EVENT_MASK, (0x16).to_bytes(4, "little")))
-    assert await read == F.ID_VALUE
-    await write
+    data, taken = await release_with_access(bench, 0x16)
+    dut._log.info("handshake clocks after reset: %s", taken)
+    assert data == F.ID_VALUE, f"ID reads {data} in the first clock after reset"
+    assert "b" in taken, "the write in the first clock after reset got no response"
+    assert all(taken.get(channel) == 1 for channel in ("ar", "aw", "w")), "a request waited past the first clock"
     bench.model.write_register(F.REG_EVENT_MASK, 0x16)
     assert await bench.read(F.REG_EVENT_MASK) == 0x16
     assert await bench.read(F.REG_DONE_COUNT) == 0
