@@ -123,7 +123,7 @@ unless another target is named.
        turns the hit into a miss with no selection result.
      - high
      - The early check also covers a scan op of the lookup's stash entry.
-     - ``test_review.test_stash_purge_one_clock_ahead``,
+     - ``test_review.test_stash_purge_before_hit``,
        ``test_review.test_stash_hit_scan_delete``
    * - R13
      - A commit that only changes the descriptor (size or weighting) marks

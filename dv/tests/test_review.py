@@ -420,7 +420,7 @@ async def test_refresh_burst_with_scan(dut):
 # ----------------------------------------------------------------------------
 
 @cocotb.test()
-async def test_stash_purge_one_clock_ahead(dut):
+async def test_stash_purge_before_hit(dut):
     bench = Bench(dut, seed=46)
     build = await bench.start()
     if not build.has_ftab:
