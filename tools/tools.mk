@@ -39,14 +39,14 @@ SIM_RANDOM  = --two-state=random:{seed} --two-state-module {top}
 # ----------------------------------------------------------------------------
 # Coverage (Verilator with cocotb over VPI)
 # ----------------------------------------------------------------------------
-COV_BUILD   = $(VERILATOR) --cc --exe --build -j $(NPROC) -Mdir {workdir}/obj \
+COV_BUILD   = $(VERILATOR) --cc --exe --build -j $(NPROC) -Mdir {objdir} \
               --top-module {top} --vpi --public-flat-rw --prefix Vtop -o Vtop \
               -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
               --coverage-line --assert --timescale 1ns/1ps $(CURDIR)/dv/coverage.vlt \
               --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
               -f {files} {params} $(COCOTB_MAIN)
-COV_RUN     = {workdir}/obj/Vtop +verilator+seed+{seed} {start}
+COV_RUN     = {objdir}/Vtop +verilator+seed+{seed} {start}
 COV_PARAM   = -G{name}={value}
 COV_RANDOM  = +verilator+rand+reset+2
 
