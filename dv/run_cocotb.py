@@ -12,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -19,6 +20,10 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 DEFAULT_SEED = 1
 DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
+
+MODEL_LOCKS = {}
+MODEL_LOCKS_GUARD = threading.Lock()
 
 
 # ----------------------------------------------------------------------------
@@ -230,6 +235,13 @@ def run_entry(entry, arguments):
     if entry.random_start and arguments.random_start:
         fields["start"] = expand(arguments.random_start, fields)
 
+    # Lines that differ only in their test module share one compiled model
+    model_key = f"{entry.build}." + ".".join(
+        [f"{k}{v}" for k, v in sorted(entry.parameters.items())] + [Path(s).stem for s in entry.sources]
+    )
+    model_dir = Path(arguments.out).resolve() / "_models" / model_key.rstrip(".")
+    fields["objdir"] = str(model_dir)
+
     steps = []
     if arguments.build:
         steps.append(("build", expand(arguments.build, fields)))
@@ -238,9 +250,19 @@ def run_entry(entry, arguments):
     step = None
     with open(outcome.log, "w") as log:
         for step, command in steps:
+            if step == "build":
+                with MODEL_LOCKS_GUARD:
+                    lock = MODEL_LOCKS.setdefault(model_key, threading.Lock())
+                lock.acquire()
+                done_marker = model_dir / "built"
+                if done_marker.is_file():
+                    log.write(f"model {model_dir} already built\n")
+                    lock.release()
+                    continue
+                model_dir.mkdir(parents=True, exist_ok=True)
             log.write(f"$ {shlex.join(command)}\n")
             log.flush()
-            remaining = entry.timeout - (time.monotonic() - started)
+            limit = BUILD_TIMEOUT if step == "build" else entry.timeout
             try:
                 process = subprocess.Popen(
                     command,
@@ -253,15 +275,23 @@ def run_entry(entry, arguments):
                 )
             except OSError as error:
                 outcome.problems.append(f"{step} could not start ({error})")
+                if step == "build":
+                    lock.release()
                 break
             try:
-                returncode = process.wait(timeout=max(remaining, 1))
+                returncode = process.wait(timeout=limit)
             except subprocess.TimeoutExpired:
                 # The simulator may have children of its own, so end the group
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
-                outcome.problems.append(f"{step} timed out after {entry.timeout} s")
+                outcome.problems.append(f"{step} timed out after {limit} s")
+                if step == "build":
+                    lock.release()
                 break
+            if step == "build":
+                if returncode == 0:
+                    done_marker.write_text(f"{shlex.join(command)}\n")
+                lock.release()
             if returncode != 0:
                 outcome.problems.append(f"{step} exited with {returncode}")
                 break
