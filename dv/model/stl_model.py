@@ -6,7 +6,7 @@ import bisect
 import copy
 
 from . import fields as F
-from .ftab import CORRECTABLE, LOST, OK, FlowTable, syndrome
+from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
 
 INFINITY = float("inf")
@@ -780,7 +780,7 @@ class StlModel:
         for location in locations:
             entry = self.table.entry(location)
             if entry.error == LOST:
-                if entry.valid:
+                if entry.valid and VALID_BIT not in entry.flips:
                     self.count(F.GC_ECC_LOST)
                     self.count(F.GC_LIVE, -1)
                 if lost_event is None:
