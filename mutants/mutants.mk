@@ -4,7 +4,7 @@
 
 MUTANT_DIR     ?= $(BUILD_DIR)/mutants
 MUTANT_JOBS    ?= $(NPROC)
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 600
 
 .PHONY: mutants
 

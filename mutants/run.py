@@ -276,10 +276,23 @@ def main():
     rows = [row for row in rows if row not in unlisted]
     tests = sorted({normal(row["test"]) for row in rows if not row["test"].startswith("eqy ")})
 
+    # Top-level runs of the default build are the longest, so they start first
+    def weight(test):
+        words = test.split()
+        if "stl_top" in words:
+            return 2 if words[0] == "default" else 1
+        return 1 if words[0] == "eqy" else 0
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
-        baseline_jobs = {test: pool.submit(run_baseline, test, index, arguments)
-                         for index, test in enumerate(tests)}
-        row_jobs = [(row, pool.submit(run_row, row, arguments)) for row in rows]
+        jobs = [(weight(test), 1, test, None) for test in tests]
+        jobs += [(weight(row["test"]), 0, row["id"], row) for row in rows]
+        baseline_jobs = {}
+        row_jobs = []
+        for _, _, name, row in sorted(jobs, key=lambda job: (-job[0], -job[1], job[2])):
+            if row is None:
+                baseline_jobs[name] = pool.submit(run_baseline, name, tests.index(name), arguments)
+            else:
+                row_jobs.append((row, pool.submit(run_row, row, arguments)))
         baselines = {test: job.result() for test, job in baseline_jobs.items()}
         results = [(row, job.result()) for row, job in row_jobs]
 
