@@ -9,7 +9,7 @@ from model import fields as F
 from model.hashes import pack_lookup, with_flags
 
 # A stuck stream must end the test here rather than at the wall-clock limit
-WATCHDOG = 60000
+WATCHDOG = 20000
 
 
 def flow(pool, number, flags=0):
