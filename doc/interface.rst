@@ -510,8 +510,10 @@ insert found through a newer epoch            the member is checked under the re
                                               lookup's own epoch (rule 2 or 3)
 EPOCH_COMMIT and lookups in flight            each lookup uses the epoch of its acceptance
 two selections of one slot                    both raise pending, in decision order
-selection and telemetry of one slot in the    the clear and then the increment, so the
-same clock                                    count is one
+selection and telemetry record of one slot    the record clears the selections of lookups
+                                              accepted before it, and a selection by a
+                                              lookup accepted in the same clock or later
+                                              counts after the clear
 telemetry record and configuration write of   applied in arrival order
 one slot
 candidate reads of one lookup                 never meet (one bank each)
@@ -658,8 +660,10 @@ records are counted (TEL_ACCEPT) and applied to every mapped slot in turn:
 4. The slot's pending count and stale mark are cleared, and its report time is
    stamped.
 
-``s_tel_tready`` is low during reset and initialization. The port sustains one
-record every four clocks at a fan-out of four.
+``s_tel_tready`` is low during reset and initialization. The port accepts at
+most one record every four clocks, whatever its fan-out, and sustains that
+rate when no stale limit is set. A stale sweep step or a slot reset from a
+command can hold the next record off for a few clocks.
 
 8.2 Stale marks
 ---------------

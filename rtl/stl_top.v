@@ -593,6 +593,7 @@ module stl_top #(
     stl_load #(
         .HAS_TREE   (HAS_TREE),
         .HAS_WEIGHT (HAS_WEIGHT),
+        .HAS_FTAB   (HAS_FTAB),
         .SLOT_W     (SLOT_W),
         .POOL_W     (POOL_W)
     ) u_load (
