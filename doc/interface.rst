@@ -28,29 +28,29 @@ There is one clock (``clk``, 575 MHz) and one synchronous, active-high reset
 
 The top module is ``stl_top``. All ports are synchronous to ``clk``.
 
-=====================  =====  ======  ==========================================
-Port                   Dir    Width   Description
-=====================  =====  ======  ==========================================
-clk                    in     1       clock
-rst                    in     1       synchronous reset, active high
-s_axil_aw*             in/out         AXI4-Lite write address (12-bit address)
-s_axil_w*              in/out         AXI4-Lite write data (32-bit, strobes ignored)
-s_axil_b*              in/out         AXI4-Lite write response
-s_axil_ar*             in/out         AXI4-Lite read address
-s_axil_r*              in/out         AXI4-Lite read data
-s_lookup_tvalid        in     1       lookup valid
-s_lookup_tready        out    1       lookup ready
-s_lookup_tdata         in     320     lookup key (3.1)
-m_decision_tvalid      out    1       decision valid
-m_decision_tready      in     1       decision ready
-m_decision_tdata       out    64      decision (3.2)
-s_tel_tvalid           in     1       telemetry valid
-s_tel_tready           out    1       telemetry ready
-s_tel_tdata            in     64      telemetry record (3.3)
-m_event_tvalid         out    1       event valid
-m_event_tready         in     1       event ready
-m_event_tdata          out    128     event (3.4)
-=====================  =====  ======  ==========================================
+=====================  ======  ======  ==========================================
+Port                   Dir     Width   Description
+=====================  ======  ======  ==========================================
+clk                    in      1       clock
+rst                    in      1       synchronous reset, active high
+s_axil_aw*             in/out          AXI4-Lite write address (12-bit address)
+s_axil_w*              in/out          AXI4-Lite write data (32-bit, strobes ignored)
+s_axil_b*              in/out          AXI4-Lite write response
+s_axil_ar*             in/out          AXI4-Lite read address
+s_axil_r*              in/out          AXI4-Lite read data
+s_lookup_tvalid        in      1       lookup valid
+s_lookup_tready        out     1       lookup ready
+s_lookup_tdata         in      320     lookup key (3.1)
+m_decision_tvalid      out     1       decision valid
+m_decision_tready      in      1       decision ready
+m_decision_tdata       out     64      decision (3.2)
+s_tel_tvalid           in      1       telemetry valid
+s_tel_tready           out     1       telemetry ready
+s_tel_tdata            in      64      telemetry record (3.3)
+m_event_tvalid         out     1       event valid
+m_event_tready         in      1       event ready
+m_event_tdata          out     128     event (3.4)
+=====================  ======  ======  ==========================================
 
 The AXI4-Lite port carries the usual ``awvalid``, ``awready``, ``awaddr``,
 ``awprot``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``,
