@@ -42,7 +42,8 @@ pool, flags         exact (hit, rehome, insert, delete, closing, reserved)
 member, status      exact from the table for HIT, otherwise among the possible
                     winners of 1.2
 events              the model's events in operation order, free within one
-                    operation, with drops matched against EVENT_DROP
+                    operation, with drops matched against EVENT_DROP, and
+                    the syndrome of ECC events exact
 counters            global counters at quiet points, the flow count invariant
 ==================  ==========================================================
 
@@ -51,9 +52,25 @@ counters            global counters at quiet points, the flow count invariant
 
 The model cannot see internal timing, so it treats a value as uncertain
 between the bounds of the specification and accepts any winner that some
-choice within those bounds allows. A load or pending count is taken over the
-last 40 clocks for the sampler and over 2 x 2^SLOT_W + 392 clocks for the tree.
-A stale mark is certain only from the stale limit plus one full sweep after the
+choice within those bounds allows. For a lookup accepted at clock ``c`` the
+sampler windows are listed below. The tree uses 2 x 2^SLOT_W + 392 clocks for
+both in place of 40 and 12.
+
+==========================  ==========================  ===========================
+Change                      Certain                     Uncertain
+==========================  ==========================  ===========================
+record accepted at t        t <= c - 40                 c - 40 < t < c + L
+selection accepted at n     n <= c - 12                 c - 12 < n < c
+==========================  ==========================  ===========================
+
+A record accepted after the lookup but before its decision leaves the block
+can still reach the sampler, so the scoreboard hands those records to the
+model, which runs them on copies of the slot state. Within the windows every
+change may be applied or not, in any combination. Clears and increments
+otherwise take effect in acceptance order, and a selection in the clock of a
+record counts after its clear. The pending count therefore lies between the
+certain selections after the latest clear of any kind and every selection
+after the latest certain clear. A stale mark is certain only from the stale limit plus one full sweep after the
 last stamp. A commit is possible from the start of its CMD_HI write and certain
 once DONE_COUNT has counted it. Within a bank the candidate is any of the
 bank's up members. When every such set has one member the check is exact, and
@@ -61,12 +78,21 @@ the directed tests of the tree and of telemetry are built that way. While the
 scanner runs, an entry that a scan op could remove is taken as removed when the
 decision shows a miss, and a whole pass is applied when the scanner stops.
 
+Where a test needs a scan op at an exact place, it streams lookups in every
+clock and leaves single idle clocks (``Bench.stream_with_gaps``). The scanner
+can only work in a clock without a lookup, so each idle clock holds one scan
+op, of index SCAN_OPS mod 2^BKT_W, and the model applies it at that place in
+acceptance order. The test checks that SCAN_OPS moved by the number of idle
+clocks.
+
 2 Running
 =========
 
 ``make test`` runs every line of ``dv/tests/list.txt``, each module in its own
-simulator run from a random two-state start. Modules that need the tree, the
-flow table or SECDED run in the default build only. ``TEST_FILTER`` selects
+simulator run from a random two-state start. The smoke test also runs from a
+four-state start with every register at X (``start=x``) in both builds.
+Modules that need the tree, the flow table or SECDED run in the default build
+only. ``TEST_FILTER`` selects
 lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
 
 3 Tests
@@ -81,7 +107,7 @@ Test                            Builds   Checks                                 
 ==============================  =======  ==============================================  ==============
 test_smoke                      both     two pools over commands, 1,800 lookups at one   I1, latency
                                          per clock with hits, misses and NOPOOL, random
-                                         backpressure
+                                         backpressure, also from an X start
 test_sparse_pool                both     5 members in 64 slots never report EMPTY        R4
 test_same_new_key               default  same new key on consecutive clocks, keys that   C1, R2
                                          share both buckets, FIN and RST right behind
@@ -96,10 +122,17 @@ test_buckets_and_stash_full     default  eight ways and eight stash entries full
 test_ecc_errors                 default  double-bit error on a hit entry (ECC_LOST,      C6
                                          reselect, counted), single-bit error counted
                                          on every read
+test_ecc_syndromes              default  syndromes of ten single-bit and five            C6, 6.4
+                                         double-bit errors against values worked out
+                                         from the code-word layout
 test_write_then_same_flow       default  FIN, RST, rehome and eviction followed by the   R1
                                          same flow at distances 1 to 16
+test_age_delete_then_same_flow  default  scan op deleting an aged flow, then the same    R1
+                                         flow at measured distances 1 to 16
 test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes     R3
                                          six ways of one bucket pair
+test_refresh_burst_with_scan    default  the same burst with seven scan ops between      R3
+                                         its hits, the third deleting six ways
 test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
                                          takes a member down
 test_root_convergence           default  measured clocks from a record to the root       R7
@@ -109,6 +142,8 @@ test_readd_after_down           default  RETIRING until two scan passes, no old 
                                          returns to the slot
 test_stash_hit_scan_delete      default  stash hits of a down member while scan ops      scan review
                                          purge, every reselection eligible
+test_stash_purge_before_hit     default  scan op purging a stash entry exactly one       R12
+                                         clock before the entry's lookup
 test_descriptor_only_commit     default  range shrink and weighted change move the root  commit review
 test_busy_flows_sampler         default  eight flows at 95% hits, sampler enable < 10%   sampler review
 test_error_codes                both     every error code of 5.3, no effect, ERR_INFO,   commands
@@ -126,12 +161,21 @@ test_stale_pool_fallback        both     whole pool stale, removing one member m
                                          only its flows
 test_one_bank_pool              both     one bank at one selection per clock still       bank review
                                          accepts telemetry and commands
+test_pending_around_record      both     one record, or eight in a row, and one          9.1
+                                         selection at every distance from -50 to 50,
+                                         pending count seen 60 clocks later
+test_load_around_record         both     a raised load seen by every lookup from 40      9.1
+                                         clocks after its record
+test_selection_seen             both     a selection seen by probes 1 to 24 clocks       9.1
+                                         later, then two members at one lookup per
+                                         clock
 test_snapshot_counters          both     snapshot counters quiet and while counting      counters
                                          (frozen bank is one prefix of the decisions)
 test_flow_invariant             both     mixed FIN, RST, rehome, aging and purge, event  I3
                                          backpressure with drops
 test_reset_mid_traffic          both     reset with lookups, records and commands in     reset
-                                         flight, AXI access in the first clock after
+                                         flight, read and write on the bus at the first
+                                         edge after reset, taken in that clock
 test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, sweep     reset
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
@@ -256,6 +300,10 @@ four or more epochs within one stream     test_commit_in_flight
 epoch wrap past 255                       test_many_commits
 SLVERR on CMD_HI                          test_queue_full
 REHOMED at distances 1 to 16              test_write_then_same_flow
+age deletion at distances 1 to 16         test_age_delete_then_same_flow
+scan ops between refreshing hits          test_refresh_burst_with_scan
+stash purge one clock before its lookup   test_stash_purge_before_hit
+record and selection at -50 to 50 clocks  test_pending_around_record
 AGED, CLOSED and PURGED                   test_refresh_burst_and_scan,
                                           test_fin_until_close_timeout, test_flow_invariant
 frozen bank cut inside a stream           test_snapshot_counters
@@ -264,38 +312,44 @@ frozen bank cut inside a stream           test_snapshot_counters
 5 Status
 ========
 
-The model's unit checks pass. Every module of the test list has run against
-the RTL in the simulator. The results of that run, with the three fixes to the
-tests that followed it re-run, are listed below.
+The model's unit checks pass. Every top-level line of the test list has run in
+the simulator against the RTL of the commit that first held the selection
+order fix and the tests above. The results are listed below.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason
 ==========================  =======  ======  ======  ============================================
 test_smoke                  default  2       0
 test_smoke                  minimal  2       0
-test_corners                default  6       0
-test_review                 default  9       0
+test_smoke, X start         default  0       2       P2C decisions carry X in the member field,
+                                                     first at cycle 8,969
+test_smoke, X start         minimal  0       2       as in the default build
+test_corners                default  7       0
+test_review                 default  12      0
 test_commands               default  4       0
 test_commands               minimal  4       0
 test_telemetry              default  6       0
 test_telemetry              minimal  6       0
+test_tel_limits             minimal  2       0
 test_counters               default  4       0
 test_counters               minimal  4       0
 test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
-test_throughput             minimal  0       1       a record accepted at t is not yet seen at
-                                                     t + 40 (four decisions in 50,000)
-test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), and
-                                                     33 decisions outside the possible winners
-test_power                  default  1       0       sampler 4.8%, tree 6.2 to 6.9%, table 4.9%
+test_throughput             minimal  1       0
+test_visibility             default  3       0
+test_visibility             minimal  3       0
+test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
+                                                     decision outside the possible winners
+test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.6%, table 4.9%
 ==========================  =======  ======  ======  ============================================
 
-The testbench runs
-at roughly 1,500 clocks per second on the default build.
-
-Not covered yet: age deletion at an exact distance before a packet of the same
-flow (scan op timing is not visible at the ports), scan ops interleaved with a
-packet burst of R3 (the test runs them apart), the syndrome values of ECC
-events (the code-word layout is not specified), and runs from X start.
+From an X start the bound checkers of the sampler also fail. The check of at
+most ``d`` list reads sees X from the first clock of reset through the
+initialization sweep, and the check that a chosen member is in its pool and up
+fails from the first X decision on. The RTL before the selection order fix
+failed ``test_pending_around_record``, because a selection accepted one to
+seven clocks before a record of its slot was left standing by that record's
+clear. The testbench runs at roughly 1,500 clocks per second on the default
+build when the machine is otherwise idle.
 
 6 Readings of the specification
 ===============================
@@ -312,5 +366,12 @@ The model takes the readings below where the specification leaves a choice.
   descriptor.
 * MEMBER_ADD clears the slot's load and pending count, so a re-added slot
   starts as a new one.
-* A double-bit injection at positions 20 and 50 is taken not to hit the
-  stored valid bit, so the entry counts as lost.
+* A record clears the selections accepted before it and none after it. The
+  bounds of 9.1 say when each change is seen, and a count that mixed the
+  order would break one of them once both were past their bounds.
+* A scan op covers index SCAN_OPS mod 2^BKT_W, because the scanner starts at
+  index 0 after reset and takes one index per scan op.
+* A double-bit injection with both positions equal inverts that one bit.
+* A lost way whose stored valid bit reads zero is neither counted in ECC_LOST
+  nor taken off LIVE. The specification does not say how LIVE counts such a
+  flow, so tests that need a lost flow keep the injection off bit 85.
