@@ -261,8 +261,10 @@ least-loaded, no pending count      5.45   11.50   99.9%      1,638,604 B
 P2C on exact depths (reference)     2.42   2.71    9.9%       5,456 B
 ==================================  =====  ======  =========  ===========
 
-The scoreboard also finds P2C decisions outside the possible winners, 33
-with PEND_SHIFT 9 and 16 with PEND_SHIFT 10.
+An earlier model left out records accepted on the lookup's own edge, and the
+RTL of that time let a record's clear miss selections accepted up to seven
+clocks before it, so 33 decisions fell outside the possible winners with
+PEND_SHIFT 9. With both fixed the run with PEND_SHIFT 9 has none.
 
 The target is missed for three reasons. First, even the exact reference
 reaches only 2.42, because at 90% load a queue holds about one flow on
