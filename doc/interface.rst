@@ -240,7 +240,7 @@ ERR_INFO     31      VALID, a failing command has been recorded
 ECC_INJECT   0       ARM, self-clearing when the injection has been applied
 ECC_INJECT   14:8    first bit position to invert (0 to 93)
 ECC_INJECT   22:16   second bit position to invert
-ECC_INJECT   24      DOUBLE, invert the second bit as well
+ECC_INJECT   24      DOUBLE, invert the second bit as well (one bit if both are equal)
 ===========  ======  ==========================================================
 
 While ARM is set, the next flow-table way write that stores a new or rehomed
@@ -466,7 +466,9 @@ the overall parity error in bit 7 and the Hamming position of the error in
 bits 6:0. A single-bit error is corrected in flight and counted (ECC_CORR). A way with an
 uncorrectable error is treated as empty, so the lookup misses and selects. It
 is counted (ECC_LOST), reported, and invalidated by the operation that read
-it. It counts as a lost flow when its stored valid bit reads one. A single-bit
+it. It counts as a lost flow (ECC_LOST, and no longer LIVE) when its stored
+valid bit reads one, and otherwise it held no flow and no flow counter
+changes. A single-bit
 or double-bit error sends at most one ECC event per operation, ECC_LOST
 before ECC_CORR and otherwise in the match order above. Every read of a
 corrected way counts once. A way that an operation rewrites for any reason is
