@@ -59,7 +59,6 @@ DECLARATION = re.compile(
 # ----------------------------------------------------------------------------
 
 def code_lines(path):
-    """Lines of a file with comments blanked out, numbered from 1."""
     result = []
     in_block = False
     for raw in path.read_text().splitlines():
@@ -95,7 +94,6 @@ def read_defines():
 
 
 def is_logic(code):
-    """A statement line, not a declaration, port, connection or keyword."""
     stripped = code.strip()
     if not stripped:
         return False
@@ -119,7 +117,6 @@ def is_logic(code):
 # ----------------------------------------------------------------------------
 
 def split_statement(code):
-    """Splits a line into the part that stays and the expression to mutate."""
     match = re.match(r"^(\s*(?:else\s+)?if\s*)(\(.*\))(\s*(begin)?\s*)$", code)
     if match and closing(code, match.start(2)) == match.end(2) - 1:
         return match.group(1), match.group(2), match.group(3)
@@ -143,7 +140,6 @@ def closing(text, start):
 
 
 def depths(text):
-    """Bracket and brace depth in front of every character."""
     result = []
     depth = 0
     for char in text:
@@ -276,7 +272,6 @@ def faults(code, defines):
 # ----------------------------------------------------------------------------
 
 def statement_head(lines, number):
-    """The first line of the statement that holds the given line."""
     index = number - 1
     while index > 0:
         previous = lines[index - 1].strip()

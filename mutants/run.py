@@ -47,7 +47,6 @@ def listed_tests(path):
 # ----------------------------------------------------------------------------
 
 def export_tree(folder, worktree):
-    """The copied folders as committed, or as they stand with --worktree."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
@@ -71,7 +70,6 @@ def make_copy(folder, source):
 
 
 def locate(lines, row):
-    """Line index of the old text, or None when the line is gone."""
     number = int(row["line"])
     if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number - 1
@@ -82,7 +80,6 @@ def locate(lines, row):
 
 
 def plant(folder, row):
-    """Writes the new text into the copy and returns the line it went to."""
     path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = locate([line.rstrip("\n") for line in lines], row)
@@ -109,7 +106,6 @@ class Result:
 
 
 def run_test(folder, test, arguments, extra):
-    """Runs one list line in a copy through the normal runner."""
     list_file = folder / "mutant_list.txt"
     list_file.write_text(test + " " + " ".join(extra) + "\n")
     out = folder / "run"
@@ -129,7 +125,6 @@ def run_test(folder, test, arguments, extra):
 
 
 def judge(result, runner_text, workdir):
-    """Sorts a finished run into killed, survived, timeout, build error or error."""
     if workdir is None:
         result.status = "error"
         result.detail = runner_text.strip().splitlines()[-1] if runner_text.strip() else "no run"
@@ -180,7 +175,6 @@ def judge(result, runner_text, workdir):
 
 
 def run_proof(folder, template, arguments):
-    """Proves the mutated copy equal to the unchanged one with eqy."""
     text = (REPO / template).read_text()
     text = text.replace("{gold}", str(arguments.source)).replace("{gate}", str(folder))
     config = folder / "proof.eqy"
@@ -227,7 +221,6 @@ def run_row(row, arguments):
 
 
 def run_baseline(test, index, arguments):
-    """Runs a test on the unchanged design, so a failing test kills nothing."""
     result = Result(test)
     started = time.monotonic()
     folder = Path(arguments.out).resolve() / f"baseline{index:02d}"
