@@ -336,8 +336,8 @@ def read_table():
 
 def main():
     parser = argparse.ArgumentParser(description="Add drawn mutant rows to the table.")
-    parser.add_argument("--control", type=int, default=15, help="control rows to add")
-    parser.add_argument("--data", type=int, default=15, help="data rows to add")
+    parser.add_argument("--control", type=int, required=True, help="control rows to add")
+    parser.add_argument("--data", type=int, required=True, help="data rows to add")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     arguments = parser.parse_args()
 
