@@ -13,6 +13,7 @@ TEST_LIST   ?= dv/tests/list.txt
 TEST_JOBS   ?= $(NPROC)
 
 include tools/tools.mk
+include mutants/mutants.mk
 
 .PHONY: all ci lint lint-lists test elab coverage synth pnr clean help
 
@@ -26,6 +27,7 @@ help:
 	@echo "make coverage  top-level tests under Verilator with line and branch coverage"
 	@echo "make synth     synthesis of the full-size default build and its timing report"
 	@echo "make pnr       layout of the layout build (not part of CI)"
+	@echo "make mutants   planted one-line faults against their tests"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
 ci: lint test elab

@@ -62,6 +62,8 @@ class Monitor:
         self.watch = {}
         self.watch_counts = {}
         self.limit = None
+        self.stall_limit = 20000
+        self.progress_cycle = 0
         self.on_cycle = []
 
     def watch_signal(self, name, handle):
@@ -117,6 +119,14 @@ class Monitor:
 
             for hook in self.on_cycle:
                 hook(cycle)
+
+            # Progress watchdog: a lookup in flight must see a decision
+            if scoreboard.lookups_seen <= scoreboard.decisions_seen or (
+                    ready and int(dut.m_decision_tvalid.value)):
+                self.progress_cycle = cycle
+            elif cycle - self.progress_cycle > self.stall_limit:
+                raise BenchError(f"watchdog: no decision for {self.stall_limit} cycles "
+                                 f"with lookups in flight at cycle {cycle}")
 
             scoreboard.process()
             if self.limit is not None and cycle > self.limit:
