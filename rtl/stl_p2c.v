@@ -238,10 +238,23 @@ module stl_p2c #(
     assign state_rd_copy = epoch2[0];
     assign state_rd_row  = list_rd_data;
 
+    // Banks that were not read keep the old data of their RAM, which is X
+    // after power-up. Their rows and state are zeroed on capture because
+    // the all-pairs compare sees every bank.
+    reg [BANKS*ROW_W-1:0] row_keep2;
+
+    always @(*) begin : p_row_keep
+        integer b;
+
+        for (b = 0; b < BANKS; b = b + 1) begin
+            row_keep2[b*ROW_W +: ROW_W] = {ROW_W{candidate2_reg[b]}};
+        end
+    end
+
     always @(posedge clk) begin
         if (run[2]) begin
             candidate3_reg <= candidate2_reg;
-            row3_reg  <= list_rd_data;
+            row3_reg  <= list_rd_data & row_keep2;
         end
     end
 
@@ -312,9 +325,12 @@ module stl_p2c #(
             always @(posedge clk) begin
                 if (run[3]) begin
                     class4_reg[k*CLASS_W +: CLASS_W] <= class3;
-                    load4_reg                        <= state_rd_load[k*LOAD_W +: LOAD_W];
-                    pend4_reg                        <= state_rd_pend[k*PEND_W +: PEND_W];
-                    weight4_reg                      <= state_rd_weight[k*WEIGHT_W +: WEIGHT_W];
+                    load4_reg                        <= state_rd_load[k*LOAD_W +: LOAD_W] &
+                                                        {LOAD_W{candidate3_reg[k]}};
+                    pend4_reg                        <= state_rd_pend[k*PEND_W +: PEND_W] &
+                                                        {PEND_W{candidate3_reg[k]}};
+                    weight4_reg                      <= state_rd_weight[k*WEIGHT_W +: WEIGHT_W] &
+                                                        {WEIGHT_W{candidate3_reg[k]}};
                 end
                 if (run[4]) begin
                     key5_reg   <= key;
