@@ -85,7 +85,7 @@ module stl_p2c_chk #(
     // ------------------------------------------------------------------------
     // Properties
     // ------------------------------------------------------------------------
-    sample_start_is_need: assert property (@(posedge clk)
+    sample_start_is_need: assert property (@(posedge clk) disable iff (rst)
         sample_start == (in_valid && in_need_sel));
 
     fixed_latency: assert property (@(posedge clk) disable iff (rst)
@@ -95,11 +95,13 @@ module stl_p2c_chk #(
     lists_read_for_selection: assert property (@(posedge clk) disable iff (rst)
         list_rd_en != '0 |-> flight[0].need);
 
+    // The context of stage 1 is loaded only with a valid lookup, so the
+    // list and choice fields mean nothing without one.
     lists_read_non_empty: assert property (@(posedge clk) disable iff (rst)
-        (list_rd_en & ~nonempty) == '0);
+        flight[0].need |-> (list_rd_en & ~nonempty) == '0);
 
     at_most_d_reads: assert property (@(posedge clk) disable iff (rst)
-        $countones(list_rd_en) <= (2 << dsel));
+        flight[0].need |-> $countones(list_rd_en) <= (2 << dsel));
 
     state_read_follows_list: assert property (@(posedge clk) disable iff (rst)
         state_rd_en == $past(list_rd_en));
