@@ -59,7 +59,12 @@ def worst_paths(path, count):
             current.append(line)
         else:
             current = None
-    return blocks[:count]
+    def slack(block):
+        match = re.search(r"slack (-?[\d.]+)", block[0])
+        return float(match.group(1)) if match else float("inf")
+
+    blocks.sort(key=slack)
+    return [(slack(block), block) for block in blocks[:count]]
 
 
 def main():
@@ -81,7 +86,7 @@ def main():
 
     # Worst paths
     paths = worst_paths(arguments.estimate, PATH_COUNT)
-    for block in paths:
+    for _, block in paths:
         print("\n".join(block))
         print()
 
@@ -93,8 +98,14 @@ def main():
     print(f"macros                {sum(macros.values())}")
     for name, count in sorted(macros.items()):
         print(f"  {name:20}{count}")
-    for key in ("area", "worst slack", "total negative slack"):
-        print(f"{key:22}{results.get(key, 'not reported')}")
+    print(f"{'area':22}{results.get('area', 'not reported')}")
+
+    # The estimate counts the buffers and clock tree that layout adds. The
+    # plain slack leaves high-fanout nets such as the reset unbuffered.
+    if paths:
+        print(f"{'worst slack':22}{paths[0][0]:.1f} ps (layout estimate)")
+    for key in ("worst slack", "total negative slack"):
+        print(f"{key:22}{results.get(key, 'not reported')} ps (before buffering)")
     if "worst slack" not in results or not paths:
         raise SystemExit("the reports give no timing")
 
