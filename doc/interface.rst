@@ -789,3 +789,24 @@ u_p2c.sample_start                the sampler starts a lookup that needs
 g_tree.u_ttree.update_accept      the tree accepts an update
 g_ftab.u_ftab.way_write_any       any flow-table way is written
 ================================  ==========================================
+
+13 Port timing
+==============
+
+Every port is timed against ``clk`` at a period of 1.739 ns (575 MHz). The
+budgets below are those the block is synthesized and laid out against.
+
+=====================  ================================================
+Item                   Budget
+=====================  ================================================
+input arrival          at most 0.348 ns (20% of the period) after the
+                       clock edge, and at least 0.020 ns after it
+output required        0.348 ns before the next edge at most, and held
+                       0.020 ns after the edge
+input drive            a BUFx2 cell of the library
+output load            2 fF
+clock uncertainty      0.030 ns
+=====================  ================================================
+
+``rst`` is a data input with the same budget. Before placement only the data
+pins are timed, because the reset net is buffered in placement.
