@@ -147,7 +147,9 @@ module stl_ram_1r1w #(
             // The macro does not define a read of the word written at the same
             // edge, so such a read takes the write data from a bypass register.
             // A hit clears every row select, which lets the bypass join the
-            // final OR instead of adding a mux level after the macros.
+            // final OR instead of adding a mux level after the macros. A write
+            // to another lane of the macro word being read needs no bypass,
+            // because the read lane lies outside the write mask.
             wire bypass_hit = wr_en && (wr_addr == rd_addr);
 
             reg [ROWS-1:0]  row_select_reg;
