@@ -75,7 +75,7 @@ module stl_ttree #(
 
     // Sibling per level
     reg  [SLOT_W-1:0]         sibling_forward;
-    reg  [SLOT_W*NODE_W-1:0]  sibling_forwaread_node;
+    reg  [SLOT_W*NODE_W-1:0]  sibling_forward_node;
     reg  [SLOT_W*NODE_W-1:0]  sibling;
 
     // Input stage
@@ -215,13 +215,13 @@ module stl_ttree #(
             always @(posedge clk) begin
                 if (rd_en) begin
                     sibling_forward[l]                       <= update_write && (update_addr == rd_addr);
-                    sibling_forwaread_node[l*NODE_W +: NODE_W] <= write_node;
+                    sibling_forward_node[l*NODE_W +: NODE_W] <= write_node;
                 end
             end
 
             always @(posedge clk) begin
                 if (stage_active[WRITE_STAGE] && stage_level[WRITE_STAGE*LEVEL_W +: LEVEL_W] > l) begin
-                    sibling[l*NODE_W +: NODE_W] <= sibling_forward[l] ? sibling_forwaread_node[l*NODE_W +: NODE_W]
+                    sibling[l*NODE_W +: NODE_W] <= sibling_forward[l] ? sibling_forward_node[l*NODE_W +: NODE_W]
                                                                   : read_node;
                 end
             end
