@@ -41,6 +41,7 @@ class Entry:
         self.seed = DEFAULT_SEED
         self.timeout = DEFAULT_TIMEOUT
         self.random_start = True
+        self.known = None
         for option in options:
             name, equals, value = option.partition("=")
             if not equals:
@@ -49,6 +50,8 @@ class Entry:
                 self.seed = int(value, 0)
             elif name == "timeout":
                 self.timeout = int(value, 0)
+            elif name == "known":
+                self.known = value
             elif name == "start":
                 if value not in ("random", "x"):
                     raise SystemExit(f"line {line_number}: start must be random or x")
@@ -338,7 +341,7 @@ def main():
         futures = {id(entry): pool.submit(run_entry, entry, arguments) for entry in order}
         for entry in entries:
             outcome = futures[id(entry)].result()
-            status = "ok" if outcome.ok else "FAIL"
+            status = "ok" if outcome.ok else ("KNOWN" if entry.known else "FAIL")
             detail = "; ".join(outcome.problems)
             print(
                 f"{status:4} {outcome.entry.name:60} {outcome.passed:3} passed {outcome.failed:3} failed"
@@ -352,13 +355,23 @@ def main():
                 print(f"     | log: {outcome.log}")
             outcomes.append(outcome)
 
-    passed = sum(outcome.passed for outcome in outcomes)
-    failed = sum(outcome.failed for outcome in outcomes)
-    skipped = sum(outcome.skipped for outcome in outcomes)
+    # A failing run marked known (a README known issue) is reported apart
+    known = [outcome for outcome in outcomes if outcome.entry.known and not outcome.ok]
+    for outcome in outcomes:
+        if outcome.entry.known and outcome.ok:
+            print(f"known issue '{outcome.entry.known}' now passes: {outcome.entry.name}")
+    counted = [outcome for outcome in outcomes if outcome not in known]
+    passed = sum(outcome.passed for outcome in counted)
+    failed = sum(outcome.failed for outcome in counted)
+    skipped = sum(outcome.skipped for outcome in counted)
 
     # A run that produced no usable results counts as one failure
-    broken = sum(1 for outcome in outcomes if outcome.problems and outcome.failed == 0)
+    broken = sum(1 for outcome in counted if outcome.problems and outcome.failed == 0)
     failed += broken
+
+    for outcome in known:
+        print(f"known issue '{outcome.entry.known}': {outcome.entry.name} "
+              f"{outcome.passed} passed {max(outcome.failed, 1)} failed, not counted below")
 
     if not outcomes:
         print("no test modules selected")
@@ -366,7 +379,7 @@ def main():
     if skipped:
         summary += f", {skipped} skipped"
     print(summary)
-    return 0 if outcomes and failed == 0 and passed > 0 else 1
+    return 0 if counted and failed == 0 and passed > 0 else 1
 
 
 if __name__ == "__main__":
