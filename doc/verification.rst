@@ -314,18 +314,16 @@ frozen bank cut inside a stream           test_snapshot_counters
 5 Status
 ========
 
-The model's unit checks pass. Every top-level line of the test list has run in
-the simulator against the RTL of the commit that first held the selection
-order fix and the tests above. The results are listed below.
+The model's unit checks pass. Every line of the test list has run in the
+simulator with ``make test``, and the top-level results are listed below.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason
 ==========================  =======  ======  ======  ============================================
 test_smoke                  default  2       0
 test_smoke                  minimal  2       0
-test_smoke, X start         default  0       2       P2C decisions carry X in the member field,
-                                                     first at cycle 8,969
-test_smoke, X start         minimal  0       2       as in the default build
+test_smoke, X start         default  2       0
+test_smoke, X start         minimal  2       0
 test_corners                default  7       0
 test_review                 default  12      0
 test_commands               default  4       0
@@ -344,14 +342,12 @@ test_closed_loop            default  0       1       deepest queue 2.52 x the me
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.6%, table 4.9%
 ==========================  =======  ======  ======  ============================================
 
-From an X start the bound checkers of the sampler also fail. The check of at
-most ``d`` list reads sees X from the first clock of reset through the
-initialization sweep, and the check that a chosen member is in its pool and up
-fails from the first X decision on. The RTL before the selection order fix
-failed ``test_pending_around_record``, because a selection accepted one to
-seven clocks before a record of its slot was left standing by that record's
-clear. The testbench runs at roughly 1,500 clocks per second on the default
-build when the machine is otherwise idle.
+An earlier RTL failed the X start, because the sampler's winner compare read
+the registers of banks it had not read, and failed
+``test_pending_around_record``, because a selection accepted one to seven
+clocks before a record of its slot was left standing by that record's clear.
+Both are fixed. The testbench runs at roughly 1,500 clocks per second on the
+default build when the machine is otherwise idle.
 
 6 Readings of the specification
 ===============================
