@@ -1,0 +1,178 @@
+==========================
+Stilton-LB Formal Proofs
+==========================
+
+1 Proofs
+========
+
+Two blocks are proved with SymbiYosys at small sizes: the winner tree
+(``stl_ttree``) and the flow table together with the selector's merge
+(``stl_ftab`` and ``stl_sel``). Both proofs are bounded model checks. Each has
+a cover task whose witnesses show that the bound reaches the cases it is meant
+to cover, so a pass is not vacuous.
+
+The tasks that ``make formal`` runs are listed below.
+
+==============================  ==================  =====  =====  ===============
+Task                            Size                Mode   Depth  Engine
+==============================  ==================  =====  =====  ===============
+``stl_ttree`` bmc               8 slots, 2 pools    bmc    22     abc bmc3
+``stl_ttree`` cover             8 slots, 2 pools    cover  24     smtbmc yices
+``stl_hazard`` bmc              2.1                 bmc    28     smtbmc bitwuzla
+``stl_hazard`` window04 to 15   2.1, 3 operations   bmc    30-41  smtbmc bitwuzla
+``stl_hazard`` cover            2.1                 cover  33     smtbmc yices
+``stl_hazard`` window_cover     2.1, 3 operations   cover  39     smtbmc yices
+==============================  ==================  =====  =====  ===============
+
+The target fails when any task ends in anything but PASS, including a failed
+or undecided task, a time-out (``FORMAL_TIMEOUT``, 900 s a task) and a
+crash. The tasks run in parallel, one a core.
+
+2 Flow table ordering
+=====================
+
+2.1 Harness
+-----------
+
+The harness ``formal/hazard/stl_hazard_formal.sv`` drives ``stl_ftab`` at L2
+and feeds ``stl_sel`` at L14 through an eight-stage delay that stands in for
+the sampler. The sampler's status and slot are free at L14, so the table is
+proved for any member the sampler picks. The build has ``BKT_W`` = 3,
+``SLOT_W`` = 2, ``POOL_W`` = 1 and ``HAS_ECC`` = 0. The way RAMs are the
+behavioural branch of ``stl_ram_1r1w``, which returns the new word when a row
+is read and written in the same clock. The macro branch gives the same result
+through its bypass register, and the table relies on it for the writer 14
+clocks ahead.
+
+Lookups use sixteen keys. Each key is hashed to row 0 or 1 of each subtable
+by a choice made in reset and held, so keys share buckets from the first
+operation on. The key is placed at both ends of the 64-bit fingerprint. Scan
+ops take any of the eight rows, so they reach every stash entry. Every other
+field of a lookup (FIN, RST, SYN, pool valid, epoch parity, aligned range, up
+count zero or not) is free in every clock, and so is the tick step. Both
+timeouts are chosen in reset and held.
+
+The harness assumes the environment below.
+
+=====================================  ========================================
+Input                                  Assumption
+=====================================  ========================================
+``rst``                                high in the first clock only
+operations                             none before ``ftab_init_done``
+``keep_map0``, ``keep_map1``           a copy changes only while no lookup of
+                                       its epoch parity is between L2 and L16
+sampler slot                           kept in the lookup's epoch unless the
+                                       status is EMPTY
+pool range                             aligned, inside the four slots
+tick                                   advances by zero or one a clock
+=====================================  ========================================
+
+2.2 Reference
+-------------
+
+The reference ``dv/checkers/stl_hazard_ref.sv`` holds its own copy of both
+subtables and the stash. It applies each operation at L15, in acceptance
+order, with the rules of the Stilton-LB Interface Specification sections 6.3,
+6.4 and 6.7, as if the operations ran one at a time. The match order,
+placement, eviction, scan deletions and lost ways all follow the
+specification, and the tick of an operation is the one it carries into the
+selector. Nothing in the reference is read from the flow table or the
+selector apart from the injection flag of a way write, which only simulation
+sets.
+
+2.3 Properties
+--------------
+
+The properties below are immediate assertions of the harness. Each one is
+also a concurrent assertion of the same name in ``dv/checkers/stl_hazard_chk.sv``,
+which is bound into every ``stl_sel`` of a build with the flow table, so every
+top-level simulation runs it at full size.
+
+===============================  ==============================================
+Property                         Statement
+===============================  ==============================================
+``decision_matches_reference``   each decision (hit, member, status, rehome,
+                                 insert, delete, closing) equals the
+                                 reference's
+``writes_match_reference``       each new entry, its location and every
+                                 invalidated location equal the reference's,
+                                 so nothing is lost or duplicated
+``scrub_matches_reference``      a scrubbed way is written with the
+                                 reference's entry
+``selection_ready``              a lookup that the reference resolves with
+                                 rule 3 or 4 has its selection started at L6,
+                                 so no hazard is dropped
+``one_key_one_entry``            a new entry never shares its key with a
+                                 location that keeps its entry
+``same_flow_same_member``        a lookup that follows the insert or rehome of
+                                 its own key hits with that member when the
+                                 member is still in range and kept
+===============================  ==============================================
+
+2.4 Depth
+---------
+
+Reset takes one clock and the initialization sweep eight, so the first
+operation is accepted in step 9 and decides in step 23. A clocked assertion
+samples the step before the one it is checked in, so a depth of ``N`` checks
+the decisions of every operation accepted up to step ``N`` - 16.
+
+========  =======  ==========================================================
+Task      Depth    Traces checked
+========  =======  ==========================================================
+bmc       28       any four operations accepted back to back in steps 9 to
+                   12, so each one meets the writes of the three ahead of it
+                   (the selector's bypass, the selector view merge and the
+                   last table merge)
+windowNN  NN + 26  any three operations accepted in steps 9, 10 and 10 + NN,
+                   so the third reads while the second's write is NN clocks
+                   ahead of it, for NN from 4 to 15
+========  =======  ==========================================================
+
+Together the tasks put every writer from 1 to 15 clocks ahead of a reader,
+which spans the whole window from the RAM read at L2 to the write at L16 and
+the first read after it. In the window tasks the first two operations can
+insert a flow and then delete, close or rehome it, so the third sees a write
+that undoes an earlier one.
+
+The cover tasks reach the witnesses below at the step that SymbiYosys reports.
+
+=========================  ====  =============================================
+Witness                    Step  Case
+=========================  ====  =============================================
+``hit_next_clock``         25    a new flow's second packet one clock behind
+``shared_bucket_inserts``  25    two new flows of one bucket on adjacent clocks
+``rehome_after_hit``       25    a rehome one clock behind a write of its key
+``scan_deletes``           25    a scan op that deletes an entry
+``hit_after_gap``          30    a new flow's second packet six clocks behind
+``stash_written``          32    a ninth key in one bucket pair, to the stash
+``hit_across_window``      38    a new flow's second packet 13 clocks behind
+=========================  ====  =============================================
+
+3 Winner tree
+=============
+
+The tree proof (``formal/ttree``) drives leaf updates of 8 slots in 2 pools
+with aligned, disjoint ranges chosen in reset, and checks that each pool root
+equals the lowest ``{class, key, slot}`` of its range once the pipeline has
+settled. Depth 22 spans reset, the 8-clock sweep, five clocks of updates and
+the 8 clocks that settle the last one.
+
+4 Not proved
+============
+
+The following are outside both proofs.
+
+* Both proofs are bounded. Traces longer than the depths of 2.4 are covered
+  only by simulation and by the concurrent assertions. Mixes of more than
+  three operations are proved only when they are accepted back to back
+  within four clocks, and the three operations of a window task sit at fixed
+  steps.
+* SECDED is left out (``HAS_ECC`` = 0), so corrected and lost ways, scrubs and
+  injection are checked only in simulation, where the same assertions run.
+* Eviction needs seventeen keys in one bucket pair and lies beyond the depth.
+  Only rows 0 and 1 hold lookups, and keys differ only at the two ends of the
+  fingerprint.
+* The sampler, tree, load and telemetry paths, events and counters are not
+  part of the flow table proof. The sampler's choice is free.
+* The minimal build has no flow table, so the proof does not apply to it.
