@@ -14,6 +14,7 @@ TEST_JOBS   ?= $(NPROC)
 
 include tools/tools.mk
 include mutants/mutants.mk
+include formal/formal.mk
 
 .PHONY: all ci lint lint-lists test elab coverage synth pnr clean help
 
@@ -28,6 +29,7 @@ help:
 	@echo "make synth     synthesis of the full-size default build and its timing report"
 	@echo "make pnr       layout of the layout build (not part of CI)"
 	@echo "make mutants   planted one-line faults against their tests"
+	@echo "make formal    SymbiYosys proofs of the tree and the flow-table merge"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
 ci: lint test elab

@@ -74,7 +74,7 @@ HAS_ECC     1        0        SECDED on flow table entries
 HAS_FTAB    1        0        flow table, aging and affinity
 SLOT_W      12       12       member slots = 2^SLOT_W (8 in the layout build)
 POOL_W      8        8        pools = 2^POOL_W
-BKT_W       13       13       buckets per subtable = 2^BKT_W (9 in layout)
+BKT_W       13       13       buckets per subtable = 2^BKT_W, 3 to 13 (9 in layout)
 ==========  =======  =======  ==============================================
 
 3 Stream formats
@@ -312,7 +312,8 @@ Code  Name          Condition
                     that has no shadow descriptor
 3     ALIGN         size_log above SLOT_W, base not a multiple of the size,
                     or a range that runs past slot 2^SLOT_W - 1
-4     OVERLAP       the range overlaps the shadow range of another pool
+4     OVERLAP       the range overlaps the shadow or active range of another
+                    pool
 5     UNSUPPORTED   least-loaded policy without the tree, weighted without
                     weighting, d code 3, or stale limit above 32,767
 6     SLOT_RANGE    slot not below 2^SLOT_W, or (MEMBER_ADD) slot outside the
@@ -426,8 +427,9 @@ that applies.
 3. Hit on a member that is down, absent or out of range: a member is selected
    (6.5). The entry is rewritten in place with the new member and the current
    tick, ``rehome=1``, and one REHOMED event names the old and new member. A
-   RST instead deletes the entry, with no event. A FIN marks the rewritten
-   entry closing.
+   RST instead deletes the entry, with no event. The closing mark of the
+   rewritten entry follows rule 2 (set by FIN, cleared by SYN without FIN,
+   otherwise kept).
 4. Miss: a member is selected (6.5). Unless the packet carries FIN or RST, the
    flow is inserted (6.4) with the current tick (``insert=1``).
 
@@ -457,22 +459,23 @@ B, then the lower way, on a tie). The new flow takes its place, and one
 EVICTED event names the victim.
 
 Entries are protected by a SECDED code of 8 check bits over 86 data bits. The
-94-bit code word holds the data in bits 85:0 (tick 7:0, slot 19:8,
-fingerprint 83:20, closing 84, valid 85), seven Hamming check bits in bits
-92:86 and the overall parity in bit 93. Data bit ``i`` takes the ``(i+1)``-th
-Hamming position, counting from 3, that is not a power of two, and check bit
-``c`` covers the data bits whose position has bit ``c`` set. The syndrome is
-the overall parity error in bit 7 and the Hamming position of the error in
-bits 6:0. A single-bit error is corrected in flight and counted (ECC_CORR). A way with an
-uncorrectable error is treated as empty, so the lookup misses and selects. It
-is counted (ECC_LOST), reported, and invalidated by the operation that read
-it. It counts as a lost flow (ECC_LOST, and no longer LIVE) when its stored
-valid bit reads one, and otherwise it held no flow and no flow counter
-changes. A single-bit
-or double-bit error sends at most one ECC event per operation, ECC_LOST
-before ECC_CORR and otherwise in the match order above. Every read of a
-corrected way counts once. A way that an operation rewrites for any reason is
-written with corrected data, and a scan op writes back every corrected way
+94-bit code word holds the data in bits 85:0 (tick 7:0, slot 19:8, fingerprint
+83:20, closing 84, valid 85), seven Hamming check bits in bits 92:86 and the
+overall parity in bit 93. Data bit ``i`` takes the ``(i+1)``-th Hamming
+position, counting from 3, that is not a power of two, and check bit ``c``
+covers the data bits whose position has bit ``c`` set. The syndrome is the
+overall parity error in bit 7 and the Hamming position of the error in bits
+6:0. A single-bit error is corrected in flight and counted (ECC_CORR). A way
+with an uncorrectable error is treated as empty, so the lookup misses and
+selects. It is reported (an ECC_LOST event) and invalidated by the operation
+that read it, whether that operation is a scan op or a lookup resolved by rule
+2, 3 or 4 (an EMPTY decision included). A NOPOOL lookup changes nothing. It
+counts as a lost flow (ECC_LOST, and no longer LIVE) when its stored valid bit
+reads one, and otherwise it held no flow and no flow counter changes. A
+single-bit or double-bit error sends at most one ECC event per operation,
+ECC_LOST before ECC_CORR and otherwise in the match order above. Every read of
+a corrected way counts once. A way that an operation rewrites for any reason
+is written with corrected data, and a scan op writes back every corrected way
 it reads.
 
 6.5 Selection
@@ -644,12 +647,15 @@ pool's active epoch.
 8.1 Records
 -----------
 
-A source maps to up to four slots (MEMBER_ADD with a source). A record from a
-source that maps no slot is dropped (TEL_UNMAPPED). A record whose sequence is
-not newer than the last accepted one of its source, by 16-bit serial-number
-comparison (``(seq - last) mod 65536`` in 1 to 32,767), is dropped (TEL_OLD).
-The first record after any change of a source's mapping is accepted. Accepted
-records are counted (TEL_ACCEPT) and applied to every mapped slot in turn:
+A source maps to up to four slots (MEMBER_ADD with a source). A slot that
+leaves its pool's range at a commit stays mapped until its next MEMBER_ADD
+replaces the mapping, and its own place is not counted by the SOURCE_FULL
+check. A record from a source that maps no slot is dropped (TEL_UNMAPPED). A
+record whose sequence is not newer than the last accepted one of its source, by
+16-bit serial-number comparison (``(seq - last) mod 65536`` in 1 to 32,767), is
+dropped (TEL_OLD). The first record after any change of a source's mapping is
+accepted. Accepted records are counted (TEL_ACCEPT) and applied to every mapped
+slot in turn:
 
 1. The sample is ``min(65535, depth >> TEL_SCALE)``.
 2. The slot's EWMA, a value with 8 fraction bits, becomes ``sample << 8`` when
