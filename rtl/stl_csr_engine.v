@@ -93,7 +93,7 @@ module stl_csr_engine #(
                      S_ADD_TSLOT  = 5'd9,
                      S_ADD_SRC    = 5'd10,
                      S_MEMBER     = 5'd11,
-                     S_DOWN_SRC   = 5'd12,
+                     S_UNMAP_SRC  = 5'd12,
                      S_SNAP       = 5'd13,
                      S_SNAP_WAIT  = 5'd14,
                      S_CM_SETUP   = 5'd15,
@@ -292,6 +292,8 @@ module stl_csr_engine #(
         .set_pool          (cmd_pool),
         .set_base          (ps_base),
         .set_size          (ps_size),
+        .commit_en         (state_reg == S_CM_END),
+        .commit_pool       (cmd_pool),
         .query_en          (state_reg == S_FETCH),
         .query_pool        (cmd_pool),
         .query_base        (ps_base),
@@ -327,6 +329,7 @@ module stl_csr_engine #(
     reg [31:0]             owner_stamp_reg;
     reg [PP_W-1:0]         param_reg;
     reg [SRC_ROW_BITS-1:0] src_row_reg;
+    reg [SRC_ROW_BITS-1:0] unmap_row_reg;
 
     wire [1:0]        rec_admin  = slot_rec_reg[SR_ADMIN +: 2];
     wire [7:0]        rec_weight = slot_rec_reg[SR_WEIGHT +: 8];
@@ -337,30 +340,43 @@ module stl_csr_engine #(
     wire              rec_stp    = slot_rec_reg[SR_STP];
     wire [31:0]       rec_stamp  = slot_rec_reg[SR_STAMP +: 32];
 
-    // Source entry of the command (MEMBER_ADD) or of the slot (MEMBER_DOWN)
-    wire [SRC_COL_W-1:0] src_col   = op_add ? ma_src[SRC_COL_W-1:0] : rec_src[SRC_COL_W-1:0];
-    wire [SRC_ROW_W-1:0] src_row   = op_add ? ma_src[11:SRC_COL_W] : rec_src[11:SRC_COL_W];
-    wire [SRC_W-1:0]     src_entry = src_row_reg[src_col * SRC_W +: SRC_W];
+    // Source of the command (MEMBER_ADD) and earlier source of the slot
+    wire [SRC_COL_W-1:0] src_col     = ma_src[SRC_COL_W-1:0];
+    wire [SRC_ROW_W-1:0] src_row     = ma_src[11:SRC_COL_W];
+    wire [SRC_W-1:0]     src_entry   = src_row_reg[src_col * SRC_W +: SRC_W];
+    wire [SRC_COL_W-1:0] unmap_col   = rec_src[SRC_COL_W-1:0];
+    wire [SRC_ROW_W-1:0] unmap_row   = rec_src[11:SRC_COL_W];
+    wire [SRC_W-1:0]     unmap_entry = unmap_row_reg[unmap_col * SRC_W +: SRC_W];
 
-    reg  [SRC_W-1:0] src_entry_added;
-    reg  [SRC_W-1:0] src_entry_removed;
-    reg              src_free;
+    // A slot that left its range while mapped is still in its old source,
+    // and MEMBER_ADD takes it out first. Its own place does not count as
+    // taken when it is added back to the same source.
+    wire                    remap_same = rec_srcv && (rec_src == ma_src);
+    wire                    source_ok;
+    reg  [SRC_W-1:0]        src_entry_added;
+    reg  [SRC_W-1:0]        src_entry_removed;
+    reg                     src_free;
+    reg  [SRC_ROW_BITS-1:0] unmap_row_next;
     integer e;
 
     always @(*) begin
         src_entry_added   = src_entry;
-        src_entry_removed = src_entry;
+        src_entry_removed = unmap_entry;
         src_free          = 1'b0;
         for (e = 0; e < 4; e = e + 1) begin
             if (!src_entry[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] && !src_free) begin
                 src_entry_added[e * SRC_ENTRY_W +: SRC_ENTRY_W] = source_entry(cmd_slot);
                 src_free = 1'b1;
             end
-            if (src_entry[e * SRC_ENTRY_W +: SRC_ENTRY_W] == source_entry(cmd_slot)) begin
+            if (unmap_entry[e * SRC_ENTRY_W +: SRC_ENTRY_W] == source_entry(cmd_slot)) begin
                 src_entry_removed[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] = 1'b0;
             end
         end
+        unmap_row_next = unmap_row_reg;
+        unmap_row_next[unmap_col * SRC_W +: SRC_W] = src_entry_removed;
     end
+
+    assign source_ok = src_free || remap_same;
 
     // ------------------------------------------------------------------------
     // Checks
@@ -383,7 +399,7 @@ module stl_csr_engine #(
         .slot_stamp    (rec_stamp),
         .pool_stamp    (owner_stamp_reg),
         .scan_passes   (scan_passes),
-        .source_free   (src_free),
+        .source_free   (source_ok),
         .range_set     (range_set),
         .range_base    (range_base),
         .range_size    (range_size),
@@ -580,7 +596,7 @@ module stl_csr_engine #(
                 end else if (op_pool_set) begin
                     state_next = S_POOL_SET;
                 end else if (op_add) begin
-                    state_next = S_ADD_SLOT;
+                    state_next = rec_srcv ? S_UNMAP_SRC : S_ADD_SLOT;
                 end else if (op_drain || op_down) begin
                     state_next = S_MEMBER;
                 end else if (op_commit) begin
@@ -595,8 +611,8 @@ module stl_csr_engine #(
             S_ADD_SLOT:   state_next = S_ADD_TSLOT;
             S_ADD_TSLOT:  state_next = ma_src_valid ? S_ADD_SRC : S_DONE;
             S_ADD_SRC:    state_next = S_DONE;
-            S_MEMBER:     state_next = (op_down && rec_srcv) ? S_DOWN_SRC : S_DONE;
-            S_DOWN_SRC:   state_next = S_DONE;
+            S_MEMBER:     state_next = (op_down && rec_srcv) ? S_UNMAP_SRC : S_DONE;
+            S_UNMAP_SRC:  state_next = op_add ? S_ADD_SLOT : S_DONE;
             S_SNAP:       state_next = S_SNAP_WAIT;
             S_SNAP_WAIT:  if (snap_done) state_next = S_DONE;
             S_CM_SETUP:   state_next = S_CM_REBUILD;
@@ -635,10 +651,18 @@ module stl_csr_engine #(
             pool_rec_reg <= state_rd_data;
             param_reg    <= param_rd_data;
         end
+        if ((state_reg == S_READ1) && op_add) begin
+            src_row_reg <= src_rd_data;
+        end
         if (state_reg == S_READ2) begin
             owner_parity_reg <= state_rd_data[PS_EPOCH];
             owner_stamp_reg <= state_rd_data[PS_STAMP +: 32];
-            src_row_reg   <= src_rd_data;
+            unmap_row_reg   <= src_rd_data;
+        end
+
+        // Both sources can share a row
+        if ((state_reg == S_UNMAP_SRC) && op_add && (unmap_row == src_row)) begin
+            src_row_reg <= unmap_row_next;
         end
     end
 
@@ -661,7 +685,7 @@ module stl_csr_engine #(
             S_READ1: begin
                 state_rd_en   = 1'b1;
                 state_rd_addr = slot_rd_data[SR_POOL +: POOL_W];
-                src_rd_en     = op_down;
+                src_rd_en     = op_down || op_add;
                 src_rd_addr   = slot_rd_data[SR_SRC + SRC_COL_W +: SRC_ROW_W];
             end
             S_CM_REBUILD, S_CM_FOLD: begin
@@ -737,9 +761,10 @@ module stl_csr_engine #(
                 end
             end
 
-            S_DOWN_SRC: begin
-                src_wr_en = 1'b1;
-                src_wr_data[src_col * SRC_W +: SRC_W] = src_entry_removed;
+            S_UNMAP_SRC: begin
+                src_wr_en   = 1'b1;
+                src_wr_addr = unmap_row;
+                src_wr_data = unmap_row_next;
             end
 
             S_CM_REBUILD: begin
@@ -835,7 +860,7 @@ module stl_csr_engine #(
                                       rec_weight, rec_pool, 1'b0, 1'b1);
             end
 
-            S_DOWN_SRC: begin
+            S_UNMAP_SRC: begin
                 bus_valid = 1'b1;
                 bus_kind  = `STL_CFG_SRC;
                 bus_addr  = {4'd0, rec_src};

@@ -1,5 +1,5 @@
 // ============================================================================
-// stl_csr_pools.v : shadow pool ranges and overlap check
+// stl_csr_pools.v : shadow and active pool ranges, overlap check
 // ============================================================================
 `include "stl_defs.vh"
 
@@ -14,6 +14,9 @@ module stl_csr_pools #(
     input  wire [POOL_W-1:0] set_pool,
     input  wire [SLOT_W-1:0] set_base,
     input  wire [3:0]        set_size,
+
+    input  wire              commit_en,
+    input  wire [POOL_W-1:0] commit_pool,
 
     input  wire              query_en,
     input  wire [POOL_W-1:0] query_pool,
@@ -64,11 +67,38 @@ module stl_csr_pools #(
     end
 
     // ------------------------------------------------------------------------
+    // Active ranges
+    // ------------------------------------------------------------------------
+    // A commit makes the shadow range active. The engine runs one command at
+    // a time, so the shadow range cannot change while the commit runs.
+    reg              active_set_reg  [0:N_POOLS-1];
+    reg [SLOT_W-1:0] active_base_reg [0:N_POOLS-1];
+    reg [3:0]        active_size_reg [0:N_POOLS-1];
+
+    always @(posedge clk) begin
+        if (rst) begin
+            for (p = 0; p < N_POOLS; p = p + 1) begin
+                active_set_reg[p] <= 1'b0;
+            end
+        end else if (commit_en) begin
+            active_set_reg[commit_pool] <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (commit_en) begin
+            active_base_reg[commit_pool] <= base_reg[commit_pool];
+            active_size_reg[commit_pool] <= size_reg[commit_pool];
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Overlap against every other pool
     // ------------------------------------------------------------------------
     // Aligned power-of-two ranges overlap exactly when one contains the
     // other, so the bits above the larger size must match.
-    reg [N_POOLS-1:0] hit_reg;
+    reg [N_POOLS-1:0] shadow_hit_reg;
+    reg [N_POOLS-1:0] active_hit_reg;
     wire [SLOT_W-1:0] query_mask = size_mask(query_size);
 
     genvar q;
@@ -78,9 +108,13 @@ module stl_csr_pools #(
 
             always @(posedge clk) begin
                 if (query_en) begin
-                    hit_reg[q] <= set_reg[q] && (query_pool != POOL_ID) &&
-                                  (((query_base ^ base_reg[q]) & ~(query_mask | mask_reg[q])) ==
-                                   {SLOT_W{1'b0}});
+                    shadow_hit_reg[q] <= set_reg[q] && (query_pool != POOL_ID) &&
+                                         (((query_base ^ base_reg[q]) & ~(query_mask | mask_reg[q])) ==
+                                          {SLOT_W{1'b0}});
+                    active_hit_reg[q] <= active_set_reg[q] && (query_pool != POOL_ID) &&
+                                         (((query_base ^ active_base_reg[q]) &
+                                           ~(query_mask | size_mask(active_size_reg[q]))) ==
+                                          {SLOT_W{1'b0}});
                 end
             end
         end
@@ -95,7 +129,7 @@ module stl_csr_pools #(
     end
 
     always @(posedge clk) begin
-        query_overlap <= |hit_reg;
+        query_overlap <= |{shadow_hit_reg, active_hit_reg};
     end
 
 endmodule

@@ -70,7 +70,7 @@ class Model:
                 return 2
             if size > self.slot_w or base % (1 << size) or base >= 1 << self.slot_w:
                 return 3
-            for other, rng in self.shadow.items():
+            for other, rng in list(self.shadow.items()) + list(self.active.items()):
                 if other != pool:
                     lo, hi = rng[0], rng[0] + (1 << rng[1])
                     if base < hi and lo < base + (1 << size):
@@ -97,7 +97,8 @@ class Model:
                 return 6
             if weight == 0:
                 return 7
-            if has_source and len(self.sources.get(source, [])) == 4:
+            others = [s for s in self.sources.get(source, []) if s != slot]
+            if has_source and len(others) == 4:
                 return 8
             state = self.admin.get(slot, ABSENT)
             if state == DOWN and self.has_ftab:
@@ -123,6 +124,9 @@ class Model:
             self.admin[slot] = UP
             self.slot_pool[slot] = pool
             self.down_done.pop(slot, None)
+            earlier = self.slot_source.pop(slot, None)
+            if earlier is not None:
+                self.sources[earlier].remove(slot)
             if (word >> 40) & 1:
                 source = (word >> 28) & 0xFFF
                 self.sources.setdefault(source, []).append(slot)
@@ -497,3 +501,78 @@ async def test_epoch_wrap(dut):
     expected = [n % 256 for n in range(1, 301)]
     assert epochs == expected, "commits must count epochs modulo 256"
     assert await bench.read(ERR_COUNT) == 0
+
+
+@cocotb.test()
+async def test_overlap_active(dut):
+    """A pool whose shadow range has moved still owns its active range."""
+    bench = Bench(dut)
+    await bench.reset()
+    while not (await bench.read(STATUS)) & 1:
+        pass
+    await bench.run(pool_set(4, 0, 4))
+    for slot in range(0, 16, 3):
+        await bench.run(member_add(slot, 4))
+    await bench.run(commit(4))
+    await bench.run(pool_set(4, 32, 4))
+    await bench.run_error(pool_set(5, 0, 4), 4)
+    await bench.run_error(pool_set(5, 8, 3), 4)
+    await bench.run_error(pool_set(5, 0, 5), 4)
+    await bench.run(pool_set(5, 16, 4), 0)
+
+    # Pool 4 moving back onto the active range of pool 5
+    await bench.run(commit(5))
+    await bench.run(pool_set(5, 64, 4))
+    await bench.run_error(pool_set(4, 16, 4), 4)
+
+    await bench.run(commit(4))
+    await bench.run(pool_set(5, 0, 4), 0)
+    await bench.run(member_add(3, 5))
+    await bench.run(commit(5))
+    bench.check_pool(4)
+    bench.check_pool(5)
+    assert bench.rx.inpool[3] == (1, 5) and bench.rx.inpool[0] == (1, 5)
+
+
+@cocotb.test()
+async def test_source_remap(dut):
+    """Slots that left their range keep their source until added again."""
+    bench = Bench(dut)
+    await bench.reset()
+    while not (await bench.read(STATUS)) & 1:
+        pass
+
+    def sources_match():
+        for source, slots in bench.model.sources.items():
+            assert bench.rx.sources.get(source, []) == sorted(slots), (source, bench.rx.sources.get(source))
+
+    await bench.run(pool_set(4, 0, 4))
+    for slot in range(4):
+        await bench.run(member_add(slot, 4, source=7))
+    await bench.run(member_add(5, 4, source=12))
+    await bench.run(commit(4))
+    await bench.run(pool_set(4, 32, 4))
+    await bench.run(commit(4))
+    bench.check_pool(4)
+    assert bench.rx.sources[7] == [0, 1, 2, 3]
+
+    # Added back to a full source, to other sources and to none
+    await bench.run(pool_set(5, 0, 4))
+    clocks = [await bench.run(member_add(0, 5, source=7), 0)]
+    assert bench.rx.sources[7] == [0, 1, 2, 3]
+    clocks.append(await bench.run(member_add(1, 5, source=9), 0))
+    clocks.append(await bench.run(member_add(2, 5), 0))
+    clocks.append(await bench.run(member_add(3, 5, source=6), 0))
+    clocks.append(await bench.run(member_add(5, 5, source=7), 0))
+    assert bench.rx.sources[7] == [0, 5] and bench.rx.sources[12] == []
+    assert bench.rx.sources[9] == [1] and bench.rx.sources[6] == [3]
+    await bench.run(member_add(4, 5, source=7), 0)
+    assert bench.rx.sources[7] == [0, 4, 5]
+    sources_match()
+    assert max(clocks) <= 32, clocks
+
+    await bench.run(member_down(1))
+    await bench.run(commit(5))
+    bench.check_pool(5)
+    assert bench.rx.sources[9] == []
+    sources_match()
