@@ -2,7 +2,6 @@
 // stl_ftab.v : two-choice flow table with stash and write merging
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_ftab #(
     parameter HAS_ECC = `STL_DEF_HAS_ECC,

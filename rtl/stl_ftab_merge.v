@@ -2,7 +2,6 @@
 // stl_ftab_merge.v : applies one table write to a bucket view
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_ftab_merge (
     input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]     in_data,

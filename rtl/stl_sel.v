@@ -2,7 +2,6 @@
 // stl_sel.v : decision, table writes, events and counts per lookup
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_sel #(
     // The sampler has already applied the tree and weight options

@@ -2,7 +2,6 @@
 // stl_sel_view.v : selector L15 stage, table view after merge
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_sel_view #(
     parameter SLOT_W = `STL_DEF_SLOT_W

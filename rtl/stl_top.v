@@ -211,8 +211,6 @@ module stl_top #(
     // ------------------------------------------------------------------------
     // Flow table to selector
     // ------------------------------------------------------------------------
-    // FTAB_SEL_WIRES_BEGIN
-`include "stl_ftab_fields.vh"
 
     wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       view_way_data;
     wire [`STL_LOC_WAYS-1:0]                  view_way_hit;
@@ -241,7 +239,6 @@ module stl_top #(
     wire [`STL_EV_W-1:0]                      wb_ecc_data;
     wire [3:0]                                wb_ecc_corr;
     // verilator lint_on UNUSEDSIGNAL
-    // FTAB_SEL_WIRES_END
 
     // ------------------------------------------------------------------------
     // Control and status registers
@@ -381,7 +378,6 @@ module stl_top #(
                 .ev_valid          (ftab_ev_valid),
                 .ev_data           (ftab_ev_data),
                 .ecc_corr_count    (ftab_ecc_corr_count),
-                // FTAB_SEL_FTAB_PORTS_BEGIN
                 .view_way_data     (view_way_data),
                 .view_way_hit      (view_way_hit),
                 .view_way_corr     (view_way_corr),
@@ -405,7 +401,6 @@ module stl_top #(
                 .wb_ecc_valid      (wb_ecc_valid),
                 .wb_ecc_data       (wb_ecc_data),
                 .wb_ecc_corr       (wb_ecc_corr),
-                // FTAB_SEL_FTAB_PORTS_END
                 .out_valid         (ftab_valid),
                 .out_ctx           (ftab_ctx),
                 .out_need_sel      (ftab_need_sel)
@@ -432,7 +427,6 @@ module stl_top #(
             assign p2c_in_ctx      = ing_ctx;
             assign p2c_in_need_sel = ing_valid && !ing_ctx[`STL_CTX_SCAN] &&
                                      ing_ctx[`STL_CTX_PVALID];
-            // FTAB_SEL_NO_FTAB_BEGIN
             assign view_way_data     = {(`STL_LOC_WAYS*`STL_ENT_W){1'b0}};
             assign view_way_hit      = {`STL_LOC_WAYS{1'b0}};
             assign view_way_corr     = {`STL_LOC_WAYS{1'b0}};
@@ -445,7 +439,6 @@ module stl_top #(
             assign view_stash        = {(`STL_STASH*`STL_ENT_W){1'b0}};
             assign view_inject_corr  = 1'b0;
             assign view_inject_lost  = 1'b0;
-            // FTAB_SEL_NO_FTAB_END
         end
     endgenerate
 
@@ -510,7 +503,6 @@ module stl_top #(
         .tick           (tick),
         .idle_timeout   (idle_timeout),
         .close_timeout  (close_timeout),
-        // FTAB_SEL_SEL_PORTS_BEGIN
         .view_way_data  (view_way_data),
         .view_way_hit   (view_way_hit),
         .view_way_corr  (view_way_corr),
@@ -534,7 +526,6 @@ module stl_top #(
         .wb_ecc_valid   (wb_ecc_valid),
         .wb_ecc_data    (wb_ecc_data),
         .wb_ecc_corr    (wb_ecc_corr),
-        // FTAB_SEL_SEL_PORTS_END
         .dec_valid      (dec_valid),
         .dec_data       (dec_data),
         .ev_valid       (sel_ev_valid),

@@ -2,7 +2,6 @@
 // stl_ftab_chk.sv : assertions of the flow table
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_ftab_chk #(
     parameter BKT_W = `STL_DEF_BKT_W

@@ -2,7 +2,6 @@
 // stl_hazard_chk.sv : ordering assertions of the flow table merge
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_hazard_chk #(
     parameter HAS_FTAB = `STL_DEF_HAS_FTAB,

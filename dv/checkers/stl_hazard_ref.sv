@@ -2,7 +2,6 @@
 // stl_hazard_ref.sv : sequential flow table reference for the hazard checks
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_hazard_ref #(
     parameter SLOT_W = `STL_DEF_SLOT_W,

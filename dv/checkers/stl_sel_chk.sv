@@ -2,7 +2,6 @@
 // stl_sel_chk.sv : assertions of the selector
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_sel_chk #(
     parameter HAS_FTAB = `STL_DEF_HAS_FTAB,

@@ -53,27 +53,26 @@ cover: smtbmc yices
 window_cover: smtbmc yices
 
 [script]
-dense: read_slang -D FORMAL -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window_cover: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window04: read_slang -D FORMAL -D HAZARD_GAP=4 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window05: read_slang -D FORMAL -D HAZARD_GAP=5 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window06: read_slang -D FORMAL -D HAZARD_GAP=6 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window07: read_slang -D FORMAL -D HAZARD_GAP=7 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window08: read_slang -D FORMAL -D HAZARD_GAP=8 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window09: read_slang -D FORMAL -D HAZARD_GAP=9 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window10: read_slang -D FORMAL -D HAZARD_GAP=10 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window11: read_slang -D FORMAL -D HAZARD_GAP=11 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window12: read_slang -D FORMAL -D HAZARD_GAP=12 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window13: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window14: read_slang -D FORMAL -D HAZARD_GAP=14 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window15: read_slang -D FORMAL -D HAZARD_GAP=15 -I . stl_defs.vh stl_ftab_fields.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+dense: read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window_cover: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window04: read_slang -D FORMAL -D HAZARD_GAP=4 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window05: read_slang -D FORMAL -D HAZARD_GAP=5 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window06: read_slang -D FORMAL -D HAZARD_GAP=6 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window07: read_slang -D FORMAL -D HAZARD_GAP=7 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window08: read_slang -D FORMAL -D HAZARD_GAP=8 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window09: read_slang -D FORMAL -D HAZARD_GAP=9 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window10: read_slang -D FORMAL -D HAZARD_GAP=10 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window11: read_slang -D FORMAL -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window12: read_slang -D FORMAL -D HAZARD_GAP=12 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window13: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window14: read_slang -D FORMAL -D HAZARD_GAP=14 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window15: read_slang -D FORMAL -D HAZARD_GAP=15 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 prep -top stl_hazard_formal
 memory_map
 opt -fast
 
 [files]
 ../../rtl/stl_defs.vh
-../../rtl/stl_ftab_fields.vh
 ../../rtl/stl_ram_1r1w.v
 ../../rtl/stl_secded_enc.v
 ../../rtl/stl_secded_dec.v

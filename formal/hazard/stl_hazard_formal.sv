@@ -2,7 +2,6 @@
 // stl_hazard_formal.sv : proof harness of the flow table merge
 // ============================================================================
 `include "stl_defs.vh"
-`include "stl_ftab_fields.vh"
 
 module stl_hazard_formal (
     input  wire                   clk,

@@ -43,7 +43,7 @@ def read_fields(path, prefix):
 
 
 CTX = read_fields(RTL / "stl_defs.vh", "STL_CTX_")
-ENT = read_fields(RTL / "stl_ftab_fields.vh", "STL_ENT_")
+ENT = read_fields(RTL / "stl_defs.vh", "STL_ENT_")
 ENT_W = ENT["W"][0]
 
 
