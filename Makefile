@@ -21,7 +21,7 @@ include formal/formal.mk
 all: ci
 
 help:
-	@echo "make ci        lint, test and elab, as CI runs them"
+	@echo "make ci        lint, elab, formal, mutants, coverage and test, as CI runs them"
 	@echo "make lint      Verilator and slang on every shipped build"
 	@echo "make test      cocotb tests of $(TEST_LIST) in the simulator"
 	@echo "make elab      synthesis reader checks on every shipped build"
@@ -32,7 +32,7 @@ help:
 	@echo "make formal    SymbiYosys proofs of the tree and the flow-table merge"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
-ci: lint test elab
+ci: lint elab formal mutants coverage test
 
 # ----------------------------------------------------------------------------
 # Lint
