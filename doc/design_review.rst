@@ -17,7 +17,8 @@ specification and the RTL.
 
 The findings are listed below with their severity, the fix, and the test or
 run that covers each. Test names are cocotb test functions of ``make test``
-unless another target is named.
+unless another target is named. The proofs of ``make formal`` are bounded, and
+their depths are given in the formal verification notes.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +38,8 @@ unless another target is named.
        merged. The early check covers every older undecided operation and
        every live record.
      - ``test_review.test_write_then_same_flow``,
-       ``test_review.test_age_delete_then_same_flow``
+       ``test_review.test_age_delete_then_same_flow``, ``make formal``
+       (hazard window04 to window15)
    * - R2
      - Two packets of a new flow one clock apart. The second merges while the
        first decides, misses the insert and inserts the flow again. Two new
@@ -47,7 +49,8 @@ unless another target is named.
        first selector stage, the decision of the one ahead as masks at the
        second.
      - ``test_corners.test_same_new_key``,
-       ``test_corners.test_buckets_and_stash_full``
+       ``test_corners.test_buckets_and_stash_full``, ``make formal``
+       (hazard bmc and its cover witnesses)
    * - R3
      - A tick advance, twelve refreshing hits and a six-way scan delete need
        eighteen records, more than the table held.
@@ -55,7 +58,9 @@ unless another target is named.
      - One record per operation, holding both bucket indices, one written
        entry and a mask of invalidated ways and stash entry.
      - ``test_review.test_refresh_burst_and_scan``,
-       ``test_review.test_refresh_burst_with_scan``
+       ``test_review.test_refresh_burst_with_scan``, and the checker
+       ``stl_hazard_chk`` (writes against a sequential reference) in every
+       top-level run
    * - R4
      - A pool of 64 slots with five members. Sampling slots instead of
        members reports an empty pool on about 44% of lookups.
@@ -86,7 +91,7 @@ unless another target is named.
      - Sibling reads issued two stages ahead of the compare, with forwarding
        of the node written one clock ahead.
      - ``test_corners.test_tree_paths_meet``,
-       ``test_review.test_root_convergence``
+       ``test_review.test_root_convergence``, ``make formal`` (ttree bmc)
    * - R8
      - Pending increments and telemetry mark 11% of clocks dirty in the power
        test.
