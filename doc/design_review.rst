@@ -18,7 +18,7 @@ specification and the RTL.
 The findings are listed below with their severity, the fix, and the test or
 run that covers each. Test names are cocotb test functions of ``make test``
 unless another target is named. The proofs of ``make formal`` are bounded, and
-their depths are given in the formal verification notes.
+their depths are given in Stilton-LB Formal Proofs, section 1.
 
 .. list-table::
    :header-rows: 1
