@@ -21,7 +21,7 @@ The environment (``dv/env``) drives AXI4-Lite with the cocotbext-axi
 their pause generators. A monitor samples every port at each clock edge and
 feeds the scoreboard in acceptance order: telemetry ahead of a lookup of the
 same edge, commands at the clock their CMD_HI write started, and each lookup
-once its decision has left. Commands are written by a helper that encodes them
+once its decision has left. Commands are written by a routine that encodes them
 as in the specification and waits on DONE_COUNT. Every test sets SCAN_INTVL and
 TICK_PERIOD to zero after the initialization sweep, so scan ops and tick moves
 happen only where a test asks for them.
