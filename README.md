@@ -15,25 +15,22 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 ## Block diagram
 
 ```
-                   s_axil (AXI4-Lite)
-                          |
-                    +-----------+   configuration bus (one write per clock)
-                    |  stl_csr  |-------------------------------------------+
-                    +-----------+                                           |
-                                                                            v
- s_lookup  +-------------+  L2  +----------+  L6  +----------+ L14 +----------+ L16 +---------+
----------->| stl_ingress |----->| stl_ftab |----->| stl_p2c  |---->| stl_sel  |---->| stl_out |--> m_decision
- 320 bits  | hash, desc  |      | 2x4 ways |      | sampler, |     | merge,   |     | queues, |--> m_event
-           +-------------+      | stash,   |      | ring     |     | rules,   |     | counters|
-                 ^              | SECDED   |      +----------+     | writes   |     +---------+
-                 | scan ops     +----------+        ^    ^         +----------+
-           +-----------+             ^   table writes and view  |      | pending increments
-           |  stl_age  |             +-----------------------------+      v
-           +-----------+                      candidate reads |  +----------+  tree updates  +-----------+
-                                                              +--| stl_load |--------------->| stl_ttree |
- s_tel     +-----------+   load, pending clear, stale marks      | 8 banks  |    pool roots  | roots in  |
----------->|  stl_tel  |------------------------------------------>| maps     |<---------------| flops     |
- 64 bits   +-----------+                                         +----------+                +-----------+
+ s_axil ----> stl_csr ---- configuration bus, one write per clock ----> every unit
+
+                L0-L2          L3-L6           L7-L14         L15-L16       L17-L18
+ s_lookup --> stl_ingress --> stl_ftab -----> stl_p2c -----> stl_sel ----> stl_out --> m_decision
+              hashes,         2 x 4 ways,     sampler,       merge,        queues,  --> m_event
+              descriptors     stash, SECDED   ring, root     rules         counters
+                   ^             ^    |                       |   |
+               stl_age           |    +---- table view ------>|   |
+               (scan ops)        +------- table writes -------+   |
+                                                                  | pending increments
+                                                                  v
+ s_tel ----> stl_tel ------ load, clears, stale marks ------> stl_load ---- tree updates ---> stl_ttree
+             EWMA, hysteresis,                                8 banks, maps,                winner tree,
+             stale sweep                                      dirty map, feeder             pool roots
+
+ stl_load serves the sampler's candidate reads and the member maps; stl_ttree serves the pool roots.
 ```
 
 ## Features
