@@ -30,7 +30,7 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
              EWMA, hysteresis,                                8 banks, maps,                winner tree,
              stale sweep                                      dirty map, feeder             pool roots
 
- stl_load serves the sampler's candidate reads and the member maps; stl_ttree serves the pool roots.
+ stl_load serves the sampler's candidate reads and the member maps. stl_ttree serves the pool roots.
 ```
 
 ## Features
