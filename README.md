@@ -68,9 +68,11 @@ make synth       # synthesis of the full-size default build and its timing
 make pnr         # layout of the layout build (not part of CI)
 ```
 
-CI runs `.ci/run`, which installs the Python packages and calls `make ci`. The
-tools, their versions and the step each one runs are listed in
-[tools/README.rst](tools/README.rst).
+CI runs `.ci/run`, which installs the Python packages and calls `make ci`. A
+full run took 32 minutes on 8 cores. A test-list line marked `known=KEY` is a
+known issue listed below: it still runs, and its failure is reported on a line
+of its own instead of in the failure count. The tools, their versions and the
+step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 ## Repository
 
@@ -113,6 +115,7 @@ no routed figures are given.
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant, and records 1,000 clocks old clear pending counts of newer selections. |
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
+| `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 | A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
