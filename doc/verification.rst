@@ -183,6 +183,9 @@ test_throughput                 both     50,000 lookups, a quarter new, one reco
 test_closed_loop                default  32 queues with rates up to 4:1, telemetry       balance
                                          1,000 clocks late, deepest queue within 2x the
                                          mean (3.1), least-loaded herding printed
+test_closed_loop_conn           default  the loop of 3.1 fed by connections, a quarter  balance
+                                         of lookups new, deepest queue within 2x the
+                                         mean (3.2), least-loaded and exact P2C printed
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
@@ -281,6 +284,66 @@ block stays 0.1 above the exact reference. An earlier version of the test
 load) measured 4.33. Without pending counts, least-loaded sends nearly every
 new flow of a record interval to one member while others run idle, so the
 queues keep growing through the run.
+
+3.2 Closed-loop balance with connections
+----------------------------------------
+
+The second balance test (``test_closed_loop_conn``) keeps the plant, the
+members, the delay and the policy of 3.1, and changes the traffic to
+connections as a DPU in front of an inference cluster sees them. A connection
+carries requests toward its member and the acknowledgements of the member's
+streamed responses. Its first packet is a new flow, which the block places,
+and every later packet is a lookup that hits and adds its own bytes to that
+member's queue. The plant follows each connection to the member that its first
+decision named and fails the test when a hit names another member. The figure
+and the target are those of 3.1, and the queueing delay ratio is printed as
+well.
+
+The traffic and loop settings are listed below with the reason for each.
+Settings not listed are those of 3.1.
+
+==================  ===============================  ==========================================
+Setting             Value                            Reason
+==================  ===============================  ==========================================
+lookups             one per clock                    the rated 575 M lookups/s, so every record
+                                                     is 1,000 lookups old when it arrives
+new flows           one in every group of four       the highest new-flow share of the traffic
+                    lookups, at a random place in    target, which places the most connections
+                    the group                        on each old record
+first packet        72 bytes (SYN)                   a connection opens with a minimum frame
+later packets       half 72 bytes, half uniform      acknowledgements of the streamed response
+                    from 72 to 1,518 bytes           in minimum frames, and request segments up
+                                                     to a full standard frame
+lifetime            exponential, mean 4,000 clocks   real connections last seconds, which no
+                                                     simulation reaches. Four delays keep a
+                                                     connection sending long after the record
+                                                     it was placed on, and the run still holds
+                                                     several lifetimes
+sender              each later packet comes from a   every open connection sends at the same
+                    connection drawn uniformly from  mean rate, so about 1,000 are open and a
+                    the open ones                    connection sends four packets on average
+offered load        90% of the total service rate    as 3.1, a cluster sized to keep its
+                                                     accelerators busy
+service rates       the rates of 3.1 scaled so that  the same 4:1 spread, matched to the bytes
+                    their sum is the offered bytes   that the traffic offers
+                    per clock over 0.9
+weights             round(64 x rate / fastest        proportional to service rate, and small
+                    rate), 16 to 64                  enough that a weighted key keeps its
+                                                     resolution at queues of a few KB
+TEL_SCALE           1 (2 bytes per load unit)        queues up to 131,070 bytes stay below
+                                                     saturation
+PEND_SHIFT          nearest power of two to the      a pending selection stands for one
+                    mean bytes of a connection in    connection, about 1,370 bytes, so 9
+                    load units
+warm-up             12,000 clocks, then 24,000       three lifetimes bring the number of open
+                    measured                         connections to its steady level
+==================  ===============================  ==========================================
+
+The least-loaded run uses the same traffic in a weighted least-loaded pool
+without pending counts, as in 3.1. The reference is weighted P2C with ``d =
+2`` in Python on the same arrivals, which places each new connection on exact
+current depths with no delay and then sends that connection's packets to the
+member it chose.
 
 4 Cover points
 ==============
