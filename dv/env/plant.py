@@ -2,10 +2,12 @@
 # plant.py : backend queues that close the balance loop
 # ============================================================================
 
+import heapq
 import random
 from collections import deque
 
 from model import fields as F
+from model.hashes import pack_lookup
 from model.stl_model import BANK_ORDERS
 
 BANKS = 8
@@ -38,9 +40,9 @@ class Plant:
         self.windows = 0
         self.top_share = 0.0
 
-    def arrive(self, index):
-        self.depth[index] += self.job
-        if self.clock >= self.warmup:
+    def arrive(self, index, size=None, new=True):
+        self.depth[index] += self.job if size is None else size
+        if new and self.clock >= self.warmup:
             self.window[index] += 1
 
     def step(self):
@@ -120,26 +122,154 @@ def connect(bench, plant, slots, sources):
     return on_cycle
 
 
+def connect_connections(bench, plant, slots, sources, traffic):
+    """Feed the plant with the packets of connections as the block places them."""
+    index = {slot: number for number, slot in enumerate(slots)}
+    outcomes = bench.scoreboard.outcomes
+    seen = len(outcomes)
+    state = {"matched": 0, "member": {}, "problems": []}
+
+    def on_cycle(cycle):
+        nonlocal seen
+        while seen < len(outcomes):
+            _, lookup, decision = outcomes[seen]
+            seen += 1
+            position = state["matched"]
+            if position >= len(traffic.packets):
+                state["problems"].append(f"decision {decision} after the last packet of the run")
+                continue
+            state["matched"] += 1
+            connection, size, new = traffic.packets[position]
+            if lookup != traffic.lookup(connection, new):
+                state["problems"].append(f"packet {position} was accepted out of order")
+            if decision.member not in index or decision.status not in (F.HIT, F.P2C, F.ROOT, F.FALLBACK):
+                state["problems"].append(f"packet {position} of connection {connection}: {decision}")
+                continue
+            placed = state["member"].get(connection)
+            if decision.status == F.HIT and placed != decision.member:
+                state["problems"].append(f"packet {position} hit member {decision.member}, "
+                                         f"connection {connection} was placed on {placed}")
+            state["member"][connection] = decision.member
+            plant.arrive(index[decision.member], size, new)
+        for number, depth in plant.step():
+            bench.send_telemetry(sources[number], depth)
+
+    bench.monitor.on_cycle.append(on_cycle)
+    return on_cycle, state
+
+
+# ----------------------------------------------------------------------------
+# Connection traffic
+# ----------------------------------------------------------------------------
+
+SYN_BYTES = 72
+MIN_FRAME = 72
+MAX_FRAME = 1518
+
+
+class Traffic:
+    """Packets of connections, one per clock, with one new connection in each group."""
+
+    def __init__(self, pool, clocks, lifetime, group, seed):
+        self.pool = pool
+        self.packets = []
+        rng = random.Random(seed)
+        live = []
+        place = {}
+        ends = []
+        count = 0
+
+        for start in range(0, clocks, group):
+            # The first connection opens at clock 0 so that no packet lacks one
+            new_at = start + rng.randrange(group) if start else 0
+            for clock in range(start, min(start + group, clocks)):
+                while ends and ends[0][0] <= clock:
+                    _, number = heapq.heappop(ends)
+                    last = live.pop()
+                    if last != number:
+                        live[place[number]] = last
+                        place[last] = place[number]
+                    del place[number]
+
+                if clock == new_at:
+                    number = count
+                    count += 1
+                    heapq.heappush(ends, (clock + rng.expovariate(1.0 / lifetime), number))
+                    place[number] = len(live)
+                    live.append(number)
+                    self.packets.append((number, SYN_BYTES, True))
+                    continue
+
+                # A packet after every connection ended goes to the newest one
+                number = rng.choice(live) if live else count - 1
+                if rng.random() < 0.5:
+                    size = MIN_FRAME
+                else:
+                    size = rng.randint(MIN_FRAME, MAX_FRAME)
+                self.packets.append((number, size, False))
+
+        self.connections = count
+
+    def lookup(self, connection, new):
+        flags = 0x2 if new else 0
+        return pack_lookup(self.pool, 0x0C000000 << 32 | self.pool << 24 | connection, 0x0A000007,
+                           10000 + (connection & 0x7FFF), 443, 6, flags)
+
+    def lookups(self):
+        return [self.lookup(connection, new) for connection, _, new in self.packets]
+
+    @property
+    def offered(self):
+        return sum(size for _, size, _ in self.packets) / len(self.packets)
+
+    @property
+    def connection_bytes(self):
+        return sum(size for _, size, _ in self.packets) / self.connections
+
+
 # ----------------------------------------------------------------------------
 # Reference with exact depths
 # ----------------------------------------------------------------------------
 
-def exact_p2c(plant, weights, clocks, seed):
-    """Weighted P2C, d = 2, that sees every depth at once and has no pending count.
-
-    Candidates come from two banks in a row of the bank order table, as in the
-    block, so only the knowledge of the queues differs.
-    """
-    rng = random.Random(seed)
+def exact_choice(plant, weights, rng):
+    """Candidates come from two banks in a row of the bank order table, as in the block."""
     per_bank = plant.members // BANKS
+    order = BANK_ORDERS[rng.randrange(len(BANK_ORDERS))]
+    best = None
+    for bank in order[:2]:
+        index = bank + BANKS * rng.randrange(per_bank)
+        key = (plant.depth[index] / weights[index], index)
+        if best is None or key < best:
+            best = key
+    return best[1]
+
+
+def exact_p2c(plant, weights, clocks, seed):
+    """Weighted P2C, d = 2, that sees every depth at once and has no pending count."""
+    rng = random.Random(seed)
     for _ in range(clocks):
-        order = BANK_ORDERS[rng.randrange(len(BANK_ORDERS))]
-        best = None
-        for bank in order[:2]:
-            index = bank + BANKS * rng.randrange(per_bank)
-            key = (plant.depth[index] / weights[index], index)
-            if best is None or key < best:
-                best = key
-        plant.arrive(best[1])
+        plant.arrive(exact_choice(plant, weights, rng))
         plant.step()
     return plant
+
+
+def replay(plant, traffic, choose):
+    member = {}
+    for connection, size, new in traffic.packets:
+        if new:
+            member[connection] = choose()
+        plant.arrive(member[connection], size, new)
+        plant.step()
+    return plant
+
+
+def exact_p2c_connections(plant, weights, traffic, seed):
+    rng = random.Random(seed)
+    return replay(plant, traffic, lambda: exact_choice(plant, weights, rng))
+
+
+def random_connections(plant, traffic, seed):
+    """Placement in proportion to service rate, with no knowledge of the queues."""
+    rng = random.Random(seed)
+    members = range(plant.members)
+    return replay(plant, traffic, lambda: rng.choices(members, weights=plant.rates)[0])
