@@ -99,7 +99,7 @@ async def test_closed_loop(dut):
     # P2C that sees exact depths at once, printed only
     exact = exact_p2c(new_plant(rates), weights, WARMUP + MEASURE, RATE_SEED)
 
-    log.info("%-40s %8s %8s %9s %9s", "time-averaged deepest / mean", "bytes", "clocks", "top share", "mean")
+    log.info("%-40s %8s %8s %9s %9s", "time-averaged deepest / mean", "bytes", "delay", "top share", "mean")
     report(log, "weighted P2C d=2", balanced)
     if herded is not None:
         report(log, "least-loaded, no pending count", herded)
