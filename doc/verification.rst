@@ -183,9 +183,10 @@ test_throughput                 both     50,000 lookups, a quarter new, one reco
 test_closed_loop                default  32 queues with rates up to 4:1, telemetry       balance
                                          1,000 clocks late, deepest queue within 2x the
                                          mean (3.1), least-loaded herding printed
-test_closed_loop_conn           default  the loop of 3.1 fed by connections, a quarter  balance
-                                         of lookups new, deepest queue within 2x the
-                                         mean (3.2), least-loaded and exact P2C printed
+test_closed_loop_conn           default  the loop of 3.1 fed by connections, one new     balance
+                                         flow in four lookups, deepest queue within 2x
+                                         the mean (3.2), least-loaded and references
+                                         printed
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
@@ -256,9 +257,9 @@ differs from the committed settings only in PEND_SHIFT 10, so that a pending
 selection counts about two flows.
 
 ==================================  =====  ======  =========  ===========
-Run                                 Bytes  Clocks  Top share  Mean depth
+Run                                 Bytes  Delay   Top share  Mean depth
 ==================================  =====  ======  =========  ===========
-weighted P2C, PEND_SHIFT 9          2.52   3.41    12.6%      22,076 B
+weighted P2C, PEND_SHIFT 9          2.52   3.39    12.5%      22,216 B
 weighted P2C, PEND_SHIFT 10         2.47   3.46    12.6%      23,880 B
 least-loaded, no pending count      5.45   11.50   99.9%      1,638,604 B
 P2C on exact depths (reference)     2.42   2.71    9.9%       5,456 B
@@ -343,7 +344,33 @@ The least-loaded run uses the same traffic in a weighted least-loaded pool
 without pending counts, as in 3.1. The reference is weighted P2C with ``d =
 2`` in Python on the same arrivals, which places each new connection on exact
 current depths with no delay and then sends that connection's packets to the
-member it chose.
+member it chose. A second reference places each new connection on a member
+drawn in proportion to its service rate, with no knowledge of the queues.
+
+The traffic has 9,000 connections in each run, 1,355 bytes per connection on
+average and 338.9 bytes per clock offered, so the service rates run from 4.8
+to 19.1 bytes per clock and PEND_SHIFT is 9. The figures measured in the
+simulator are listed below.
+
+==================================  =====  =====  =========  ==========
+Run                                 Bytes  Delay  Top share  Mean depth
+==================================  =====  =====  =========  ==========
+weighted P2C                        3.97   3.96   23.8%      4,742 B
+least-loaded, no pending count      7.79   14.41  99.9%      185,876 B
+P2C on exact depths (reference)     3.68   4.79   22.3%      3,499 B
+random by service rate (reference)  6.29   7.24   22.0%      8,293 B
+==================================  =====  =====  =========  ==========
+
+The target is missed, and the exact reference misses it as well. A
+connection's packets reach its member through the whole lifetime, long after
+the placement, and about 31 connections share a member. Each queue therefore
+rises and falls with the packets of connections it already holds, and at 90%
+load this keeps the deepest of 32 queues well above twice the mean even with
+exact depths. A policy can only steer the next connections. The block stays 0.29
+above the exact reference and far below random placement, so the late
+records and the pending counts still steer. Least-loaded without pending
+counts sends nearly every new connection of a record interval to one member,
+and its queues grow through the run.
 
 4 Cover points
 ==============
@@ -401,6 +428,8 @@ test_throughput             minimal  1       0
 test_visibility             default  3       0
 test_visibility             minimal  3       0
 test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
+                                                     decision outside the possible winners
+test_closed_loop_conn       default  0       1       deepest queue 3.97 x the mean (3.2), no
                                                      decision outside the possible winners
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.6%, table 4.9%
 ==========================  =======  ======  ======  ============================================
