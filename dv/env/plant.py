@@ -228,7 +228,7 @@ class Traffic:
 
 
 # ----------------------------------------------------------------------------
-# Reference with exact depths
+# References outside the block
 # ----------------------------------------------------------------------------
 
 def exact_choice(plant, weights, rng):
