@@ -294,7 +294,8 @@ SNAPSHOT        6       -          none
 POOL_SET writes the shadow descriptor of a pool. MEMBER_ADD, MEMBER_DRAIN and
 MEMBER_DOWN edit the shadow state of one slot. Shadow changes take effect for
 lookups only at the pool's next EPOCH_COMMIT. MEMBER_ADD also clears the
-slot's load, pending count and EWMA and stamps its report time, at once. The telemetry source mapping of
+slot's load, both generations of its pending count (7.2) and its EWMA, and
+stamps its report time, at once. The telemetry source mapping of
 MEMBER_ADD and its removal by MEMBER_DOWN take effect when the command ends,
 whatever the epoch. In an unweighted pool the weight is kept but not used.
 
@@ -437,7 +438,8 @@ Rules 3 and 4 report EMPTY instead, with no member, no table change and no
 pending change, when the pool's up count in the lookup's epoch is zero. The
 first EMPTY decision of a pool after a decision of that pool with a member, or
 after reset, sends one POOL_EMPTY event. Every selection (rules 3 and 4 with a
-member) raises the chosen member's pending count by one. In the build without
+member) raises the young generation of the chosen member's pending count by
+one (7.2). In the build without
 the flow table every lookup takes rule 1 or rule 4 without the insert.
 
 6.4 Flow table
@@ -515,10 +517,11 @@ insert found through a newer epoch            the member is checked under the re
                                               lookup's own epoch (rule 2 or 3)
 EPOCH_COMMIT and lookups in flight            each lookup uses the epoch of its acceptance
 two selections of one slot                    both raise pending, in decision order
-selection and telemetry record of one slot    the record clears the selections of lookups
-                                              accepted before it, and a selection by a
-                                              lookup accepted in the same clock or later
-                                              counts after the clear
+selection and telemetry record of one slot    a selection by a lookup accepted before the
+                                              record is moved to the old generation by
+                                              the record, and one accepted in the same
+                                              clock or later counts in the new young
+                                              generation (7.2)
 telemetry record and configuration write of   applied in arrival order
 one slot
 candidate reads of one lookup                 never meet (one bank each)
@@ -604,7 +607,53 @@ Because list order is not visible, a model predicts the candidate banks
 exactly and the candidate within a bank only as one of the bank's up members.
 A pool whose members all sit in one bank is sampled exactly.
 
-7.2 Keys and classes
+7.2 Pending count
+-----------------
+
+The pending count of a slot holds the new flows it was given that its
+telemetry may not show yet. It is kept as two generations. The young
+generation counts the selections of the slot since its last accepted record,
+and the old generation holds the count that was young when that record was
+accepted. Each generation is eight bits and saturates at 255. Where a key
+uses ``pend``, it is ``min(255, young + old)``.
+
+The generations change only as listed below.
+
+==================================  ========================  ==========
+Event                               young                     old
+==================================  ========================  ==========
+selection of the slot (6.3)         ``min(255, young + 1)``   unchanged
+accepted record of the slot (8.1)   0                         young
+MEMBER_ADD of the slot (5.2)        0                         0
+reset                               0                         0
+==================================  ========================  ==========
+
+Selections and records are ordered by the acceptance edges of their lookups
+and records. A selection by a lookup accepted at the same edge as a record,
+or later, is counted in the young generation that the record opens. A
+selection by a lookup accepted earlier is in the generation that the record
+moves to old. A record therefore removes only the selections made before the previous
+accepted record of the slot. It follows that ``pend`` equals the number of
+selections of the slot by lookups accepted at or after its second most recent
+accepted record, saturated at 255, where a MEMBER_ADD or a reset counts as two
+records at once. With fewer than two records since then, every selection
+since then counts.
+
+Two records of one slot in quick succession each retire a generation. With
+records accepted at edges ``t1`` and ``t2``, and none between, ``old`` holds
+the selections of lookups accepted from ``t1`` to ``t2 - 1`` and ``young``
+those from ``t2`` on. Every earlier selection is gone. Because the telemetry
+port accepts at most one record every four clocks, ``t2`` is at least
+``t1 + 4``.
+
+A record changes the generations of every slot it is applied to, whatever the
+slot's state. A record of a stale slot retires a generation like any other,
+clears the stale mark and re-seeds the EWMA (8.1), so the ring decisions that
+the slot took while it was stale stay in ``old`` until its next record. A
+record dropped as old or unmapped changes no generation. MEMBER_DRAIN,
+MEMBER_DOWN and EPOCH_COMMIT leave both generations as they are.
+
+7.3 Keys and classes
 --------------------
 
 Candidates and tree nodes are compared as ``{class, key, slot}``, and the
@@ -618,8 +667,9 @@ Class  Meaning
 2      draining, down, absent or outside any pool
 =====  ==========================================
 
-``load`` is the slot's published load and ``pend`` its pending count. The keys
-are listed below, each saturated to 16 bits before weighting.
+``load`` is the slot's published load and ``pend`` the saturated sum of its
+two pending generations (7.2). The keys are listed below, each saturated to
+16 bits before weighting. The tree key shifts the sum, not each generation.
 
 =======================  ==============================================
 Key                      Value
@@ -630,16 +680,19 @@ tree, P2C pool           load
 =======================  ==============================================
 
 In a weighted pool a key ``k`` becomes ``(k x R[w]) >> 16``, where ``w`` is the
-slot's weight in the epoch and ``R[w] = floor(65536 / w)``. The pending count
-is eight bits and saturates at 255. Every selection raises it, and every
-accepted telemetry record of the slot clears it.
+slot's weight in the epoch and ``R[w] = floor(65536 / w)``.
 
-7.3 Tree
+7.4 Tree
 --------
 
 Each pool of size ``2^k`` at base ``b`` is one subtree, and its root holds the
 lowest ``{class, key, slot}`` over slots ``b`` to ``b + 2^k - 1`` under the
 pool's active epoch.
+
+A slot is queued for a tree update by every accepted record of the slot, by
+every command that writes its state, and by a selection only when the
+selection changes ``pend >> TPEND_SHIFT``. A slot that is queued again
+before its update has been sent is updated once.
 
 8 Telemetry
 ===========
@@ -665,8 +718,8 @@ slot in turn:
    limit are also taken from the active descriptor.
 3. The published load becomes ``ewma >> 8`` when it was re-seeded in step 2,
    or when ``|(ewma >> 8) - load|`` is at least ``2^hyst``, and otherwise stays.
-4. The slot's pending count and stale mark are cleared, and its report time is
-   stamped.
+4. The slot's pending generations are retired (7.2), its stale mark is
+   cleared, and its report time is stamped.
 
 ``s_tel_tready`` is low during reset and initialization. The port accepts at
 most one record every four clocks, whatever its fan-out, and sustains that
@@ -697,8 +750,9 @@ Change                          Seen
 ==============================  =======================================================
 selection at acceptance edge n  by the sampler of lookups accepted at n + 12 or later,
                                 and never of lookups accepted at n or earlier
-telemetry record accepted at t  load and pending of each mapped slot by the sampler of
-                                lookups accepted at t + 40 or later
+telemetry record accepted at t  load and retired pending generation of each mapped
+                                slot by the sampler of lookups accepted at t + 40 or
+                                later
 stale mark                      set at a sweep visit, seen by the sampler 8 clocks
                                 later
 EPOCH_COMMIT                    see 5.5
@@ -777,7 +831,7 @@ takes at most 2^max(BKT_W, SLOT_W) + 64 clocks. STATUS.INIT_DONE is zero during
 the sweep, ``s_lookup_tready`` and ``s_tel_tready`` stay low, and queued
 commands wait. The AXI4-Lite port is served from the first clock after
 ``rst`` falls. After the sweep no pool is active, every slot is absent with
-load and pending zero, the table and stash are empty, and every register holds
+load and both pending generations zero, the table and stash are empty, and every register holds
 its reset value. A reset in mid-traffic drops every lookup, record, command
 and event in flight, and the host must configure the block again.
 
