@@ -171,7 +171,7 @@ class SlotDynamics:
         self.load_cycles = [-INFINITY]
         self.load_values = [(0, 0)]
         self.select_cycles = []
-        self.clear_cycles = [-INFINITY]
+        self.clear_cycles = [-INFINITY, -INFINITY]
         self.stamps = []
         self.ewma = 0
         self.seeded = False
@@ -183,15 +183,20 @@ class SlotDynamics:
 
     @property
     def pend(self):
-        start = bisect.bisect_left(self.select_cycles, self.clear_cycles[-1])
+        start = bisect.bisect_left(self.select_cycles, self.clear_cycles[-2])
         return min(255, len(self.select_cycles) - start)
 
     def set_load(self, cycle, low, high):
         self.load_cycles.append(cycle)
         self.load_values.append((low, high))
 
-    def clear_pend(self, cycle):
+    # A record retires one generation. A slot reset clears both, so it is
+    # entered as two records and the sum restarts at its cycle.
+    def retire_pend(self, cycle):
         self.clear_cycles.append(cycle)
+
+    def reset_pend(self, cycle):
+        self.clear_cycles.extend((cycle, cycle))
 
     def load_range(self, cycle, window, future=()):
         first = bisect.bisect_right(self.load_cycles, cycle - window) - 1
@@ -199,20 +204,23 @@ class SlotDynamics:
         values = self.load_values[first:max(last, first + 1)] + list(future)
         return min(low for low, _ in values), max(high for _, high in values)
 
-    def pend_range(self, cycle, select_window, clear_window, future_clear=False):
-        """Lowest and highest pending count a reader at this cycle may see.
+    def pend_range(self, cycle, select_window, clear_window, future_clears=0):
+        """Lowest and highest pending sum a reader at this cycle may see.
 
-        Clears after cycle - clear_window and selections after cycle -
-        select_window may each be applied or not, in any combination. A
-        selection in the clock of a clear counts after it.
+        The sum counts the selections from the second latest applied retire
+        on. Retires after cycle - clear_window and selections after cycle -
+        select_window may each be applied or not, in any combination, and
+        future_clears more retires may be applied. A selection in the clock
+        of a retire counts after it.
         """
-        sure_clear = self.clear_cycles[bisect.bisect_right(self.clear_cycles, cycle - clear_window) - 1]
+        sure_count = bisect.bisect_right(self.clear_cycles, cycle - clear_window)
         last = bisect.bisect_left(self.select_cycles, cycle)
-        high = last - bisect.bisect_left(self.select_cycles, sure_clear)
-        if future_clear:
+        high = last - bisect.bisect_left(self.select_cycles, self.clear_cycles[sure_count - 2])
+        if future_clears >= 2:
             return 0, min(255, high)
+        start = self.clear_cycles[-1] if future_clears else self.clear_cycles[-2]
         sure = bisect.bisect_right(self.select_cycles, cycle - select_window)
-        low = max(0, sure - bisect.bisect_left(self.select_cycles, self.clear_cycles[-1]))
+        low = max(0, sure - bisect.bisect_left(self.select_cycles, start))
         return min(255, low), min(255, high)
 
 
@@ -452,7 +460,7 @@ class StlModel:
         dynamics.stamps.append((cycle, None))
         if dynamics.load != (0, 0):
             dynamics.set_load(cycle, 0, 0)
-        dynamics.clear_pend(cycle)
+        dynamics.reset_pend(cycle)
         self.tel_version += 1
         if (command >> 40) & 1:
             source = (command >> 28) & 0xFFF
@@ -588,7 +596,7 @@ class StlModel:
             dynamics.ewma, dynamics.seeded, dynamics.ewma_known, load = self.tel_step(slot, state, sample, cycle)
             if load != dynamics.load:
                 dynamics.set_load(cycle, *load)
-            dynamics.clear_pend(cycle)
+            dynamics.retire_pend(cycle)
             dynamics.stamps.append((cycle, cycle))
         return "accepted"
 
@@ -666,7 +674,7 @@ class StlModel:
         dynamics = self.slot_dynamics(slot)
         future = self.future_effects().get(slot, [])
         load_low, load_high = dynamics.load_range(cycle, TEL_VISIBLE, future)
-        pend_low, pend_high = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, bool(future))
+        pend_low, pend_high = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, len(future))
         shift = self.regs[F.REG_PEND_SHIFT]
         weighted = epoch.desc.weighted and self.build.has_weight
         weight = epoch.weight.get(slot, 1)
@@ -679,7 +687,7 @@ class StlModel:
         window = self.tree_window
         future = self.future_effects().get(slot, [])
         load_low, load_high = dynamics.load_range(cycle, window, future)
-        pend_low, pend_high = dynamics.pend_range(cycle, window, window, bool(future))
+        pend_low, pend_high = dynamics.pend_range(cycle, window, window, len(future))
         shift = self.regs[F.REG_TPEND_SHIFT]
         lows = []
         highs = []
@@ -984,7 +992,7 @@ class StlModel:
         for slot in sorted(slots):
             dynamics = self.slot_dynamics(slot)
             load = dynamics.load_range(cycle, TEL_VISIBLE, future.get(slot, []))
-            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, slot in future)
+            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, len(future.get(slot, [])))
             recent = [number - cycle for number in dynamics.select_cycles[-40:] if number > cycle - 64]
             parts.append(f"slot {slot} w{epoch.weight.get(slot, 1)} load {load} pend {pend} "
                          f"clears {[number - cycle for number in dynamics.clear_cycles[-2:]]} "

@@ -153,3 +153,63 @@ def test_ewma_and_hysteresis():
     assert model.slot_dynamics(2).ewma == (1005 << 8) + ((1100 << 8) - (1005 << 8)) // 4
     assert model.telemetry(F.pack_telemetry(7, 3, 1100), 400) == "old"
     assert model.telemetry(F.pack_telemetry(8, 3, 1100), 400) == "unmapped"
+
+
+# ----------------------------------------------------------------------------
+# Pending generations
+# ----------------------------------------------------------------------------
+
+def test_pending_generations():
+    model = StlModel(Build())
+    model.command(F.cmd_pool_set(1, 0, 3), 0)
+    model.command(F.cmd_member_add(2, 1, source=7), 0)
+    model.command(F.cmd_epoch_commit(1), 0)
+    dynamics = model.slot_dynamics(2)
+
+    for cycle in (10, 11):
+        model.raise_pending(2, cycle)
+    assert dynamics.pend == 2
+
+    # First record moves both selections to old
+    model.telemetry(F.pack_telemetry(7, 1, 0), 20)
+    assert dynamics.pend == 2
+
+    # Same-clock selection lands in the new young generation
+    for cycle in (20, 25):
+        model.raise_pending(2, cycle)
+    assert dynamics.pend == 4
+
+    model.telemetry(F.pack_telemetry(7, 2, 0), 30)
+    assert dynamics.pend == 2
+    model.telemetry(F.pack_telemetry(7, 3, 0), 34)
+    assert dynamics.pend == 0
+    model.raise_pending(2, 40)
+    assert dynamics.pend == 1
+
+    # Windows of 12 and 40 clocks around the last records
+    assert dynamics.pend_range(45, 12, 40) == (0, 5)
+    assert dynamics.pend_range(60, 12, 40) == (1, 5)
+    assert dynamics.pend_range(60, 12, 40, 1) == (1, 5)
+    assert dynamics.pend_range(60, 12, 40, 2) == (0, 5)
+    assert dynamics.pend_range(200, 12, 40) == (1, 1)
+
+    # Old record dropped, no retire
+    assert model.telemetry(F.pack_telemetry(7, 3, 0), 100) == "old"
+    assert dynamics.pend == 1
+
+
+def test_pending_sum_saturates():
+    model = StlModel(Build())
+    model.command(F.cmd_pool_set(1, 0, 3), 0)
+    model.command(F.cmd_member_add(2, 1, source=7), 0)
+    model.command(F.cmd_epoch_commit(1), 0)
+    dynamics = model.slot_dynamics(2)
+
+    for cycle in range(10, 210):
+        model.raise_pending(2, cycle)
+    model.telemetry(F.pack_telemetry(7, 1, 0), 300)
+    for cycle in range(300, 400):
+        model.raise_pending(2, cycle)
+    assert dynamics.pend == 255
+    model.telemetry(F.pack_telemetry(7, 2, 0), 500)
+    assert dynamics.pend == 100
