@@ -9,8 +9,14 @@ Before design work the unit plan was taken through concrete cases with only
 the requirements beside it: operations meeting on one state, full queues,
 errors and resets in mid-operation, and a recount of its budgets. Findings R1
 to R8 come from that pass, and R9 to R14 from a second pass over the plan.
-Every finding below held for the plan, and its fix is part of the interface
+Each of R1 to R14 held for the plan, and its fix is part of the interface
 specification and the RTL.
+
+The two-generation pending count was reviewed in the same way before its RTL,
+against the requirements, the specification and the model. R15 to R22 hold
+its cases, and those where the rule holds are rated none. Their fixes are
+proposed and not yet part of the specification. Section numbers in these rows
+refer to Stilton-LB Interface Specification.
 
 2 Findings
 ==========
@@ -147,3 +153,115 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        in a shared bucket, a scan op covering the entry), never behind plain
        hits.
      - ``test_review.test_busy_flows_sampler``
+   * - R15
+     - A record of slot S is accepted at edge t, and lookups accepted at
+       t - 1, t and t + 1 select S. The rule puts t - 1 in the old generation
+       and t and t + 1 in the new young one, so all three count until the
+       next record, which drops only t - 1. Sections 6.6 and 7.2 and the
+       model agree.
+     - none
+     - None needed. The retire must follow acceptance edges even where a
+       selection's increment reaches the slot after the record's retire.
+     - ``test_visibility.test_pending_generations`` (to be written), with a
+       second record 4 to 44 clocks after the first and a probe 60 clocks
+       after it
+   * - R16
+     - The record sweep expects a selection accepted before the record to be
+       cleared (probe to FIRST), and its rest step sends one record per
+       member. Under the rule a selection at distance -1 stays in the old
+       generation and the model gives pend 1, so the probe must go to SECOND,
+       and the previous trial's selection and probe are still pending when
+       the next trial starts. The test plan (sections 1, 3.1 and 6) and the
+       known-issue reason in the README still describe a single clear.
+     - medium
+     - Take the expected member from the model, rest with two records per
+       member, and restate the pending bounds and readings of the test plan
+       for two generations.
+     - ``test_visibility.test_pending_around_record`` (to be rewritten)
+   * - R17
+     - Records of S at t and t + 4 with no selection between, then one
+       selection. The rule gives pend 1. The R11 fix keeps one retire flag
+       that the next increment consumes, so the second record is lost, the
+       selections before t move to old and pend shows them too (4 where the
+       model gives 1 for three earlier selections).
+     - high
+     - The flag becomes a retire count of 0, 1 or 2 (saturating). Every read
+       of pend (sampler, tree update and the dirty compare) applies it as
+       young + old, young or zero.
+     - ``test_visibility.test_pending_generations`` (to be written), with
+       two records 4 clocks apart and no selection between
+   * - R18
+     - A member takes 5% of one new flow per clock, telemetry is 1,000
+       clocks late, and its records come every P clocks. Just after a
+       record, the flows that its depth cannot show exceed pend by 39 at
+       P = 256 and by 49 at P = 64, about what a single clear lost. Two
+       records 4 clocks apart keep only 4 clocks of selections. At P = 4096
+       pend holds 151 flows that the depth already shows, and at PEND_SHIFT
+       9 a pend of 128 saturates the sampler key. Only near P = 1024 (the
+       balance test) does the rule match, so a report that predates a
+       selection can clear it when P is below the delay.
+     - medium
+     - Add a telemetry delay register. A record moves young to old only
+       when the slot's last such move is at least that delay before it, and
+       otherwise changes neither generation. At zero the rule is as now.
+       With P below the delay, pend then covers between one delay and two
+       delays plus P of selections and never drops one that the depth
+       cannot show. One stamp per slot is needed, in the 64-clock units of
+       the report time.
+     - ``test_closed_loop.test_closed_loop`` with a report period of 256
+       clocks as a second run (to be written)
+   * - R19
+     - In the minimal build a slot never retires. MEMBER_DOWN 5 and then
+       MEMBER_ADD 5 with no commit between clears both generations and the
+       load while slot 5 is still up in the active epoch and taking
+       selections. Section 6.6 has no row for MEMBER_ADD against a selection
+       and section 9.1 no bound for its clear, so which selections in flight
+       survive is not specified.
+     - low
+     - Refuse MEMBER_ADD with EXISTS when the slot is up or draining in the
+       active state as well as in the shadow state. With the flow table the
+       case cannot arise, because RETIRING covers it and OVERLAP keeps the
+       slot out of other pools.
+     - ``test_commands.test_readd_without_commit`` (to be written, minimal
+       build)
+   * - R20
+     - A P2C pool of eight members (one per bank, d = 2, unweighted,
+       PEND_SHIFT 8) is wholly stale at one new flow per clock. Ring
+       decisions saturate each young generation at 255 within about 2,040
+       clocks. Each first record after the silence moves 255 to old, so the
+       sampler key reaches 65535 for any load of 255 or more. For a whole
+       report period every pair ties and the lower slot wins whatever its
+       depth. The base slot wins in 8 of the 32 bank orders (25% of new
+       flows against 12.5%) and the highest slot wins none. In a weighted
+       pool the heaviest member wins.
+     - medium
+     - A record that re-seeds the EWMA of a stale slot clears both
+       generations, as MEMBER_ADD does. The re-seeded depth already shows
+       all but the last delay of ring decisions, and the lost part equals
+       what a single clear lost.
+     - ``test_telemetry.test_stale_recovery_pending`` (to be written)
+   * - R21
+     - Power test with 95% hits and one record per 64 clocks at fan-out 4.
+       Records queue four slot updates every 64 clocks (6.25%). A record leaves pend
+       at the last period's count, so the next selection can cross a
+       multiple of 4 at once. The worst pattern (3 and 1 selections per
+       period in turn) crosses on half the selections, 2.5% of clocks, for
+       at most 8.75% against 10% (7.5% with a single clear). The tree key
+       shifts the saturated sum, and every record queues the slot, so the
+       root stays exact.
+     - none
+     - None needed. Section 7.4 does not exempt P2C pools, whose tree key
+       has no pending term. Queuing their selections stays within the same
+       bound, but the text should read "a selection in a least-loaded pool".
+     - ``test_power.test_power``
+   * - R22
+     - Each generation saturates at 255 and the sum is clamped to 255, so
+       pend equals the true count clamped to 255 even when one generation
+       has saturated (a 9-bit add and a clamp). Reset and the
+       initialization sweep clear both, and both ready outputs stay low
+       until the sweep ends, so no selection or record meets them.
+     - none
+     - None needed.
+     - ``test_model.test_pending_sum_saturates`` (model only),
+       ``test_counters.test_reset_mid_traffic``, and a 300-selection burst
+       in ``test_visibility.test_pending_generations`` (to be written)
