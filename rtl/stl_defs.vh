@@ -383,4 +383,9 @@
 `define STL_DEC_FIFO_DEPTH  32
 `define STL_EV_FIFO_DEPTH   32
 
+// ----------------------------------------------------------------------------
+// Pending count row, two generations {C1, C0}
+// ----------------------------------------------------------------------------
+`define STL_PEND_ROW_W      16
+
 `endif

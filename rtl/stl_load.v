@@ -145,7 +145,7 @@ module stl_load #(
     // Telemetry writes
     // ========================================================================
 
-    // Writes are never held back, because the pending clears below count
+    // Writes are never held back, because the pending retires below count
     // on their timing. A slot reset zeroes the load through a flag instead
     // of the load rows.
     assign tel_wr_ready = init_done_reg;
@@ -154,28 +154,32 @@ module stl_load #(
     wire                   tel_clear    = tel_accept && (tel_wr_kind == `STL_TW_ACCEPT);
     wire                   tel_stale    = tel_accept && (tel_wr_kind == `STL_TW_STALE);
     wire                   tel_load_wr  = tel_clear && tel_wr_load_en;
+    wire                   tel_reseed   = tel_clear && stale_map[tel_wr_slot];
     wire [`STL_BANK_W-1:0] tel_bank     = tel_wr_slot[`STL_BANK_W-1:0];
     wire [ROW_W-1:0]       tel_row      = tel_wr_slot[SLOT_W-1:`STL_BANK_W];
 
     // ========================================================================
-    // Pending clears of records
+    // Pending retires of records
     // ========================================================================
     // The telemetry unit takes a record at most every four clocks and sends
     // the writes of its mapped slots in the clocks 9 to 12 after acceptance,
-    // first entry first. The clears of one record are gathered and applied
+    // first entry first. The retires of one record are gathered and applied
     // together 12 clocks after acceptance (16 with the flow table), in the
     // clock in which the increments of lookups accepted with the record
-    // arrive. Such an increment counts after the clear, an earlier one is
-    // cleared, which keeps the count in acceptance order.
+    // arrive. Such an increment counts in the young generation that the
+    // retire opens, which keeps the count in acceptance order. A record of a
+    // stale slot carries a reseed bit and clears both generations.
     reg                    window_active_reg;
     reg  [1:0]             window_pos_reg;
     reg  [2:0]             gather_valid_reg;
     reg  [3*SLOT_W-1:0]    gather_slot_reg;
+    reg  [2:0]             gather_reseed_reg;
 
-    wire [1:0]             window_pos    = window_active_reg ? window_pos_reg : 2'd0;
-    wire                   window_last   = window_active_reg && (window_pos_reg == 2'd3);
-    wire [3:0]             release_valid = window_last ? {tel_clear, gather_valid_reg} : 4'd0;
-    wire [4*SLOT_W-1:0]    release_slot  = {tel_wr_slot, gather_slot_reg};
+    wire [1:0]             window_pos     = window_active_reg ? window_pos_reg : 2'd0;
+    wire                   window_last    = window_active_reg && (window_pos_reg == 2'd3);
+    wire [3:0]             release_valid  = window_last ? {tel_clear, gather_valid_reg} : 4'd0;
+    wire [4*SLOT_W-1:0]    release_slot   = {tel_wr_slot, gather_slot_reg};
+    wire [3:0]             release_reseed = {tel_reseed, gather_reseed_reg};
 
     always @(posedge clk) begin
         if (rst) begin
@@ -200,17 +204,20 @@ module stl_load #(
     always @(posedge clk) begin
         if (tel_clear && !window_last) begin
             gather_slot_reg[window_pos*SLOT_W +: SLOT_W] <= tel_wr_slot;
+            gather_reseed_reg[window_pos]                <= tel_reseed;
         end
     end
 
     // Delay to the increment arrival of the build
     wire [3:0]             clear_valid;
     wire [4*SLOT_W-1:0]    clear_slot;
+    wire [3:0]             clear_reseed;
 
     generate
         if (CLEAR_DELAY != 0) begin : g_clear_delay
-            reg [3:0]          delay_valid_reg [1:CLEAR_DELAY];
-            reg [4*SLOT_W-1:0] delay_slot_reg  [1:CLEAR_DELAY];
+            reg [3:0]          delay_valid_reg  [1:CLEAR_DELAY];
+            reg [4*SLOT_W-1:0] delay_slot_reg   [1:CLEAR_DELAY];
+            reg [3:0]          delay_reseed_reg [1:CLEAR_DELAY];
             integer            d;
 
             always @(posedge clk) begin
@@ -227,19 +234,25 @@ module stl_load #(
             end
 
             always @(posedge clk) begin
-                delay_slot_reg[1] <= release_slot;
+                delay_slot_reg[1]   <= release_slot;
+                delay_reseed_reg[1] <= release_reseed;
                 for (d = 2; d <= CLEAR_DELAY; d = d + 1) begin
-                    delay_slot_reg[d] <= delay_slot_reg[d-1];
+                    delay_slot_reg[d]   <= delay_slot_reg[d-1];
+                    delay_reseed_reg[d] <= delay_reseed_reg[d-1];
                 end
             end
 
-            assign clear_valid = delay_valid_reg[CLEAR_DELAY];
-            assign clear_slot  = delay_slot_reg[CLEAR_DELAY];
+            assign clear_valid  = delay_valid_reg[CLEAR_DELAY];
+            assign clear_slot   = delay_slot_reg[CLEAR_DELAY];
+            assign clear_reseed = delay_reseed_reg[CLEAR_DELAY];
         end else begin : g_clear_now
-            assign clear_valid = release_valid;
-            assign clear_slot  = release_slot;
+            assign clear_valid  = release_valid;
+            assign clear_slot   = release_slot;
+            assign clear_reseed = release_reseed;
         end
     endgenerate
+
+    wire [3:0] reseed_valid = clear_valid & clear_reseed;
 
     wire [N_SLOTS-1:0] clear_vec =
         (clear_valid[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
@@ -247,79 +260,110 @@ module stl_load #(
         (clear_valid[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
         (clear_valid[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
 
+    wire [N_SLOTS-1:0] reseed_vec =
+        (reseed_valid[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (reseed_valid[1] ? (slot_one << clear_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (reseed_valid[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (reseed_valid[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
+
     // ========================================================================
-    // Pending increments
+    // Pending generations
     // ========================================================================
-    reg  [N_SLOTS-1:0]     pend_zero_reg;
-    wire [N_SLOTS-1:0]     pend_zero_next;
+    // Each count row holds two halves {C1, C0}, and gen_reg names the young
+    // half of each slot. A retire flips gen_reg and flags the half that
+    // becomes young as zero, so two retires between increments flag both.
+    reg  [N_SLOTS-1:0]         gen_reg;
+    reg  [N_SLOTS-1:0]         zero0_reg;
+    reg  [N_SLOTS-1:0]         zero1_reg;
+    wire [N_SLOTS-1:0]         gen_next;
+    wire [N_SLOTS-1:0]         zero0_next;
+    wire [N_SLOTS-1:0]         zero1_next;
 
-    reg                    i1_valid_reg;
-    reg  [SLOT_W-1:0]      i1_slot_reg;
-    reg                    i1_zero_reg;
-    wire [`STL_PEND_W-1:0] i1_pend_data;
+    reg                        i1_valid_reg;
+    reg  [SLOT_W-1:0]          i1_slot_reg;
+    reg                        i1_gen_reg;
+    reg                        i1_zero0_reg;
+    reg                        i1_zero1_reg;
+    wire [`STL_PEND_ROW_W-1:0] i1_row_data;
 
-    reg                    i2_valid_reg;
-    reg  [SLOT_W-1:0]      i2_slot_reg;
-    reg  [`STL_PEND_W-1:0] i2_old_reg;
-    reg  [`STL_PEND_W-1:0] i2_new_reg;
+    reg                        i2_valid_reg;
+    reg  [SLOT_W-1:0]          i2_slot_reg;
+    reg  [`STL_PEND_W-1:0]     i2_sum_reg;
 
-    wire                   inc_accept = pend_inc_valid && init_done_reg;
+    wire                       inc_accept = pend_inc_valid && init_done_reg;
 
-    // Clear flags: a record or reset sets the flag, the next increment
-    // consumes it and writes one. A set in the clock of the consuming
-    // write keeps the flag, so a record after the increment still wins.
-    wire [N_SLOTS-1:0] zero_set =
-        clear_vec | (c1_reset ? (slot_one << c1_slot) : {N_SLOTS{1'b0}});
-    wire [N_SLOTS-1:0] zero_use =
-        i1_valid_reg ? (slot_one << i1_slot_reg) : {N_SLOTS{1'b0}};
+    // Flag sets and consumption
+    wire [N_SLOTS-1:0] wipe_vec = reseed_vec | (c1_reset ? (slot_one << c1_slot) : {N_SLOTS{1'b0}});
+    wire [N_SLOTS-1:0] zero_use = i1_valid_reg ? (slot_one << i1_slot_reg) : {N_SLOTS{1'b0}};
 
-    assign pend_zero_next = zero_set | (pend_zero_reg & ~zero_use);
+    // A flag set in the clock of a consuming write wins, so a retire that
+    // meets the write still empties the new young half.
+    assign gen_next   = gen_reg ^ clear_vec;
+    assign zero0_next = (clear_vec & gen_reg) | wipe_vec | (zero0_reg & ~zero_use);
+    assign zero1_next = (clear_vec & ~gen_reg) | wipe_vec | (zero1_reg & ~zero_use);
+
+    // Increment row
+    wire [`STL_PEND_W-1:0]     i1_half0   = i1_zero0_reg ? {`STL_PEND_W{1'b0}} :
+                                                           i1_row_data[0 +: `STL_PEND_W];
+    wire [`STL_PEND_W-1:0]     i1_half1   = i1_zero1_reg ? {`STL_PEND_W{1'b0}} :
+                                                           i1_row_data[`STL_PEND_W +: `STL_PEND_W];
+    wire [`STL_PEND_W-1:0]     i1_young   = i1_gen_reg ? i1_half1 : i1_half0;
+    wire [`STL_PEND_W-1:0]     i1_raised  = (&i1_young) ? i1_young : (i1_young + 1'b1);
+    wire [`STL_PEND_ROW_W-1:0] i1_row_next = i1_gen_reg ? {i1_raised, i1_half0} : {i1_half1, i1_raised};
+    wire [`STL_PEND_W:0]       i1_total   = {1'b0, i1_half0} + {1'b0, i1_half1};
+    wire [`STL_PEND_W-1:0]     i1_sum     = i1_total[`STL_PEND_W] ? {`STL_PEND_W{1'b1}} :
+                                                                   i1_total[`STL_PEND_W-1:0];
 
     // Back-to-back increments of one slot need no forwarding because the
     // RAM returns the row written in the clock of the read.
-    wire [`STL_PEND_W-1:0] i1_pend_base = i1_zero_reg ? {`STL_PEND_W{1'b0}} : i1_pend_data;
-    wire [`STL_PEND_W-1:0] i1_pend_next = (&i1_pend_base) ? i1_pend_base : (i1_pend_base + 1'b1);
-
     stl_ram_1r1w #(
-        .WIDTH  (`STL_PEND_W),
+        .WIDTH  (`STL_PEND_ROW_W),
         .ADDR_W (SLOT_W)
     ) u_pend_inc (
         .clk     (clk),
         .wr_en   (init_active_reg || i1_valid_reg),
         .wr_addr (init_active_reg ? init_row_reg[SLOT_W-1:0] : i1_slot_reg),
-        .wr_data (init_active_reg ? {`STL_PEND_W{1'b0}} : i1_pend_next),
+        .wr_data (init_active_reg ? {`STL_PEND_ROW_W{1'b0}} : i1_row_next),
         .rd_en   (inc_accept),
         .rd_addr (pend_inc_slot),
-        .rd_data (i1_pend_data)
+        .rd_data (i1_row_data)
     );
-
 
     always @(posedge clk) begin
         if (rst) begin
-            pend_zero_reg <= {N_SLOTS{1'b0}};
-            i1_valid_reg  <= 1'b0;
-            i2_valid_reg  <= 1'b0;
+            gen_reg      <= {N_SLOTS{1'b0}};
+            zero0_reg    <= {N_SLOTS{1'b0}};
+            zero1_reg    <= {N_SLOTS{1'b0}};
+            i1_valid_reg <= 1'b0;
+            i2_valid_reg <= 1'b0;
         end else begin
-            pend_zero_reg <= pend_zero_next;
-            i1_valid_reg  <= inc_accept;
-            i2_valid_reg  <= i1_valid_reg;
+            gen_reg      <= gen_next;
+            zero0_reg    <= zero0_next;
+            zero1_reg    <= zero1_next;
+            i1_valid_reg <= inc_accept;
+            i2_valid_reg <= i1_valid_reg;
         end
     end
 
     always @(posedge clk) begin
         if (inc_accept) begin
-            i1_slot_reg <= pend_inc_slot;
-            i1_zero_reg <= pend_zero_next[pend_inc_slot];
+            i1_slot_reg  <= pend_inc_slot;
+            i1_gen_reg   <= gen_next[pend_inc_slot];
+            i1_zero0_reg <= zero0_next[pend_inc_slot];
+            i1_zero1_reg <= zero1_next[pend_inc_slot];
         end
         if (i1_valid_reg) begin
             i2_slot_reg <= i1_slot_reg;
-            i2_old_reg  <= i1_pend_base;
-            i2_new_reg  <= i1_pend_next;
+            i2_sum_reg  <= i1_sum;
         end
     end
 
-    wire inc_mark = i2_valid_reg &&
-                    ((i2_old_reg >> tree_pend_shift) != (i2_new_reg >> tree_pend_shift));
+    // The sum before the increment tells whether pend >> TPEND_SHIFT moves:
+    // it does when the low shifted-out bits are all ones and the sum is not
+    // saturated.
+    wire [`STL_PEND_W-1:0] shift_mask = ~({`STL_PEND_W{1'b1}} << tree_pend_shift);
+    wire                   inc_mark   = i2_valid_reg && ((i2_sum_reg & shift_mask) == shift_mask) &&
+                                        !(&i2_sum_reg);
 
     // ========================================================================
     // Admin and stale maps
@@ -365,11 +409,13 @@ module stl_load #(
     genvar j;
     generate
         for (j = 0; j < `STL_BANKS; j = j + 1) begin : g_bank
-            wire [ROWS-1:0] bank_zero;
+            wire [ROWS-1:0] bank_zero0;
+            wire [ROWS-1:0] bank_zero1;
             wire [ROWS-1:0] bank_load_zero;
             genvar r;
             for (r = 0; r < ROWS; r = r + 1) begin : g_row
-                assign bank_zero[r]      = pend_zero_next[r*`STL_BANKS + j];
+                assign bank_zero0[r]     = zero0_next[r*`STL_BANKS + j];
+                assign bank_zero1[r]     = zero1_next[r*`STL_BANKS + j];
                 assign bank_load_zero[r] = load_zero_next[r*`STL_BANKS + j];
             end
 
@@ -391,7 +437,8 @@ module stl_load #(
                 .state_rd_load   (state_rd_load[j*`STL_LOAD_W +: `STL_LOAD_W]),
                 .state_rd_pend   (state_rd_pend[j*`STL_PEND_W +: `STL_PEND_W]),
                 .state_rd_weight (state_rd_weight[j*`STL_WEIGHT_W +: `STL_WEIGHT_W]),
-                .pend_zero       (bank_zero),
+                .pend_zero0      (bank_zero0),
+                .pend_zero1      (bank_zero1),
                 .load_zero       (bank_load_zero),
                 .list_wr_en      (init_active_reg || (c1_is_list && (c1_list_bank == j))),
                 .list_wr_addr    (init_active_reg ? init_row_reg[ROW_W:0] : {c1_copy_reg, c1_list_row}),
@@ -401,7 +448,7 @@ module stl_load #(
                 .load_wr_data    (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
                 .pend_wr_en      (init_active_reg || pend_wr),
                 .pend_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : i1_slot_reg[SLOT_W-1:`STL_BANK_W]),
-                .pend_wr_data    (init_active_reg ? {`STL_PEND_W{1'b0}} : i1_pend_next),
+                .pend_wr_data    (init_active_reg ? {`STL_PEND_ROW_W{1'b0}} : i1_row_next),
                 .weight_wr_en    (init_active_reg || (c1_is_slot && (c1_bank == j))),
                 .weight_wr_addr  (init_active_reg ? init_row_reg[ROW_W:0] : {c1_copy_reg, c1_row}),
                 .weight_wr_data  (init_active_reg ? {`STL_WEIGHT_W{1'b0}} : c1_data_reg[`STL_CFGS_WEIGHT])
@@ -415,7 +462,7 @@ module stl_load #(
     generate
         if (HAS_TREE != 0) begin : g_feeder
             // A record write marks its slot unless it changes nothing: no
-            // load write and the slot is not stale. Every pending clear
+            // load write and the slot is not stale. Every pending retire
             // marks its slot again when it lands.
             wire tel_mark = tel_clear ? (tel_wr_load_en || stale_map[tel_wr_slot]) :
                             tel_stale && !stale_map[tel_wr_slot];
@@ -439,7 +486,7 @@ module stl_load #(
                 .load_wr_data     (tel_wr_load),
                 .pend_wr_en       (i1_valid_reg),
                 .pend_wr_slot     (i1_slot_reg),
-                .pend_wr_data     (i1_pend_next),
+                .pend_wr_data     (i1_row_next),
                 .weight_wr_en     (c1_is_slot),
                 .weight_wr_copy   (c1_copy_reg),
                 .weight_wr_slot   (c1_slot),
@@ -457,7 +504,8 @@ module stl_load #(
                 .up_map0          (up_map0),
                 .up_map1          (up_map1),
                 .stale_map        (stale_map),
-                .pend_zero_next   (pend_zero_next),
+                .pend_zero0_next  (zero0_next),
+                .pend_zero1_next  (zero1_next),
                 .load_zero_next   (load_zero_next),
                 .tree_pend_shift  (tree_pend_shift),
                 .tree_upd_valid   (tree_upd_valid),

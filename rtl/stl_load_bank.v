@@ -20,7 +20,8 @@ module stl_load_bank #(
     output wire [`STL_LOAD_W-1:0]      state_rd_load,
     output wire [`STL_PEND_W-1:0]      state_rd_pend,
     output wire [`STL_WEIGHT_W-1:0]    state_rd_weight,
-    input  wire [(1<<ROW_W)-1:0]       pend_zero,
+    input  wire [(1<<ROW_W)-1:0]       pend_zero0,
+    input  wire [(1<<ROW_W)-1:0]       pend_zero1,
     input  wire [(1<<ROW_W)-1:0]       load_zero,
 
     // Writes
@@ -32,7 +33,7 @@ module stl_load_bank #(
     input  wire [`STL_LOAD_W-1:0]      load_wr_data,
     input  wire                        pend_wr_en,
     input  wire [ROW_W-1:0]            pend_wr_row,
-    input  wire [`STL_PEND_W-1:0]      pend_wr_data,
+    input  wire [`STL_PEND_ROW_W-1:0]  pend_wr_data,
     input  wire                        weight_wr_en,
     input  wire [ROW_W:0]              weight_wr_addr,
     input  wire [`STL_WEIGHT_W-1:0]    weight_wr_data
@@ -82,13 +83,14 @@ module stl_load_bank #(
     assign state_rd_load = load_zero_reg ? {`STL_LOAD_W{1'b0}} : load_data;
 
     // ------------------------------------------------------------------------
-    // Pending count
+    // Pending generations
     // ------------------------------------------------------------------------
-    wire [`STL_PEND_W-1:0] pend_data;
-    reg                    zero_reg;
+    wire [`STL_PEND_ROW_W-1:0] pend_data;
+    reg                        zero0_reg;
+    reg                        zero1_reg;
 
     stl_ram_1r1w #(
-        .WIDTH  (`STL_PEND_W),
+        .WIDTH  (`STL_PEND_ROW_W),
         .ADDR_W (ROW_W)
     ) u_pend (
         .clk     (clk),
@@ -100,15 +102,20 @@ module stl_load_bank #(
         .rd_data (pend_data)
     );
 
-    // The clear flag is sampled with the read, so a count cleared by
-    // telemetry reads zero until the next increment rewrites the row.
+    // The half flags are sampled with the read, so a half emptied by a
+    // retire reads zero until the next increment rewrites the row.
     always @(posedge clk) begin
         if (state_rd_en) begin
-            zero_reg <= pend_zero[state_rd_row];
+            zero0_reg <= pend_zero0[state_rd_row];
+            zero1_reg <= pend_zero1[state_rd_row];
         end
     end
 
-    assign state_rd_pend = zero_reg ? {`STL_PEND_W{1'b0}} : pend_data;
+    wire [`STL_PEND_W-1:0] pend_half0 = zero0_reg ? {`STL_PEND_W{1'b0}} : pend_data[0 +: `STL_PEND_W];
+    wire [`STL_PEND_W-1:0] pend_half1 = zero1_reg ? {`STL_PEND_W{1'b0}} : pend_data[`STL_PEND_W +: `STL_PEND_W];
+    wire [`STL_PEND_W:0]   pend_total = {1'b0, pend_half0} + {1'b0, pend_half1};
+
+    assign state_rd_pend = pend_total[`STL_PEND_W] ? {`STL_PEND_W{1'b1}} : pend_total[`STL_PEND_W-1:0];
 
     // ------------------------------------------------------------------------
     // Weights, one half per configuration copy

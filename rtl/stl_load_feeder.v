@@ -25,7 +25,7 @@ module stl_load_feeder #(
     input  wire [`STL_LOAD_W-1:0]      load_wr_data,
     input  wire                        pend_wr_en,
     input  wire [SLOT_W-1:0]           pend_wr_slot,
-    input  wire [`STL_PEND_W-1:0]      pend_wr_data,
+    input  wire [`STL_PEND_ROW_W-1:0]  pend_wr_data,
     input  wire                        weight_wr_en,
     input  wire                        weight_wr_copy,
     input  wire [SLOT_W-1:0]           weight_wr_slot,
@@ -45,7 +45,8 @@ module stl_load_feeder #(
     input  wire [(1<<SLOT_W)-1:0]      up_map0,
     input  wire [(1<<SLOT_W)-1:0]      up_map1,
     input  wire [(1<<SLOT_W)-1:0]      stale_map,
-    input  wire [(1<<SLOT_W)-1:0]      pend_zero_next,
+    input  wire [(1<<SLOT_W)-1:0]      pend_zero0_next,
+    input  wire [(1<<SLOT_W)-1:0]      pend_zero1_next,
     input  wire [(1<<SLOT_W)-1:0]      load_zero_next,
     input  wire [3:0]                  tree_pend_shift,
 
@@ -177,7 +178,7 @@ module stl_load_feeder #(
     reg  [SLOT_W-1:0]      f1_slot_reg;
 
     wire [`STL_LOAD_W-1:0]   load_data;
-    wire [`STL_PEND_W-1:0]   pend_data;
+    wire [`STL_PEND_ROW_W-1:0] pend_data;
     wire [`STL_WEIGHT_W-1:0] weight0_data;
     wire [`STL_WEIGHT_W-1:0] weight1_data;
     wire [POOL_W:0]          pool_data;
@@ -204,13 +205,13 @@ module stl_load_feeder #(
     );
 
     stl_ram_1r1w #(
-        .WIDTH  (`STL_PEND_W),
+        .WIDTH  (`STL_PEND_ROW_W),
         .ADDR_W (SLOT_W)
     ) u_pend (
         .clk     (clk),
         .wr_en   (init_active || pend_wr_en),
         .wr_addr (init_active ? init_row[SLOT_W-1:0] : pend_wr_slot),
-        .wr_data (init_active ? {`STL_PEND_W{1'b0}} : pend_wr_data),
+        .wr_data (init_active ? {`STL_PEND_ROW_W{1'b0}} : pend_wr_data),
         .rd_en   (f1_valid_reg),
         .rd_addr (f1_slot_reg),
         .rd_data (pend_data)
@@ -301,7 +302,8 @@ module stl_load_feeder #(
     reg                    f2_up0_reg;
     reg                    f2_up1_reg;
     reg                    f2_stale_reg;
-    reg                    f2_zero_reg;
+    reg                    f2_zero0_reg;
+    reg                    f2_zero1_reg;
     reg                    f2_load_zero_reg;
 
     always @(posedge clk) begin
@@ -323,7 +325,8 @@ module stl_load_feeder #(
             f2_up0_reg   <= up_map0[f1_slot_reg];
             f2_up1_reg   <= up_map1[f1_slot_reg];
             f2_stale_reg <= stale_map[f1_slot_reg];
-            f2_zero_reg  <= pend_zero_next[f1_slot_reg];
+            f2_zero0_reg <= pend_zero0_next[f1_slot_reg];
+            f2_zero1_reg <= pend_zero1_next[f1_slot_reg];
             f2_load_zero_reg <= load_zero_next[f1_slot_reg];
         end
     end
@@ -332,7 +335,7 @@ module stl_load_feeder #(
     reg                        f3_valid_reg;
     reg  [SLOT_W-1:0]          f3_slot_reg;
     reg  [`STL_LOAD_W-1:0]     f3_load_reg;
-    reg  [`STL_PEND_W-1:0]     f3_pend_reg;
+    reg  [`STL_PEND_ROW_W-1:0] f3_pend_reg;
     reg  [`STL_WEIGHT_W-1:0]   f3_weight0_reg;
     reg  [`STL_WEIGHT_W-1:0]   f3_weight1_reg;
     reg  [POOL_W-1:0]          f3_pool_reg;
@@ -340,7 +343,8 @@ module stl_load_feeder #(
     reg                        f3_up0_reg;
     reg                        f3_up1_reg;
     reg                        f3_stale_reg;
-    reg                        f3_zero_reg;
+    reg                        f3_zero0_reg;
+    reg                        f3_zero1_reg;
     reg  [SENT_W-1:0]          f3_sent_reg;
 
     // Class, pending term and weight of the pool's active copy
@@ -349,7 +353,12 @@ module stl_load_feeder #(
     wire                       f3_weighted = desc_data[2];
     wire [`STL_LEVEL_W-1:0]    f3_size_log = desc_data[3 +: `STL_LEVEL_W];
     wire                       f3_up       = f3_parity ? f3_up1_reg : f3_up0_reg;
-    wire [`STL_PEND_W-1:0]     f3_pend     = f3_zero_reg ? {`STL_PEND_W{1'b0}} : f3_pend_reg;
+    wire [`STL_PEND_W-1:0]     f3_half0    = f3_zero0_reg ? {`STL_PEND_W{1'b0}} : f3_pend_reg[0 +: `STL_PEND_W];
+    wire [`STL_PEND_W-1:0]     f3_half1    = f3_zero1_reg ? {`STL_PEND_W{1'b0}} :
+                                                            f3_pend_reg[`STL_PEND_W +: `STL_PEND_W];
+    wire [`STL_PEND_W:0]       f3_total    = {1'b0, f3_half0} + {1'b0, f3_half1};
+    wire [`STL_PEND_W-1:0]     f3_pend     = f3_total[`STL_PEND_W] ? {`STL_PEND_W{1'b1}} :
+                                                                     f3_total[`STL_PEND_W-1:0];
     wire [`STL_CLASS_W-1:0]    f3_class    = (!f3_inpool_reg || !f3_up) ? `STL_CLASS_OUT :
                                              f3_stale_reg ? `STL_CLASS_STALE : `STL_CLASS_FRESH;
 
@@ -435,7 +444,8 @@ module stl_load_feeder #(
             f3_up0_reg     <= f2_up0_reg;
             f3_up1_reg     <= f2_up1_reg;
             f3_stale_reg   <= f2_stale_reg;
-            f3_zero_reg    <= f2_zero_reg;
+            f3_zero0_reg   <= f2_zero0_reg;
+            f3_zero1_reg   <= f2_zero1_reg;
             f3_sent_reg    <= fwd3 ? sent_wr_data : sent_data;
         end
 
