@@ -18,10 +18,22 @@ module stl_load_chk #(
     input  logic                    pend_inc_valid,
     input  logic [SLOT_W-1:0]       pend_inc_slot,
     input  logic                    inc_valid,
-    input  logic                    inc_zero,
-    input  logic [`STL_PEND_W-1:0]  inc_next,
+    input  logic                    inc_gen,
+    input  logic                    inc_zero0,
+    input  logic                    inc_zero1,
+    input  logic [`STL_PEND_W-1:0]  inc_young,
+    input  logic [`STL_PEND_W-1:0]  inc_raised,
+    input  logic [`STL_PEND_W-1:0]  inc_half0,
+    input  logic [`STL_PEND_W-1:0]  inc_half1,
+    input  logic [`STL_PEND_W-1:0]  inc_sum,
     input  logic [3:0]              clear_valid,
     input  logic [4*SLOT_W-1:0]     clear_slot,
+    input  logic [(1<<SLOT_W)-1:0]  clear_vec,
+    input  logic [(1<<SLOT_W)-1:0]  wipe_vec,
+    input  logic [(1<<SLOT_W)-1:0]  zero_use,
+    input  logic [(1<<SLOT_W)-1:0]  gen,
+    input  logic [(1<<SLOT_W)-1:0]  zero0,
+    input  logic [(1<<SLOT_W)-1:0]  zero1,
     input  logic                    tel_wr_valid,
     input  logic                    tel_wr_ready,
     input  logic                    tel_wr_kind,
@@ -153,6 +165,38 @@ module stl_load_chk #(
     end
 
     // ------------------------------------------------------------------------
+    // Retires since the last increment write, per slot
+    // ------------------------------------------------------------------------
+    // A write in the clock of a retire holds the row from before it, so the
+    // retire still counts afterwards.
+    logic [(1<<SLOT_W)-1:0] retired_once;
+    logic [(1<<SLOT_W)-1:0] retired_twice;
+    logic                   release_repeat;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            retired_once  <= '0;
+            retired_twice <= '0;
+        end else begin
+            retired_once  <= clear_vec | wipe_vec | (retired_once & ~zero_use);
+            retired_twice <= wipe_vec | (clear_vec & retired_once & ~zero_use) |
+                             (retired_twice & ~zero_use);
+        end
+    end
+
+    always_comb begin
+        release_repeat = 1'b0;
+        for (int k = 0; k < 4; k++) begin
+            for (int l = k + 1; l < 4; l++) begin
+                if (clear_valid[k] && clear_valid[l] &&
+                    (clear_slot[k*SLOT_W +: SLOT_W] == clear_slot[l*SLOT_W +: SLOT_W])) begin
+                    release_repeat = 1'b1;
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Initialization
     // ------------------------------------------------------------------------
     init_within_bound: assert property (@(posedge clk) disable iff (rst)
@@ -175,7 +219,14 @@ module stl_load_chk #(
 
     clear_then_increment: assert property (@(posedge clk) disable iff (rst)
         pend_inc_valid && load_init_done && inc_cleared |=>
-            inc_zero && (inc_next == `STL_PEND_W'(1)));
+            (inc_gen ? inc_zero1 : inc_zero0) && (inc_raised == `STL_PEND_W'(1)));
+
+    increment_saturates: assert property (@(posedge clk) disable iff (rst)
+        inc_valid |-> (inc_raised == ((&inc_young) ? inc_young : inc_young + 1'b1)));
+
+    sum_saturates: assert property (@(posedge clk) disable iff (rst)
+        inc_valid |-> (inc_sum >= inc_half0) && (inc_sum >= inc_half1) &&
+                      ((inc_sum == 8'hFF) || ({1'b0, inc_sum} == {1'b0, inc_half0} + {1'b0, inc_half1})));
 
     // ------------------------------------------------------------------------
     // Pending clears of records
@@ -185,6 +236,15 @@ module stl_load_chk #(
 
     clear_within_bound: assert property (@(posedge clk) disable iff (rst)
         !clear_overdue);
+
+    release_slots_differ: assert property (@(posedge clk) disable iff (rst)
+        !release_repeat);
+
+    retire_empties_young: assert property (@(posedge clk) disable iff (rst)
+        (retired_once & ~((gen & zero1) | (~gen & zero0))) == '0);
+
+    two_retires_empty_both: assert property (@(posedge clk) disable iff (rst)
+        (retired_twice & ~(zero0 & zero1)) == '0);
 
     // ------------------------------------------------------------------------
     // Maps and tree updates
@@ -212,5 +272,11 @@ module stl_load_chk #(
 
     increment_back_to_back: cover property (@(posedge clk) disable iff (rst)
         pend_inc_valid ##1 pend_inc_valid && $stable(pend_inc_slot));
+
+    two_retires_between_increments: cover property (@(posedge clk) disable iff (rst)
+        (clear_vec & retired_once & ~zero_use) != '0);
+
+    reseed_wipes_slot: cover property (@(posedge clk) disable iff (rst)
+        (clear_vec & wipe_vec) != '0);
 
 endmodule

@@ -20,7 +20,11 @@ module stl_load_feeder_chk #(
     input  logic                    last_valid,
     input  logic [SLOT_W-1:0]       last_slot,
     input  logic [SENT_W-1:0]       last_entry,
-    input  logic [SENT_W-1:0]       last_sent
+    input  logic [SENT_W-1:0]       last_sent,
+    input  logic                    read_valid,
+    input  logic [`STL_PEND_W-1:0]  read_half0,
+    input  logic [`STL_PEND_W-1:0]  read_half1,
+    input  logic [`STL_PEND_W-1:0]  read_pend
 );
 
     localparam int N_SLOTS = 1 << SLOT_W;
@@ -72,6 +76,11 @@ module stl_load_feeder_chk #(
     // update equal to a stale copy would otherwise be dropped for good.
     sent_copy_current: assert property (@(posedge clk) disable iff (rst || !sent_known)
         last_valid |-> last_sent == sent_model[last_slot]);
+
+    // The tree term is the saturated sum of both generations
+    pend_sum_saturates: assert property (@(posedge clk) disable iff (rst)
+        read_valid |-> (read_pend >= read_half0) && (read_pend >= read_half1) &&
+                       ((read_pend == 8'hFF) || ({1'b0, read_pend} == {1'b0, read_half0} + {1'b0, read_half1})));
 
     slot_resent_in_flight: cover property (@(posedge clk) disable iff (rst)
         last_valid && (last_entry != last_sent) ##[1:4] last_valid && $stable(last_slot));
