@@ -172,6 +172,7 @@ class SlotDynamics:
         self.load_values = [(0, 0)]
         self.select_cycles = []
         self.clear_cycles = [-INFINITY, -INFINITY]
+        self.low_clear_cycles = [-INFINITY, -INFINITY]
         self.stamps = []
         self.ewma = 0
         self.seeded = False
@@ -191,12 +192,20 @@ class SlotDynamics:
         self.load_values.append((low, high))
 
     # A record retires one generation. A slot reset clears both, so it is
-    # entered as two records and the sum restarts at its cycle.
+    # entered as two records and the sum restarts at its cycle. Where the
+    # model cannot tell which of the two a record did, the high bound takes
+    # the retire and the low bound the reset.
     def retire_pend(self, cycle):
         self.clear_cycles.append(cycle)
+        self.low_clear_cycles.append(cycle)
 
     def reset_pend(self, cycle):
         self.clear_cycles.extend((cycle, cycle))
+        self.low_clear_cycles.extend((cycle, cycle))
+
+    def retire_or_reset_pend(self, cycle):
+        self.clear_cycles.append(cycle)
+        self.low_clear_cycles.extend((cycle, cycle))
 
     def load_range(self, cycle, window, future=()):
         first = bisect.bisect_right(self.load_cycles, cycle - window) - 1
@@ -218,7 +227,7 @@ class SlotDynamics:
         high = last - bisect.bisect_left(self.select_cycles, self.clear_cycles[sure_count - 2])
         if future_clears >= 2:
             return 0, min(255, high)
-        start = self.clear_cycles[-1] if future_clears else self.clear_cycles[-2]
+        start = self.low_clear_cycles[-1] if future_clears else self.low_clear_cycles[-2]
         sure = bisect.bisect_right(self.select_cycles, cycle - select_window)
         low = max(0, sure - bisect.bisect_left(self.select_cycles, start))
         return min(255, low), min(255, high)
@@ -593,10 +602,17 @@ class StlModel:
         for slot in mapped:
             dynamics = self.slot_dynamics(slot)
             state = (dynamics.ewma, dynamics.seeded, dynamics.ewma_known, dynamics.load)
+            stale_sure, stale_possible = self.stale_range(slot, cycle)
             dynamics.ewma, dynamics.seeded, dynamics.ewma_known, load = self.tel_step(slot, state, sample, cycle)
             if load != dynamics.load:
                 dynamics.set_load(cycle, *load)
-            dynamics.retire_pend(cycle)
+            # A record of a stale slot re-seeds it and clears both generations
+            if stale_sure:
+                dynamics.reset_pend(cycle)
+            elif stale_possible:
+                dynamics.retire_or_reset_pend(cycle)
+            else:
+                dynamics.retire_pend(cycle)
             dynamics.stamps.append((cycle, cycle))
         return "accepted"
 
@@ -656,6 +672,12 @@ class StlModel:
         self.future_cache = (key, effects)
         return effects
 
+    def future_clears(self, slot, cycle, future):
+        """Generations that records not yet applied may retire, two if one may be a reset."""
+        if future and self.stale_range(slot, cycle + TEL_VISIBLE)[1]:
+            return 2
+        return len(future)
+
     def raise_pending(self, slot, cycle):
         self.slot_dynamics(slot).select_cycles.append(cycle)
 
@@ -674,7 +696,8 @@ class StlModel:
         dynamics = self.slot_dynamics(slot)
         future = self.future_effects().get(slot, [])
         load_low, load_high = dynamics.load_range(cycle, TEL_VISIBLE, future)
-        pend_low, pend_high = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, len(future))
+        pend_low, pend_high = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE,
+                                                  self.future_clears(slot, cycle, future))
         shift = self.regs[F.REG_PEND_SHIFT]
         weighted = epoch.desc.weighted and self.build.has_weight
         weight = epoch.weight.get(slot, 1)
@@ -687,7 +710,7 @@ class StlModel:
         window = self.tree_window
         future = self.future_effects().get(slot, [])
         load_low, load_high = dynamics.load_range(cycle, window, future)
-        pend_low, pend_high = dynamics.pend_range(cycle, window, window, len(future))
+        pend_low, pend_high = dynamics.pend_range(cycle, window, window, self.future_clears(slot, cycle, future))
         shift = self.regs[F.REG_TPEND_SHIFT]
         lows = []
         highs = []
@@ -992,7 +1015,8 @@ class StlModel:
         for slot in sorted(slots):
             dynamics = self.slot_dynamics(slot)
             load = dynamics.load_range(cycle, TEL_VISIBLE, future.get(slot, []))
-            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, len(future.get(slot, [])))
+            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE,
+                                       self.future_clears(slot, cycle, future.get(slot, [])))
             recent = [number - cycle for number in dynamics.select_cycles[-40:] if number > cycle - 64]
             parts.append(f"slot {slot} w{epoch.weight.get(slot, 1)} load {load} pend {pend} "
                          f"clears {[number - cycle for number in dynamics.clear_cycles[-2:]]} "

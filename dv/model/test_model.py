@@ -213,3 +213,25 @@ def test_pending_sum_saturates():
     assert dynamics.pend == 255
     model.telemetry(F.pack_telemetry(7, 2, 0), 500)
     assert dynamics.pend == 100
+
+
+def test_stale_record_clears_both():
+    model = StlModel(Build())
+    model.command(F.cmd_pool_set(1, 0, 3, stale=2), 0)
+    model.command(F.cmd_member_add(2, 1, source=7), 0)
+    model.command(F.cmd_epoch_commit(1), 0)
+    dynamics = model.slot_dynamics(2)
+
+    for cycle in range(10, 20):
+        model.raise_pending(2, cycle)
+    model.telemetry(F.pack_telemetry(7, 1, 0), 30)
+    model.raise_pending(2, 40)
+    assert dynamics.pend == 11
+
+    # Long silence, so the next record finds the slot stale
+    quiet = 200000
+    assert model.stale_range(2, quiet) == (1, 1)
+    model.telemetry(F.pack_telemetry(7, 2, 0), quiet)
+    assert dynamics.pend == 0
+    model.raise_pending(2, quiet + 1)
+    assert dynamics.pend == 1
