@@ -7,6 +7,7 @@ import cocotb
 from env import Bench
 from model import fields as F
 from model.hashes import pack_lookup
+from model.stl_model import SELECT_VISIBLE, TEL_VISIBLE
 
 POOL       = 21
 BASE       = 1344
@@ -29,16 +30,21 @@ class Trials:
     def __init__(self, bench):
         self.bench = bench
         self.number = 0
+        self.pending = {}
 
     def new_flow(self):
         self.number += 1
         return flow(self.number)
 
     async def rest(self):
-        """Both members back at their base loads with no pending selection."""
+        """Both members back at their base loads with no pending selection.
+
+        A record retires one generation, so each member gets two.
+        """
         bench = self.bench
-        bench.send_telemetry(SOURCE, LOAD_FIRST)
-        bench.send_telemetry(SOURCE + 1, LOAD_FIRST + LOAD_GAP)
+        for _ in range(2):
+            bench.send_telemetry(SOURCE, LOAD_FIRST)
+            bench.send_telemetry(SOURCE + 1, LOAD_FIRST + LOAD_GAP)
         await bench.settle(extra=SETTLE + 20)
 
     async def record_and_lookup(self, offset, depth, probe_after=SETTLE, burst=1):
@@ -60,7 +66,7 @@ class Trials:
                     bench.send_telemetry(SOURCE, depth)
             else:
                 bench.send_lookup(selection)
-        await bench.until(max(record_at, lookup_at + probe_after))
+        await bench.until(max(record_at + 4 * burst + TEL_VISIBLE + 8, lookup_at + probe_after))
         bench.send_lookup(probe)
         await bench.settle()
 
@@ -69,6 +75,8 @@ class Trials:
         selected_at, selected = accepted[selection]
         probed_at, probed = accepted[probe]
         self.probe_distance = probed_at - selected_at
+        self.probe_pending = [bench.model.slot_dynamics(slot).pend_range(probed_at, SELECT_VISIBLE, TEL_VISIBLE)
+                              for slot in (FIRST, SECOND)]
         return selected_at - recorded, selected, probed
 
     async def sweep(self, depth, burst=1):
@@ -79,6 +87,7 @@ class Trials:
             for _ in range(3):
                 distance, selected, probed = await self.record_and_lookup(offset + correction, depth, burst=burst)
                 results.setdefault(distance, (selected, probed))
+                self.pending.setdefault((burst, distance), self.probe_pending)
                 if distance == offset:
                     break
                 correction += offset - distance
@@ -93,7 +102,7 @@ async def start_pool(bench):
 
 
 # ----------------------------------------------------------------------------
-# Pending count: a selection after the record counts, one before it is cleared
+# Pending count: a record removes only selections before the previous record
 # ----------------------------------------------------------------------------
 
 @cocotb.test()
@@ -103,17 +112,32 @@ async def test_pending_around_record(dut):
     await start_pool(bench)
     trials = Trials(bench)
 
-    # The record keeps FIRST at its load, so only its clear matters. FIRST
-    # wins every flow, and one pending selection puts it above SECOND. The
-    # second sweep ends a burst of eight records at the measured distance.
+    # The record keeps FIRST at its load, so only its retire matters. FIRST
+    # wins every flow, and one pending selection puts it above SECOND. A
+    # single record moves an earlier selection to the old generation, where
+    # it still counts. The second sweep ends a burst of eight records at the
+    # measured distance, and its second last record removes a selection
+    # made before it. The probe's expected member follows the model's
+    # pending counts.
     wrong = []
+    cleared = {}
     for burst in (1, 8):
         results = await trials.sweep(LOAD_FIRST, burst)
         for distance, (selected, probed) in sorted(results.items()):
-            expected = SECOND if distance >= 0 else FIRST
+            (first_low, first_high), (second_low, second_high) = trials.pending[(burst, distance)]
+            if first_low != first_high or second_high != 0:
+                wrong.append(f"{burst} records, distance {distance}: the model gives pending "
+                             f"{first_low} to {first_high} and {second_low} to {second_high}")
+                continue
+            expected = SECOND if first_low > 0 else FIRST
+            if expected == FIRST:
+                cleared.setdefault(burst, []).append(distance)
             if selected.member != FIRST or probed.member != expected:
                 wrong.append(f"{burst} records, distance {distance}: flow to {selected.member}, "
                              f"probe to {probed.member}, expected {FIRST} then {expected}")
+    dut._log.info("distances at which the selection was removed: %s", cleared)
+    if 1 in cleared:
+        wrong.append(f"a single record removed the selection at distances {cleared[1]}")
     for line in wrong[:20]:
         dut._log.error(line)
     await bench.finish()
