@@ -14,9 +14,10 @@ specification and the RTL.
 
 The two-generation pending count was reviewed in the same way before its RTL,
 against the requirements, the specification and the model. R15 to R22 hold
-its cases, and those where the rule holds are rated none. Their fixes are
-proposed and not yet part of the specification. Section numbers in these rows
-refer to Stilton-LB Interface Specification.
+its cases, and those where the rule holds are rated none. The fixes of R16,
+R17 and R20 are part of the specification, the model and the RTL, R18 has no
+fix in the block, and R19 is still open. Section numbers in these rows refer
+to Stilton-LB Interface Specification.
 
 2 Findings
 ==========
@@ -162,9 +163,8 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - none
      - None needed. The retire must follow acceptance edges even where a
        selection's increment reaches the slot after the record's retire.
-     - ``test_visibility.test_pending_generations`` (to be written), with a
-       second record 4 to 44 clocks after the first and a probe 60 clocks
-       after it
+     - ``test_pending.test_record_meets_selection``, with selections at -1, 0
+       and 1 clocks from a record and a second record after them
    * - R16
      - The record sweep expects a selection accepted before the record to be
        cleared (probe to FIRST), and its rest step sends one record per
@@ -177,7 +177,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - Take the expected member from the model, rest with two records per
        member, and restate the pending bounds and readings of the test plan
        for two generations.
-     - ``test_visibility.test_pending_around_record`` (to be rewritten)
+     - ``test_visibility.test_pending_around_record``
    * - R17
      - Records of S at t and t + 4 with no selection between, then one
        selection. The rule gives pend 1. The R11 fix keeps one retire flag
@@ -185,11 +185,15 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        selections before t move to old and pend shows them too (4 where the
        model gives 1 for three earlier selections).
      - high
-     - The flag becomes a retire count of 0, 1 or 2 (saturating). Every read
-       of pend (sampler, tree update and the dirty compare) applies it as
-       young + old, young or zero.
-     - ``test_visibility.test_pending_generations`` (to be written), with
-       two records 4 clocks apart and no selection between
+     - Each count row holds both generations, and three flags per slot (the
+       young half, and a zero flag per half) replace the single one. A
+       retire flips the young half and sets the zero flag of the half that
+       becomes young, so a second retire before any increment flags both.
+       The sampler, the tree feeder and the dirty compare read the sum of
+       the halves with their flags applied.
+     - ``test_pending.test_records_in_succession``, with two records 4
+       clocks apart and no selection between, and the bound assertion
+       ``two_retires_empty_both``
    * - R18
      - A member takes 5% of one new flow per clock, telemetry is 1,000
        clocks late, and its records come every P clocks. Just after a
@@ -201,15 +205,9 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        balance test) does the rule match, so a report that predates a
        selection can clear it when P is below the delay.
      - medium
-     - Add a telemetry delay register. A record moves young to old only
-       when the slot's last such move is at least that delay before it, and
-       otherwise changes neither generation. At zero the rule is as now.
-       With P below the delay, pend then covers between one delay and two
-       delays plus P of selections and never drops one that the depth
-       cannot show. One stamp per slot is needed, in the 64-clock units of
-       the report time.
-     - ``test_closed_loop.test_closed_loop`` with a report period of 256
-       clocks as a second run (to be written)
+     - None in the block, because a record carries no sample time. Section
+       7.2 states the limitation.
+     - none
    * - R19
      - In the minimal build a slot never retires. MEMBER_DOWN 5 and then
        MEMBER_ADD 5 with no commit between clears both generations and the
@@ -239,7 +237,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        generations, as MEMBER_ADD does. The re-seeded depth already shows
        all but the last delay of ring decisions, and the lost part equals
        what a single clear lost.
-     - ``test_telemetry.test_stale_recovery_pending`` (to be written)
+     - ``test_pending.test_stale_member_reports``
    * - R21
      - Power test with 95% hits and one record per 64 clocks at fan-out 4.
        Records queue four slot updates every 64 clocks (6.25%). A record leaves pend
@@ -251,9 +249,10 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        root stays exact.
      - none
      - None needed. Section 7.4 does not exempt P2C pools, whose tree key
-       has no pending term. Queuing their selections stays within the same
-       bound, but the text should read "a selection in a least-loaded pool".
-     - ``test_power.test_power``
+       has no pending term. The RTL queues a slot on such a selection in
+       every pool, which stays within the same bound, so 7.4 keeps its
+       wording.
+     - ``test_power.test_power``, ``test_pending.test_tree_pending_term``
    * - R22
      - Each generation saturates at 255 and the sum is clamped to 255, so
        pend equals the true count clamped to 255 even when one generation
@@ -263,5 +262,5 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - none
      - None needed.
      - ``test_model.test_pending_sum_saturates`` (model only),
-       ``test_counters.test_reset_mid_traffic``, and a 300-selection burst
-       in ``test_visibility.test_pending_generations`` (to be written)
+       ``test_counters.test_reset_mid_traffic``,
+       ``test_pending.test_pending_saturates``

@@ -624,6 +624,7 @@ Event                               young                     old
 ==================================  ========================  ==========
 selection of the slot (6.3)         ``min(255, young + 1)``   unchanged
 accepted record of the slot (8.1)   0                         young
+accepted record of a stale slot     0                         0
 MEMBER_ADD of the slot (5.2)        0                         0
 reset                               0                         0
 ==================================  ========================  ==========
@@ -635,8 +636,8 @@ selection by a lookup accepted earlier is in the generation that the record
 moves to old. A record therefore removes only the selections made before the previous
 accepted record of the slot. It follows that ``pend`` equals the number of
 selections of the slot by lookups accepted at or after its second most recent
-accepted record, saturated at 255, where a MEMBER_ADD or a reset counts as two
-records at once. With fewer than two records since then, every selection
+accepted record, saturated at 255, where a MEMBER_ADD, a reset or a record of a
+stale slot counts as two records at once. With fewer than two records since then, every selection
 since then counts.
 
 Two records of one slot in quick succession each retire a generation. With
@@ -647,11 +648,17 @@ port accepts at most one record every four clocks, ``t2`` is at least
 ``t1 + 4``.
 
 A record changes the generations of every slot it is applied to, whatever the
-slot's state. A record of a stale slot retires a generation like any other,
-clears the stale mark and re-seeds the EWMA (8.1), so the ring decisions that
-the slot took while it was stale stay in ``old`` until its next record. A
-record dropped as old or unmapped changes no generation. MEMBER_DRAIN,
-MEMBER_DOWN and EPOCH_COMMIT leave both generations as they are.
+slot's state. A record that finds its slot stale re-seeds the EWMA (8.1) and
+clears both generations, as MEMBER_ADD does, because the re-seeded depth
+already shows nearly all of the decisions that the slot took while it was
+stale. A record dropped as old or unmapped changes no generation.
+MEMBER_DRAIN, MEMBER_DOWN and EPOCH_COMMIT leave both generations as they are.
+
+A record carries no sample time, so the rule cannot tell which selections its
+depth already shows. ``pend`` covers every selection that the depth does not
+show only when the slot's record period is at least the delay of its
+telemetry. With a shorter period a record can remove selections that are
+newer than its depth.
 
 7.3 Keys and classes
 --------------------
@@ -718,8 +725,8 @@ slot in turn:
    limit are also taken from the active descriptor.
 3. The published load becomes ``ewma >> 8`` when it was re-seeded in step 2,
    or when ``|(ewma >> 8) - load|`` is at least ``2^hyst``, and otherwise stays.
-4. The slot's pending generations are retired (7.2), its stale mark is
-   cleared, and its report time is stamped.
+4. The slot's pending generations are retired, or both cleared when the slot
+   was stale (7.2). Its stale mark is cleared and its report time is stamped.
 
 ``s_tel_tready`` is low during reset and initialization. The port accepts at
 most one record every four clocks, whatever its fan-out, and sustains that

@@ -66,12 +66,14 @@ selection accepted at n     n <= c - 12                 c - 12 < n < c
 A record accepted after the lookup but before its decision leaves the block
 can still reach the sampler, so the scoreboard hands those records to the
 model, which runs them on copies of the slot state. Within the windows every
-change may be applied or not, in any combination. Clears and increments
+change may be applied or not, in any combination. Retires and increments
 otherwise take effect in acceptance order, and a selection in the clock of a
-record counts after its clear. The pending count therefore lies between the
-certain selections after the latest clear of any kind and every selection
-after the latest certain clear. A stale mark is certain only from the stale limit plus one full sweep after the
-last stamp. A commit is possible from the start of its CMD_HI write and certain
+record counts in the young generation that the record opens. The pending sum
+therefore lies between the certain selections after the second latest retire
+of any kind and every selection after the second latest certain retire. A
+record that may find its slot stale is taken as one retire for the upper
+bound and as a clear of both generations for the lower one. A stale mark is
+certain only from the stale limit plus one full sweep after the last stamp. A commit is possible from the start of its CMD_HI write and certain
 once DONE_COUNT has counted it. Within a bank the candidate is any of the
 bank's up members. When every such set has one member the check is exact, and
 the directed tests of the tree and of telemetry are built that way. While the
@@ -161,14 +163,28 @@ test_stale_pool_fallback        both     whole pool stale, removing one member m
                                          only its flows
 test_one_bank_pool              both     one bank at one selection per clock still       bank review
                                          accepts telemetry and commands
-test_pending_around_record      both     one record, or eight in a row, and one          9.1
+test_pending_around_record      both     one record, or eight in a row, and one          9.1, R16
                                          selection at every distance from -50 to 50,
-                                         pending count seen 60 clocks later
+                                         members rested with two records each, probe
+                                         member from the model's pending sum
 test_load_around_record         both     a raised load seen by every lookup from 40      9.1
                                          clocks after its record
 test_selection_seen             both     a selection seen by probes 1 to 24 clocks       9.1
                                          later, then two members at one lookup per
                                          clock
+test_records_in_succession      both     three selections, two records 4 clocks apart,   7.2, R17
+                                         one selection, pending sum 1
+test_record_meets_selection     both     selections at -1, 0 and 1 clocks from a         7.2, R15
+                                         record, then a second record
+test_member_add_clears          both     both generations hold selections, DOWN and      7.2, 5.2
+                                         MEMBER_ADD again, pending sum 0
+test_stale_member_reports       both     a silent member with both generations set       7.2, R20
+                                         reports again, pending sum 0
+test_tree_pending_term          default  two selections in each generation of a         7.4, R21
+                                         least-loaded pool move the root at
+                                         TPEND_SHIFT 2
+test_pending_saturates          both     300 selections, a record and ten more keep      7.2, R22
+                                         the sum at 255
 test_snapshot_counters          both     snapshot counters quiet and while counting      counters
                                          (frozen bank is one prefix of the decisions)
 test_flow_invariant             both     mixed FIN, RST, rehome, aging and purge, event  I3
@@ -272,10 +288,12 @@ average while the deepest of 32 holds several. Second, candidates are drawn
 uniformly, so a member is a candidate in about one lookup in 16, and the
 fastest member (5% of the service rate) must win about 80% of its draws. It
 does so only when its key is well below the others', so the slow members run
-at longer delays, as the higher ratio in clocks shows. Third, every record
-clears the member's pending count, while the depth it carries predates the
-last 1,000 clocks of selections (about 50 flows for the fastest member). The
-key forgets those flows until the queue shows them. At these settings the
+at longer delays, as the higher ratio in clocks shows. Third, the figures were
+measured when every record cleared the member's pending count, while the
+depth it carries predates the last 1,000 clocks of selections (about 50 flows
+for the fastest member), so the key forgot those flows until the queue showed
+them. The two-generation count keeps them, and the test has not been run
+again since. At these settings the
 block stays 0.1 above the exact reference. An earlier version of the test
 (records every 128 clocks per member, TEL_SCALE 4, PEND_SHIFT 8, alpha 2, 80%
 load) measured 4.33. Without pending counts, least-loaded sends nearly every
@@ -362,9 +380,10 @@ The model takes the readings below where the specification leaves a choice.
   two after the commit that took it down ended.
 * Telemetry uses alpha, hysteresis and the stale limit of the pool's active
   descriptor.
-* MEMBER_ADD clears the slot's load and pending count, so a re-added slot
-  starts as a new one.
-* A record clears the selections accepted before it and none after it. The
+* MEMBER_ADD clears the slot's load and both pending generations, so a
+  re-added slot starts as a new one.
+* A record retires the generation of the selections accepted before it and
+  none after it. The
   bounds of 9.1 say when each change is seen, and a count that mixed the
   order would break one of them once both were past their bounds.
 * A scan op covers index SCAN_OPS mod 2^BKT_W, because the scanner starts at
