@@ -216,7 +216,7 @@ async def test_stale_member_reports(dut):
     assert trial.pend(FIRST, bench.cycle + SELECT_VISIBLE) == 5
 
     waited = 0
-    while bench.model.stale_range(FIRST, bench.cycle + 64) != (1, 1):
+    while bench.model.stale_range(FIRST, bench.cycle) != (1, 1):
         await bench.clocks(256)
         waited += 256
         assert waited < 40000, "the model never marks the member stale"
