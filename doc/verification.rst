@@ -355,9 +355,11 @@ test_throughput             default  1       0       575 M lookups/s, no stall, 
 test_throughput             minimal  1       0
 test_visibility             default  3       0
 test_visibility             minimal  3       0
+test_pending                default  6       0
+test_pending                minimal  6       0
 test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
                                                      decision outside the possible winners
-test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.6%, table 4.9%
+test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.8%, table 4.9%
 ==========================  =======  ======  ======  ============================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read

@@ -99,7 +99,7 @@ full-size default build unless the row says otherwise.
 | Closed-loop balance, weighted P2C d=2 | deepest queue within 2x the mean | 2.52x (missed, see known issues) | `make test` (test_closed_loop) |
 | Herding of least-loaded without pending counts | printed | 5.45x the mean, 99.9% of new flows to one member per report interval | `make test` (test_closed_loop) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
-| Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.6%, table 4.9% | `make test` (test_power) |
+| Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
 | Setup slack at 575 MHz, slow corner | 0 ps or more | +48 ps by the synthesis layout estimate; -3,427 ps before buffering, on high-fanout nets | `make synth` |
 | Size at full scale | | 773,784 cells, 1,416 register-file macros | `make synth` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches | line 83.5% (598 of 716 points), branch 96.1% (1,188 of 1,236) | `make coverage` |
