@@ -290,7 +290,7 @@ module stl_load #(
     reg  [SLOT_W-1:0]          i2_slot_reg;
     reg  [`STL_PEND_W-1:0]     i2_sum_reg;
 
-    wire                       inc_accept = pend_inc_valid && init_done_reg;
+    wire                   inc_accept = pend_inc_valid && init_done_reg;
 
     // Flag sets and consumption
     wire [N_SLOTS-1:0] wipe_vec = reseed_vec | (c1_reset ? (slot_one << c1_slot) : {N_SLOTS{1'b0}});
