@@ -9,7 +9,12 @@ from model import fields as F
 
 POOL = 12
 BASE = 256
-MEMBERS = [256, 257, 259, 262, 263, 268, 270, 277, 281, 290, 300, 301]
+OFFSETS = [0, 1, 3, 6, 7, 12, 14, 21, 25, 34, 44, 45]
+
+
+def pool_base(build):
+    """Base of the 64-slot pool, moved to slot 0 in a build of 256 slots."""
+    return BASE % build.slots
 
 
 @cocotb.test()
@@ -28,7 +33,8 @@ async def test_smoke(dut):
     await bench.send_lookups(flows[:4])
     await bench.settle()
 
-    await bench.pool(POOL, BASE, 6, MEMBERS, d_code=0)
+    base = pool_base(build)
+    await bench.pool(POOL, base, 6, [base + offset for offset in OFFSETS], d_code=0)
 
     # Back-to-back stream of new and known flows
     known = []
@@ -64,10 +70,11 @@ async def test_smoke(dut):
 @cocotb.test()
 async def test_sparse_pool(dut):
     bench = Bench(dut, seed=34)
-    await bench.start()
+    build = await bench.start()
     pool = 12
-    members = [256 + 3, 256 + 17, 256 + 30, 256 + 41, 256 + 60]
-    await bench.pool(pool, 256, 6, members)
+    base = pool_base(build)
+    members = [base + 3, base + 17, base + 30, base + 41, base + 60]
+    await bench.pool(pool, base, 6, members)
     records = await bench.run_lookups([bench.random_flow(pool) for _ in range(400)])
     for _, _, decision in records:
         assert decision.status in (F.P2C, F.HIT), str(decision)
