@@ -767,6 +767,12 @@ class StlModel:
                     roots.add(slot)
                 if class_high != 0:
                     ring_possible = True
+
+            # Until the first commit of the pool is within the tree bound, its
+            # root may still name a slot that is absent in the range
+            first = self.epochs[pool][0]
+            if first.done > cycle - self.tree_window:
+                ring_possible = True
         ring = self.ring(epoch, fp) if ring_possible else None
         return p2c, roots, ring
 
