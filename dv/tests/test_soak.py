@@ -1,0 +1,665 @@
+# ============================================================================
+# test_soak.py : constrained-random soak of the whole block
+# ============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from env import Bench, BenchError, burst_pause, random_pause
+from model import fields as F
+from model.hashes import keys_for_buckets, pack_lookup
+
+REGION_LOG = 6
+POOL_COUNT = 4
+ROUNDS = 6
+RESET_ROUND = 3
+LOOKUPS_PER_ROUND = 3000
+KNOWN_PER_POOL = 300
+FIRST_SOURCE = 0x100
+UNMAPPED_SOURCE = 0xE00
+STALE_LIMITS = (20, 40, 80)
+
+# Positions of the code word that a double-bit injection may use. The valid
+# bit is left out because the specification does not say how LIVE counts a
+# lost way whose stored valid bit reads zero.
+VALID_BIT = 85
+CODE_BITS = [bit for bit in range(94) if bit != VALID_BIT]
+
+
+# ----------------------------------------------------------------------------
+# Stimulus state of one run
+# ----------------------------------------------------------------------------
+
+class Soak:
+    def __init__(self, bench, build, seed):
+        self.bench = bench
+        self.build = build
+        self.rng = random.Random(seed * 7919 + 17)
+        self.next_source = FIRST_SOURCE
+        self.retired_sources = set()
+        self.locked_sources = set()
+        self.provoked = set()
+        self.seen = {"flows": 0, "refused": 0, "commands": 0, "records": 0, "injections": 0}
+        self.tel_sent = {}
+        self.stale_limits = {}
+        self.traffic_done = False
+
+        # One 64-slot region per pool, so ranges move only inside their region
+        regions = self.rng.sample(range(build.slots >> REGION_LOG), POOL_COUNT)
+        ids = self.rng.sample(range(1, 250), POOL_COUNT + 4)
+        self.regions = {pool: region << REGION_LOG for pool, region in zip(ids, regions)}
+        self.spare_pools = ids[POOL_COUNT:]
+        self.flows = {pool: [] for pool in ids}
+
+    @property
+    def model(self):
+        return self.bench.model
+
+    def flow(self, pool):
+        rng = self.rng
+        proto = 6 if rng.random() < 0.9 else 17
+        return pack_lookup(pool, (0xFFFF << 32) | rng.getrandbits(32), rng.getrandbits(128),
+                           rng.getrandbits(16), rng.choice((80, 443, 8080)), proto)
+
+    # ------------------------------------------------------------------
+    # Views of the model's shadow state
+    # ------------------------------------------------------------------
+    def shadow_range(self, pool):
+        desc = self.model.shadow_desc.get(pool)
+        return list(desc.slots()) if desc else []
+
+    def slots_in(self, pool, states):
+        return [slot for slot in self.shadow_range(pool)
+                if self.model.slots[slot].admin in states
+                and (self.model.slots[slot].pool in (pool, None))]
+
+    def usable_sources(self):
+        return {source: slots for source, slots in self.model.sources.items()
+                if slots and source not in self.retired_sources}
+
+    def fresh_source(self):
+        source = self.next_source
+        self.next_source += 1
+        return source
+
+    # ------------------------------------------------------------------
+    # Commands that must pass
+    # ------------------------------------------------------------------
+    def pool_set(self, pool, move=False):
+        rng = self.rng
+        build = self.build
+        region = self.regions[pool]
+        current = self.model.shadow_desc.get(pool)
+        if current is None or move:
+            size_log = rng.randrange(3, REGION_LOG + 1)
+            base = region + (rng.randrange(1 << (REGION_LOG - size_log)) << size_log)
+        else:
+            size_log = current.size_log
+            base = current.base
+        policy = int(build.has_tree and rng.random() < 0.3)
+        weighted = int(build.has_weight and rng.random() < 0.5)
+
+        # A pool keeps its stale limit, because the specification does not
+        # say whether a mark set under an old limit survives a new one
+        if pool not in self.stale_limits:
+            self.stale_limits[pool] = rng.choice(STALE_LIMITS) if rng.random() < 0.4 else 0
+        stale = self.stale_limits[pool]
+        command = F.cmd_pool_set(pool, base, size_log, policy, rng.randrange(3), weighted,
+                                 rng.randrange(4), rng.randrange(4), stale)
+
+        # A slot that leaves the range keeps its source mapping in the block,
+        # so its sources are never used again to keep the model exact
+        kept = range(base, base + (1 << size_log))
+        history = self.model.epochs.get(pool)
+        old = set(self.shadow_range(pool)) | (set(history[-1].desc.slots()) if history else set())
+        for source, slots in self.model.sources.items():
+            if any(slot in old and slot not in kept for slot in slots):
+                self.retired_sources.add(source)
+        return command
+
+    def member_add(self, pool):
+        rng = self.rng
+        free = [slot for slot in self.slots_in(pool, (F.ABSENT, F.DOWN))
+                if not (self.model.slots[slot].admin == F.DOWN and self.model.retiring(slot))]
+        if not free:
+            return None
+        slot = rng.choice(free)
+        source = None
+        if rng.random() < 0.7:
+            shared = sorted((len(slots), source) for source, slots in self.usable_sources().items()
+                            if len(slots) < 4)
+            if shared and rng.random() < 0.6:
+                source = shared[-1][1] if rng.random() < 0.5 else rng.choice(shared)[1]
+            else:
+                source = self.fresh_source()
+        return F.cmd_member_add(slot, pool, rng.randrange(1, 256), source)
+
+    def member_drain(self, pool):
+        slots = self.slots_in(pool, (F.UP,))
+        return F.cmd_member_drain(self.rng.choice(slots)) if slots else None
+
+    def member_down(self, pool):
+        slots = self.slots_in(pool, (F.UP, F.DRAIN))
+        return F.cmd_member_down(self.rng.choice(slots)) if slots else None
+
+    # ------------------------------------------------------------------
+    # Commands that must be refused, by error code
+    # ------------------------------------------------------------------
+    def refused(self, code):
+        rng = self.rng
+        build = self.build
+        model = self.model
+        pools = [pool for pool in self.regions if pool in model.shadow_desc]
+        if not pools:
+            return None
+        pool = rng.choice(pools)
+        desc = model.shadow_desc[pool]
+        spare = next((spare for spare in self.spare_pools if spare not in model.shadow_desc), None)
+
+        if code == F.ERR_OPCODE:
+            return rng.choice([0, 7, 8, 11, 15]) << 60 | rng.getrandbits(48)
+        if code == F.ERR_POOL:
+            return F.cmd_epoch_commit(spare) if spare is not None else None
+        if code == F.ERR_ALIGN:
+            choices = [F.cmd_pool_set(pool, desc.base + 1, 3), F.cmd_pool_set(pool, 0, build.slot_w + 1)]
+            if build.slots < 4096:
+                choices.append(F.cmd_pool_set(pool, build.slots, 3))
+            return rng.choice(choices)
+        if code == F.ERR_OVERLAP:
+            return F.cmd_pool_set(spare, desc.base, 3) if spare is not None else None
+        if code == F.ERR_UNSUPPORTED:
+            choices = [F.cmd_pool_set(pool, desc.base, desc.size_log, d_code=3),
+                       F.cmd_pool_set(pool, desc.base, desc.size_log, stale=32768 + rng.randrange(32768))]
+            if not build.has_tree:
+                choices.append(F.cmd_pool_set(pool, desc.base, desc.size_log, policy=1))
+            if not build.has_weight:
+                choices.append(F.cmd_pool_set(pool, desc.base, desc.size_log, weighted=1))
+            return rng.choice(choices)
+        if code == F.ERR_SLOT_RANGE:
+            others = [other for other in pools if other != pool]
+            if build.slots < 4096 and rng.random() < 0.5:
+                return F.cmd_member_drain(build.slots + rng.randrange(4096 - build.slots))
+            if others:
+                outside = model.shadow_desc[rng.choice(others)].base
+                return F.cmd_member_add(outside, pool)
+            return None
+        if code == F.ERR_WEIGHT:
+            return F.cmd_member_add(rng.choice(list(desc.slots())), pool, 0)
+        if code == F.ERR_SOURCE_FULL:
+            # The slot is not one of the source's own, whose place the check leaves out
+            full = [source for source, slots in self.usable_sources().items() if len(slots) >= 4]
+            if not full:
+                return None
+            source = rng.choice(full)
+            slots = [slot for slot in desc.slots() if slot not in model.sources[source]]
+            return F.cmd_member_add(rng.choice(slots), pool, 1, source) if slots else None
+        if code == F.ERR_NOT_MEMBER:
+            slots = self.slots_in(pool, (F.ABSENT, F.DOWN))
+            return F.cmd_member_drain(rng.choice(slots)) if slots else None
+        if code == F.ERR_RETIRING:
+            slots = [slot for slot in self.slots_in(pool, (F.DOWN,)) if model.retiring(slot)]
+            return F.cmd_member_add(rng.choice(slots), pool) if slots else None
+        if code == F.ERR_EXISTS:
+            slots = self.slots_in(pool, (F.UP, F.DRAIN))
+            return F.cmd_member_add(rng.choice(slots), pool) if slots else None
+        return None
+
+    def error_codes(self):
+        codes = list(range(F.ERR_OPCODE, F.ERR_EXISTS + 1))
+        if not self.build.has_ftab:
+            codes.remove(F.ERR_RETIRING)
+        return codes
+
+    # ------------------------------------------------------------------
+    # Command batch of one round
+    # ------------------------------------------------------------------
+    def batch(self):
+        rng = self.rng
+        plan = []
+        for _ in range(rng.randrange(8, 16)):
+            pool = rng.choice(list(self.regions))
+            kind = rng.choices(("add", "drain", "down", "commit", "set", "move", "refuse"),
+                               (30, 8, 8, 18, 6, 3, 20))[0]
+            plan.append((kind, pool))
+
+        # Codes not provoked yet get a refusal each, so every run covers them all
+        for _ in set(self.error_codes()) - self.provoked:
+            plan.insert(rng.randrange(len(plan) + 1), ("refuse", rng.choice(list(self.regions))))
+        plan += [("commit", pool) for pool in self.regions]
+        return plan
+
+    def make(self, kind, pool):
+        """Command of one planned step, made from the model's state when the step runs."""
+        if kind == "refuse":
+            codes = self.error_codes()
+            self.rng.shuffle(codes)
+            for code in sorted(codes, key=lambda code: code in self.provoked):
+                command = self.refused(code)
+                if command is not None:
+                    return command, code
+            return None, F.ERR_NONE
+        if pool not in self.model.shadow_desc and kind != "set":
+            kind = "set"
+        if kind == "set":
+            return self.pool_set(pool), F.ERR_NONE
+        if kind == "add":
+            return self.member_add(pool), F.ERR_NONE
+        if kind == "drain":
+            return self.member_drain(pool), F.ERR_NONE
+        if kind == "down":
+            return self.member_down(pool), F.ERR_NONE
+        return F.cmd_epoch_commit(pool), F.ERR_NONE
+
+    def sources_touched(self, command):
+        """Sources whose mapping the command changes when it ends."""
+        opcode = command >> 60
+        slot = command & 0xFFF
+        touched = set()
+        if opcode == F.OP_MEMBER_ADD and (command >> 40) & 1:
+            touched.add((command >> 28) & 0xFFF)
+        if opcode in (F.OP_MEMBER_ADD, F.OP_MEMBER_DOWN):
+            touched.update(source for source, slots in self.model.sources.items() if slot in slots)
+
+        # Records of a pool's slots use the alpha and hysteresis of the active
+        # descriptor, which is uncertain while its commit runs
+        if opcode == F.OP_EPOCH_COMMIT:
+            pool = command & 0xFF
+            history = self.model.epochs.get(pool)
+            slots = set(self.shadow_range(pool)) | (set(history[-1].desc.slots()) if history else set())
+            touched.update(source for source, mapped in self.model.sources.items() if slots & set(mapped))
+        return touched
+
+    # ------------------------------------------------------------------
+    # Lookup stream of one round
+    # ------------------------------------------------------------------
+    def lookups(self, count):
+        rng = self.rng
+        pools = list(self.regions)
+        stream = []
+        for _ in range(count):
+            draw = rng.random()
+            if draw < 0.04:
+                stream.append(self.flow(rng.choice(self.spare_pools)))
+                continue
+            pool = rng.choice(pools)
+            known = self.flows[pool]
+            if known and rng.random() < 0.6:
+                lookup = rng.choice(known)
+            else:
+                lookup = self.flow(pool)
+                if len(known) < KNOWN_PER_POOL:
+                    known.append(lookup)
+                else:
+                    known[rng.randrange(len(known))] = lookup
+                self.seen["flows"] += 1
+            flags = rng.choices((0, F.SYN, F.FIN, F.RST, F.SYN | F.FIN), (70, 18, 6, 5, 1))[0]
+            stream.append(lookup | flags << 304)
+
+        # Keys that share one bucket pair fill both buckets and reach the stash
+        if self.build.has_ftab:
+            pool = rng.choice(pools)
+            mask = (1 << self.build.bkt_w) - 1
+            keys = keys_for_buckets(self.flow(pool), self.build.bkt_w, rng.getrandbits(16) & mask,
+                                    rng.getrandbits(16) & mask, count=rng.randrange(9, 14))
+            position = rng.randrange(len(stream))
+            stream[position:position] = keys + keys[:3]
+            self.flows[pool] += keys[:2]
+        return stream
+
+
+# ----------------------------------------------------------------------------
+# Concurrent parts of a round
+# ----------------------------------------------------------------------------
+
+async def wait_model(bench, limit=20000):
+    """Wait until the model has counted every command that DONE_COUNT counted."""
+    start = bench.cycle
+    while bench.model.done_count < bench.pushed:
+        if bench.cycle - start > limit:
+            raise BenchError(f"the model saw {bench.model.done_count} of {bench.pushed} commands")
+        await bench.clocks(1)
+
+
+async def run_command(soak, command, expect):
+    bench = soak.bench
+    touched = soak.sources_touched(command)
+
+    # Records of a source whose mapping changes wait for the command to end
+    soak.locked_sources |= touched
+    await bench.tel.wait()
+    issue = bench.cycle
+    await bench.push(command)
+    await bench.wait_done()
+    bench.dut._log.info("command %#018x issued at %d, done by %d", command, issue, bench.cycle)
+    await wait_model(bench)
+    soak.locked_sources -= touched
+    soak.seen["commands"] += 1
+
+    error = bench.model.commands[-1]["error"]
+    if error != expect:
+        raise BenchError(f"the model gives error {error} for {command:#018x}, the soak meant {expect}")
+    if error:
+        soak.provoked.add(error)
+        soak.seen["refused"] += 1
+        await bench.check_errors()
+        await bench.write(F.REG_ERR_CLEAR, 1)
+
+
+async def command_task(soak):
+    for kind, pool in soak.batch():
+        if kind == "move" and pool in soak.model.shadow_desc:
+            # A new range is committed at once, so no slot is added to a range
+            # that a later POOL_SET takes away again before any commit
+            await run_command(soak, soak.pool_set(pool, move=True), F.ERR_NONE)
+            await run_command(soak, F.cmd_epoch_commit(pool), F.ERR_NONE)
+        else:
+            command, expect = soak.make("set" if kind == "move" else kind, pool)
+            if command is not None:
+                await run_command(soak, command, expect)
+        await soak.bench.clocks(soak.rng.randrange(0, 100))
+
+
+async def setup_pools(soak):
+    for pool in soak.regions:
+        await run_command(soak, soak.pool_set(pool), F.ERR_NONE)
+        for _ in range(soak.rng.randrange(3, 9)):
+            command = soak.member_add(pool)
+            if command is not None:
+                await run_command(soak, command, F.ERR_NONE)
+        await run_command(soak, F.cmd_epoch_commit(pool), F.ERR_NONE)
+
+
+async def telemetry_task(soak):
+    bench = soak.bench
+    rng = soak.rng
+    while not soak.traffic_done:
+        await bench.clocks(rng.randrange(2, 40))
+        usable = [source for source in soak.usable_sources() if source not in soak.locked_sources]
+        if usable and rng.random() < 0.92:
+            source = rng.choice(usable)
+        else:
+            source = UNMAPPED_SOURCE + rng.randrange(256)
+        last = soak.tel_sent.get(source, rng.getrandbits(16))
+        seq = rng.choices(((last + 1), last, last - rng.randrange(1, 3000), last + rng.randrange(100, 30000)),
+                          (80, 8, 8, 4))[0] & 0xFFFF
+        if (seq - last) % 65536 in range(1, 32768):
+            soak.tel_sent[source] = seq
+        bench.send_telemetry(source, rng.getrandbits(rng.choice((8, 12, 16, 20))), seq)
+        soak.seen["records"] += 1
+        await bench.tel.wait()
+
+
+def set_backpressure(soak):
+    bench = soak.bench
+    rng = soak.rng
+    seed = rng.getrandbits(32)
+    decision = rng.choice((random_pause(seed, rng.randrange(0, 40)), burst_pause(seed + 1)))
+    event = rng.choice((random_pause(seed + 2, rng.randrange(0, 70)), burst_pause(seed + 3, 60)))
+    bench.decisions.set_pause_generator(decision)
+    bench.events.set_pause_generator(event)
+    bench.lookups.set_pause_generator(random_pause(seed + 4, rng.choice((0, 0, 5, 20))))
+
+
+async def traffic(soak, count):
+    bench = soak.bench
+    set_backpressure(soak)
+    soak.traffic_done = False
+    tel = cocotb.start_soon(telemetry_task(soak))
+    commands = cocotb.start_soon(command_task(soak))
+    for lookup in soak.lookups(count):
+        bench.send_lookup(lookup)
+    await bench.lookups.wait()
+    await commands
+    soak.traffic_done = True
+    await tel
+    bench.lookups.clear_pause_generator()
+    await bench.settle()
+
+
+# ----------------------------------------------------------------------------
+# Quiet points: registers, aging, injections and checks
+# ----------------------------------------------------------------------------
+
+async def set_registers(soak, start=False):
+    bench = soak.bench
+    rng = soak.rng
+    await bench.write(F.REG_PEND_SHIFT, rng.randrange(0, 10))
+
+    # The tree keeps keys of slots that have not changed, and the
+    # specification gives no bound for a new shift to reach them, so the
+    # shift is set only while no pool is active
+    if start:
+        await bench.write(F.REG_TPEND_SHIFT, rng.randrange(0, 6))
+    await bench.write(F.REG_TEL_SCALE, rng.randrange(0, 5))
+    await bench.write(F.REG_STALE_RATE, rng.randrange(1, 4))
+    mask = 0x3E if rng.random() < 0.7 else 0x3E & ~(1 << rng.randrange(1, 6))
+    await bench.write(F.REG_EVENT_MASK, mask)
+
+
+async def inject(soak):
+    bench = soak.bench
+    rng = soak.rng
+    if not bench.build.has_ecc or rng.random() < 0.3:
+        return
+    first, second = rng.sample(CODE_BITS, 2)
+    double = int(rng.random() < 0.5)
+    if not double:
+        first = rng.randrange(94)
+    value = 1 | first << 8 | second << 16 | double << 24
+    await bench.write(F.REG_ECC_INJECT, value)
+    bench.dut._log.info("ECC_INJECT %#x at %d", value, bench.cycle)
+    soak.seen["injections"] += 1
+
+
+async def age(soak, round_number):
+    """Short timeouts, a few tick moves, then scan ops quiet or under traffic."""
+    bench = soak.bench
+    rng = soak.rng
+    full_size = bench.build.bkt_w >= 12
+    if not bench.build.has_ftab:
+        return
+    await bench.write(F.REG_IDLE_TMO, rng.choice((0, 1, 2, 3)))
+    await bench.write(F.REG_CLOSE_TMO, rng.choice((1, 2)))
+    await bench.advance_tick(rng.randrange(1, 3), period=rng.choice((16, 64, 200)))
+    if round_number == 1 or not full_size and rng.random() < 0.5:
+        # The first pass may start in mid-table after earlier scan ops, so two
+        # are run. Full-size passes are long and run at one op per clock.
+        interval = 1 if full_size else rng.randrange(1, 5)
+        await bench.run_scanner(2, interval=interval)
+    else:
+        # Exact scan ops between lookups, one in each idle clock
+        bench.release_sinks()
+        pools = [pool for pool in soak.flows if soak.flows[pool]]
+        frames = [rng.choice(soak.flows[rng.choice(pools)]) for _ in range(600)] if pools else bench.filler(600)
+        gaps = set(rng.sample(range(64, len(frames)), 40))
+        idle, ops = await bench.stream_with_gaps(frames, gaps)
+        if ops != len(idle):
+            raise BenchError(f"{len(idle)} idle clocks in the stream, SCAN_OPS moved {ops}")
+    passes = await bench.read(F.REG_SCAN_PASSES)
+    bench.scoreboard.call(bench.cycle, setattr, bench.model, "scan_passes", passes)
+
+
+async def compare_snapshot(soak):
+    bench = soak.bench
+    await bench.command(F.cmd_snapshot())
+    slots = set()
+    for pool in soak.regions:
+        slots.update(soak.shadow_range(pool))
+    slots = soak.rng.sample(sorted(slots), min(12, len(slots)))
+    selects = [group << 12 | pool for group in range(F.CG_POOL_LOOKUP, F.CG_POOL_EMPTY + 1)
+               for pool in soak.regions]
+    selects += [group << 12 | slot for group in (F.CG_SLOT_DEC, F.CG_SLOT_NEW) for slot in slots]
+    for select in selects:
+        await bench.write(F.REG_CNT_SELECT, select)
+        bench.scoreboard.expect_equal(f"snapshot counter {select >> 12}:{select & 0xFFF}",
+                                      await bench.read(F.REG_CNT_DATA), bench.model.counter_value(select))
+
+
+async def checkpoint(soak):
+    bench = soak.bench
+    bench.release_sinks()
+    await bench.check_counters()
+    await bench.check_errors()
+    await bench.clocks(200)
+    bench.scoreboard.check_events()
+
+
+# ----------------------------------------------------------------------------
+# Reset in mid-traffic, then a bus access and a lookup at the first edge
+# ----------------------------------------------------------------------------
+
+async def reset_in_traffic(soak):
+    bench = soak.bench
+    dut = bench.dut
+    rng = soak.rng
+    await checkpoint(soak)
+
+    set_backpressure(soak)
+    for lookup in soak.lookups(600):
+        bench.send_lookup(lookup)
+    for source in list(soak.usable_sources())[:6]:
+        bench.send_telemetry(source, rng.getrandbits(16), (soak.tel_sent.get(source, 0) + 1) & 0xFFFF)
+    for kind, pool in soak.batch()[:4]:
+        command, _ = soak.make("commit" if kind == "refuse" else kind, pool)
+        if command is not None:
+            await bench.push(command)
+    await bench.clocks(rng.randrange(50, 400))
+
+    await FallingEdge(dut.clk)
+    dut.rst.value = 1
+    for _ in range(rng.randrange(1, 6)):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        bench.check_quiet_in_reset()
+    bench.lookups.clear()
+    bench.tel.clear()
+    bench.lookups.clear_pause_generator()
+    bench.scoreboard.reset()
+    bench.model.reset()
+    bench.pushed = 0
+    bench.tel_seq = {}
+    soak.tel_sent = {}
+    soak.stale_limits = {}
+    soak.retired_sources |= set(range(FIRST_SOURCE, soak.next_source))
+    for pool in soak.flows:
+        soak.flows[pool] = []
+
+    # Everything is driven here so it is present at the first edge with rst low
+    first_lookup = soak.flow(rng.choice(list(soak.regions)))
+    pend_shift = rng.randrange(0, 10)
+    dut.rst.value = 0
+    dut.s_axil_araddr.value = F.REG_ID
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_awaddr.value = F.REG_PEND_SHIFT
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = pend_shift
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.s_lookup_tdata.value = first_lookup
+    dut.s_lookup_tvalid.value = 1
+    dut.s_tel_tvalid.value = 0
+    bench.scoreboard.call(bench.cycle, bench.model.write_register, F.REG_PEND_SHIFT, pend_shift)
+
+    state = {"accepted": None, "early": False}
+
+    def watch(cycle):
+        if bench.monitor.lookup_accepted and state["accepted"] is None:
+            state["accepted"] = cycle
+            dut.s_lookup_tvalid.value = 0
+
+    bench.monitor.on_cycle.append(watch)
+    release = bench.cycle
+    taken = {}
+    data = None
+    for clock in range(1, 40):
+        await RisingEdge(dut.clk)
+        for channel in ("ar", "aw", "w"):
+            if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
+                    and int(getattr(dut, f"s_axil_{channel}ready").value):
+                taken[channel] = clock
+        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+            data = int(dut.s_axil_rdata.value)
+            taken["r"] = clock
+        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+            taken["b"] = clock
+        await FallingEdge(dut.clk)
+        for channel in ("ar", "aw", "w"):
+            if channel in taken:
+                getattr(dut, f"s_axil_{channel}valid").value = 0
+        if "r" in taken and "b" in taken:
+            break
+    for sink in (bench.axil.read_if.r_channel, bench.axil.write_if.b_channel):
+        while not sink.empty():
+            sink.recv_nowait()
+    dut._log.info("handshake clocks after reset: %s", taken)
+    if data != F.ID_VALUE:
+        raise BenchError(f"ID reads {data} at the first edge after reset")
+    if any(taken.get(channel) != 1 for channel in ("ar", "aw", "w")) or "b" not in taken:
+        raise BenchError(f"bus requests at the first edge after reset were taken at {taken}")
+
+    # The lookup waits for the sweep, so no read may see INIT_DONE low after it was taken
+    while True:
+        status = await bench.read(F.REG_STATUS)
+        if status & 1:
+            break
+        if state["accepted"] is not None:
+            state["early"] = True
+        if bench.cycle - release > 2 * (1 << max(bench.build.bkt_w, bench.build.slot_w)) + 500:
+            raise BenchError("INIT_DONE still low after reset")
+    await bench.settle()
+    bench.monitor.on_cycle.remove(watch)
+    if state["early"] or state["accepted"] is None:
+        raise BenchError(f"lookup driven at the first edge after reset taken at {state['accepted']}, "
+                         "before the sweep ended or never")
+    dut._log.info("lookup of the first edge taken %d clocks after reset", state["accepted"] - release)
+    if await bench.read(F.REG_PEND_SHIFT) != pend_shift:
+        raise BenchError("the write at the first edge after reset did not take")
+
+    await bench.write(F.REG_SCAN_INTVL, 0)
+    await bench.write(F.REG_TICK_PERIOD, 0)
+    await bench.sync_scanner()
+    await bench.check_counters([name for name in F.GCNT_NAMES if name != "SCAN_OPS"])
+    await set_registers(soak, start=True)
+    await setup_pools(soak)
+
+
+# ----------------------------------------------------------------------------
+# Soak
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_soak(dut):
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    bench = Bench(dut, seed=seed)
+    build = await bench.start()
+    soak = Soak(bench, build, seed)
+    dut._log.info("seed %d, %d slots, pools %s", seed, build.slots,
+                  {pool: base for pool, base in soak.regions.items()})
+
+    await set_registers(soak, start=True)
+    await setup_pools(soak)
+    # A full-size run is cut to four rounds to stay within its time budget
+    rounds = 4 if build.bkt_w >= 12 else ROUNDS
+    for round_number in range(rounds):
+        if round_number == min(RESET_ROUND, rounds - 2):
+            await reset_in_traffic(soak)
+        await inject(soak)
+        await traffic(soak, LOOKUPS_PER_ROUND)
+        await age(soak, round_number)
+        await checkpoint(soak)
+        await compare_snapshot(soak)
+        await set_registers(soak)
+        dut._log.info("round %d done at cycle %d: %s, %d lookups checked", round_number, bench.cycle,
+                      soak.seen, bench.scoreboard.lookups_checked)
+
+    # Every refusal the build can give was provoked and matched
+    missing = sorted(set(soak.error_codes()) - soak.provoked)
+    counters = {name: bench.model.gcnt[index] for index, name in enumerate(F.GCNT_NAMES)}
+    dut._log.info("model counters at the end: %s", counters)
+    await bench.finish()
+    assert not missing, f"error codes never provoked: {missing}"
