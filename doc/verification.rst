@@ -92,7 +92,9 @@ clocks.
 simulator run from a random two-state start. The smoke test also runs from a
 four-state start with every register at X (``start=x``) in both builds.
 Modules that need the tree, the flow table or SECDED run in the default build
-only. ``TEST_FILTER`` selects
+only. The smoke, throughput, power and soak tests also run in the layout build
+(256 slots and 4,096 table entries), because that build is the one laid out.
+``TEST_FILTER`` selects
 lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
 
 3 Tests
@@ -186,6 +188,10 @@ test_closed_loop                default  32 queues with rates up to 4:1, telemet
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
+test_soak                       all      constrained-random mix of commands, refused     I1, I3, C1,
+                                         commands, telemetry, FIN, RST, aging, ECC       C4, C5, C6,
+                                         injection and backpressure with a reset in      reset
+                                         mid-traffic, on fixed seeds (3.2)
 ==============================  =======  ==============================================  ==============
 
 3.1 Closed-loop balance
@@ -282,6 +288,78 @@ load) measured 4.33. Without pending counts, least-loaded sends nearly every
 new flow of a record interval to one member while others run idle, so the
 queues keep growing through the run.
 
+3.2 Random soak
+---------------
+
+The soak test runs every kind of stimulus at once and checks it with the same
+scoreboard as the directed tests, so every decision, event and global counter
+is compared with the model. Four pools are placed in 64-slot regions drawn by
+the seed, and a pool's range moves and resizes only inside its own region. The
+sizes of the build are read from BUILD, so one module serves all three builds.
+
+Each round streams 3,000 lookups while one routine executes a batch of
+commands and another sends telemetry records. The stimulus of a round is
+listed below.
+
+==================  ==========================================================
+Stimulus            Mix
+==================  ==========================================================
+lookups             60% known flows of a configured pool, otherwise new flows,
+                    4% to pools that are never committed, flags none, SYN,
+                    FIN, RST or SYN with FIN, one in ten UDP
+bucket pair         9 to 13 keys with both buckets equal, so both buckets fill
+                    and the stash and eviction are reached
+commands            8 to 15 of POOL_SET, a range move with its EPOCH_COMMIT,
+                    MEMBER_ADD with or without a source, MEMBER_DRAIN,
+                    MEMBER_DOWN and EPOCH_COMMIT, one in five refused, then a
+                    commit of every pool
+refused commands    every error code the build can give, compared in ERR_INFO,
+                    ERR_CMD and ERR_COUNT and then cleared
+telemetry           one record every 2 to 40 clocks, sources shared by up to
+                    four slots, 8% from unmapped sources, repeated, old and
+                    far-ahead sequence numbers
+registers           PEND_SHIFT, TEL_SCALE, STALE_RATE (1 to 3) and EVENT_MASK
+                    between rounds, stale limits of 0, 20, 40 or 80 units
+backpressure        random or burst pauses on both master streams, idle
+                    clocks on the lookup stream
+ECC                 one armed injection in most rounds, single-bit or
+                    double-bit at random positions
+aging               IDLE_TMO 0 to 3, CLOSE_TMO 1 or 2, one or two tick moves,
+                    then two scanner passes or 40 scan ops between 600 lookups
+==================  ==========================================================
+
+After each round the global counters, the flow count invariant, the error
+registers and the events are compared at a quiet point, and a SNAPSHOT is
+compared for every pool and twelve slots. The test fails if any error code of
+the build was never provoked. Once per run, lookups, records and four commands
+are in flight when ``rst`` is raised for one to five clocks. A read of ID, a
+write of PEND_SHIFT and a lookup are driven for the first edge after ``rst``
+falls. The read and the write must be taken at that edge, and the lookup must
+wait for the sweep and return NOPOOL. The pools are then configured again.
+
+The full-size default build runs four rounds, with the scanner passes in the
+second and the reset in the third. The minimal and layout builds run six
+rounds with the reset in the fourth.
+
+Some stimulus is held back where the specification leaves the outcome open or
+where the model is known to be approximate:
+
+* TPEND_SHIFT is written only while no pool is active, because the
+  specification gives no bound for a new shift to reach the tree keys of slots
+  that do not change.
+* A pool keeps its stale limit for the whole run, because the specification
+  does not say whether a stale mark set under one limit survives another.
+* Records of a source wait while a command that changes its mapping executes,
+  and records of a pool's slots wait while its commit executes. The model
+  applies the mapping, alpha and hysteresis from the start of the command,
+  while the block applies them when it ends.
+* A source is not used again once one of its slots leaves a range, because the
+  model drops that mapping while the block keeps it (8.1 of the
+  specification).
+* The slot of a SOURCE_FULL command is never one of the source's own slots,
+  because the model counts the slot's own place, which 8.1 leaves out.
+* Double-bit injections avoid the valid bit (section 6).
+
 4 Cover points
 ==============
 
@@ -340,14 +418,24 @@ test_visibility             minimal  3       0
 test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
                                                      decision outside the possible winners
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.6%, table 4.9%
+test_smoke                  layout   2       0
+test_throughput             layout   1       0
+test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.7%, table 4.8 to 4.9%
+test_soak, seed 11          default  0       1       ECC_CORR with syndrome 0, 93 s
+test_soak, seed 12          default  0       1       tree root outside the model's set, 101 s
+test_soak, seed 13          default  0       1       ECC_LOST with syndrome 0, 89 s
+test_soak, seed 14          minimal  0       1       scoreboard passes, CSR reset assertion, 41 s
+test_soak, seed 15          layout   0       1       ECC_CORR with syndrome 0, 89 s
 ==========================  =======  ======  ======  ============================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read
 the registers of banks it had not read, and failed
 ``test_pending_around_record``, because a selection accepted one to seven
 clocks before a record of its slot was left standing by that record's clear.
-Both are fixed. The testbench runs at roughly 1,500 clocks per second on the
-default build when the machine is otherwise idle.
+Both are fixed. The soak runs are marked as known issues in the README and
+their failures are listed there. The times given are wall times of runs made
+three at a time on a shared machine. The testbench runs at roughly 1,500
+clocks per second on the default build when the machine is otherwise idle.
 
 6 Readings of the specification
 ===============================
