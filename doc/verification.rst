@@ -211,7 +211,7 @@ test_power                      default  95% hits, one record per 64 clocks at f
 test_soak                       all      constrained-random mix of commands, refused     I1, I3, C1,
                                          commands, telemetry, FIN, RST, aging, ECC       C4, C5, C6,
                                          injection and backpressure with a reset in      reset
-                                         mid-traffic, on fixed seeds (3.2)
+                                         mid-traffic, on fixed seeds (3.3)
 ==============================  =======  ==============================================  ==============
 
 3.1 Closed-loop balance
