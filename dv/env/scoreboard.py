@@ -196,5 +196,9 @@ class Scoreboard:
             self.log.error(message)
 
     def report(self):
+        model = self.bench.model
+        if model is not None and model.selections:
+            self.log.info("%d selections checked, %d with exactly one possible outcome",
+                          model.selections, model.exact_selections)
         if self.problems:
             raise AssertionError(f"{len(self.problems)} mismatches, first: {self.problems[0]}")

@@ -56,6 +56,13 @@ def sat16(value):
     return min(value, 0xFFFF)
 
 
+def sampler_seed(fp, index):
+    """Bits 15:0 of the fingerprint rotated right by 8 x index bits."""
+    shift = 8 * index
+    rotated = ((fp >> shift) | (fp << (64 - shift))) & ((1 << 64) - 1) if shift else fp
+    return rotated & 0xFFFF
+
+
 def weigh(key, weighted, weight):
     if not weighted:
         return key
@@ -141,6 +148,7 @@ class Epoch:
         self.weight = weight
         self.issue = issue
         self.done = INFINITY
+        # Bank lists in ascending slot order
         self.lists = [[] for _ in range(8)]
         for slot in desc.slots():
             if admin.get(slot, F.ABSENT) == F.UP:
@@ -262,6 +270,8 @@ class StlModel:
         self.future_records = []
         self.future_cache = None
         self.tel_version = 0
+        self.selections = 0
+        self.exact_selections = 0
 
     # ------------------------------------------------------------------
     # Counters
@@ -702,6 +712,14 @@ class StlModel:
         banks = [bank for bank in order if epoch.lists[bank]]
         return banks[:min(epoch.desc.d, len(banks))]
 
+    def candidates(self, epoch, fp):
+        """Candidate slots in draw order, one per candidate bank."""
+        slots = []
+        for index, bank in enumerate(self.candidate_banks(epoch, fp)):
+            members = epoch.lists[bank]
+            slots.append(members[(sampler_seed(fp, index) * len(members)) >> 16])
+        return slots
+
     def ring(self, epoch, fp):
         desc = epoch.desc
         offset = fp & (desc.size - 1)
@@ -736,26 +754,20 @@ class StlModel:
         p2c = set()
         to_root = True
         if desc.policy == 0:
-            banks = self.candidate_banks(epoch, fp)
+            candidates = self.candidates(epoch, fp)
             low = {}
             high = {}
-            for bank in banks:
-                for slot in epoch.lists[bank]:
-                    class_low, class_high = self.slot_class(epoch, slot, cycle)
-                    key_low, key_high = self.sampler_key(epoch, slot, cycle)
-                    low[slot] = (class_low, key_low, slot)
-                    high[slot] = (class_high, key_high, slot)
-            for bank in banks:
-                for slot in epoch.lists[bank]:
-                    if low[slot][0] != 0:
-                        continue
-                    beaten = all(
-                        any(high[other] > low[slot] for other in epoch.lists[other_bank])
-                        for other_bank in banks if other_bank != bank
-                    )
-                    if beaten:
-                        p2c.add(slot)
-            to_root = all(any(high[slot][0] >= 1 for slot in epoch.lists[bank]) for bank in banks)
+            for slot in candidates:
+                class_low, class_high = self.slot_class(epoch, slot, cycle)
+                key_low, key_high = self.sampler_key(epoch, slot, cycle)
+                low[slot] = (class_low, key_low, slot)
+                high[slot] = (class_high, key_high, slot)
+
+            # Only keys and stale marks inside their windows are uncertain
+            for slot in candidates:
+                if low[slot][0] == 0 and all(high[other] > low[slot] for other in candidates if other != slot):
+                    p2c.add(slot)
+            to_root = all(high[slot][0] >= 1 for slot in candidates)
 
         roots = set()
         ring_possible = to_root
@@ -956,6 +968,8 @@ class StlModel:
             allowed[(F.ROOT, slot)] = True
         if ring is not None:
             allowed[(F.FALLBACK, ring)] = True
+        self.selections += 1
+        self.exact_selections += len(allowed) == 1
         seen = (decision.status, decision.member)
         if seen in allowed:
             status, member = seen
@@ -964,6 +978,10 @@ class StlModel:
             problems.append(
                 f"selection {F.STATUS_NAMES.get(decision.status, decision.status)}/{decision.member} "
                 f"not among {[(F.STATUS_NAMES[s], m) for s, m in options]}")
+            if decision.status == F.P2C and epoch.desc.policy == 0:
+                candidates = self.candidates(epoch, fp)
+                if decision.member not in candidates:
+                    problems.append(f"member {decision.member} is not one of the candidates {candidates}")
             problems.append(self.explain(epoch, fp, cycle, decision.member))
             status, member = options[0]
         expect["status"] = status
@@ -973,14 +991,13 @@ class StlModel:
     def explain(self, epoch, fp, cycle, member):
         """Key bounds of the candidate banks and recent history of their slots, for failure reports."""
         banks = self.candidate_banks(epoch, fp) if epoch.desc.policy == 0 else []
-        parts = [f"banks {banks}"]
+        candidates = self.candidates(epoch, fp) if banks else []
+        parts = [f"banks {banks} candidates {candidates}"]
         future = self.future_effects()
-        for bank in banks:
-            keys = {slot: self.sampler_key(epoch, slot, cycle) for slot in epoch.lists[bank]}
-            parts.append(f"bank {bank} keys {keys}")
+        keys = {slot: self.sampler_key(epoch, slot, cycle) for slot in candidates}
+        parts.append(f"keys {keys}")
         slots = {member}
-        for bank in banks:
-            slots.update(epoch.lists[bank])
+        slots.update(candidates)
         for slot in sorted(slots):
             dynamics = self.slot_dynamics(slot)
             load = dynamics.load_range(cycle, TEL_VISIBLE, future.get(slot, []))

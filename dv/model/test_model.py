@@ -140,6 +140,20 @@ def test_sampler_banks_and_ring():
     assert model.ring(epoch, 10) == 256
 
 
+def test_sampler_candidates():
+    model, _ = configured(members=(256, 257, 258, 259, 265))
+    epoch = model.epochs[12][-1]
+    assert epoch.lists[1] == [257, 265]
+    assert model.candidates(epoch, 8 << 59 | 0x8000) == [265, 259]
+    assert model.candidates(epoch, 8 << 59 | 0x7FFF) == [257, 259]
+
+    # Candidate 7 takes its seed across the rotation wrap
+    model, _ = configured(members=range(256, 288), d_code=2)
+    epoch = model.epochs[12][-1]
+    assert model.candidates(epoch, 0xC0) == [256, 257, 258, 259, 260, 261, 262, 287]
+    assert model.candidates(epoch, 0x04 << 56 | 0x80) == [256, 257, 258, 259, 260, 261, 262, 279]
+
+
 def test_ewma_and_hysteresis():
     model = StlModel(Build())
     model.command(F.cmd_pool_set(1, 0, 3, alpha=2, hyst=3), 0)
