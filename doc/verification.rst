@@ -10,7 +10,7 @@ output with a transaction-level model written from the Stilton-LB Interface
 Specification. The model (``dv/model``) holds the commands and their error
 checks, the shadow and active pool state of every epoch, the flow table with
 exact placement, stash and eviction, SECDED error injection, the decision
-rules, the sampler's candidate banks, the tree root as an argmin, telemetry
+rules, the sampler's candidates, the tree root as an argmin, telemetry
 with EWMA, hysteresis and stale marks, events and all counters. Its own unit
 checks (``dv/model/test_model.py``, run with pytest) compare the hashes with
 the published check values of CRC-64/ECMA-182 and CRC-32/POSIX.
@@ -72,10 +72,14 @@ record counts after its clear. The pending count therefore lies between the
 certain selections after the latest clear of any kind and every selection
 after the latest certain clear. A stale mark is certain only from the stale limit plus one full sweep after the
 last stamp. A commit is possible from the start of its CMD_HI write and certain
-once DONE_COUNT has counted it. Within a bank the candidate is any of the
-bank's up members. When every such set has one member the check is exact, and
-the directed tests of the tree and of telemetry are built that way. While the
-scanner runs, an entry that a scan op could remove is taken as removed when the
+once DONE_COUNT has counted it. The candidates themselves are exact. The model
+draws each one from its bank's list with the bank order and seed bits of the
+sampler (Stilton-LB Interface Specification, section 7.1), taking the lists in
+ascending slot order (section 6 below), so only the keys and stale marks of
+the candidates are uncertain. A decision of status P2C whose member is not a
+candidate fails, and so does one that is not the winner where every
+candidate's key and class are settled. The scoreboard logs how many selections
+had exactly one possible outcome. While the scanner runs, an entry that a scan op could remove is taken as removed when the
 decision shows a miss, and a whole pass is applied when the scanner stops.
 
 Where a test needs a scan op at an exact place, it streams lookups in every
@@ -180,6 +184,10 @@ test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, s
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
                                          four clocks, no stall, rate printed             latency
+test_replay                     both     one random stream of commands, records and  replay
+                                         lookups run twice, each after a reset, with
+                                         identical decisions and events cycle for
+                                         cycle, both runs checked by the model
 test_closed_loop                default  32 queues with rates up to 4:1, telemetry       balance
                                          1,000 clocks late, deepest queue within 2x the
                                          mean (3.1), least-loaded herding printed
@@ -372,6 +380,26 @@ records and the pending counts still steer. Least-loaded without pending
 counts sends nearly every new connection of a record interval to one member,
 and its queues grow through the run.
 
+3.3 Replay
+----------
+
+The replay test builds one stream from a fixed seed and plays it twice, each
+time from a reset of the block. The stream configures three P2C pools with
+``d`` of 2, 4 and 8, weighted where the build has weights, a least-loaded pool
+in the default build, and a pool of two members. Three phases of 4,000 lookups
+follow, with about one idle clock in four and a record every 8 clocks to a
+random source at a random depth. The first phase is 60% new flows and the
+others 30%, and a few lookups go to a pool that is never configured. Between
+the phases a member is drained and the two-member pool is emptied. During the
+last phase a member goes down and two pools are committed while lookups flow,
+so the flows of that member rehome and the emptied pool takes new flows again.
+
+Every transfer on the four streams is recorded with its clock counted from the
+first clock after reset. The lookups and records of the two runs must be equal,
+which shows that the stimulus itself was replayed. The decisions and events
+must then be equal in value and clock, and both runs must pass the
+scoreboard.
+
 4 Cover points
 ==============
 
@@ -461,6 +489,9 @@ The model takes the readings below where the specification leaves a choice.
   order would break one of them once both were past their bounds.
 * A scan op covers index SCAN_OPS mod 2^BKT_W, because the scanner starts at
   index 0 after reset and takes one index per scan op.
+* A bank's list holds the bank's up members of the epoch in ascending slot
+  order. The specification leaves list order open, and the model needs it to
+  compute each candidate.
 * A double-bit injection with both positions equal inverts that one bit.
 * A lost way whose stored valid bit reads zero is neither counted in ECC_LOST
   nor taken off LIVE. The specification does not say how LIVE counts such a

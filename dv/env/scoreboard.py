@@ -14,6 +14,7 @@ class Scoreboard:
     def __init__(self, bench):
         self.bench = bench
         self.log = logging.getLogger("scoreboard")
+        self.log.setLevel(logging.INFO)
         self.problems = []
         self.reset()
 

@@ -1,0 +1,251 @@
+# ============================================================================
+# test_replay.py : one random stream replayed after reset
+# ============================================================================
+
+import itertools
+import random
+
+import cocotb
+
+from env import Bench, random_pause
+from model import fields as F
+from model.hashes import pack_lookup
+
+SEED = 61
+PHASE_LOOKUPS = 4000
+RECORD_PERIOD = 8
+FOREIGN_POOL = 200
+
+
+def source_of(slot):
+    return 0x400 + slot
+
+
+# ----------------------------------------------------------------------------
+# Stream
+# ----------------------------------------------------------------------------
+
+class Pool:
+    def __init__(self, number, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
+                 weights=None):
+        self.number = number
+        self.base = base
+        self.size_log = size_log
+        self.members = members
+        self.policy = policy
+        self.d_code = d_code
+        self.weighted = weighted
+        self.alpha = alpha
+        self.hyst = hyst
+        self.weights = weights
+
+
+class Phase:
+    def __init__(self, commands, in_flight, lookups, gaps, records):
+        self.commands = commands
+        self.in_flight = in_flight
+        self.lookups = lookups
+        self.gaps = gaps
+        self.records = records
+
+
+def make_stream(build):
+    """Pools and phases of the stream, the same for every run of one build."""
+    rng = random.Random(SEED)
+    weighted = build.has_weight
+
+    def members(base, size_log, count):
+        return sorted(rng.sample(range(base, base + (1 << size_log)), count))
+
+    def pool(number, base, size_log, count, **options):
+        slots = members(base, size_log, count)
+        weights = [rng.randint(1, 8) for _ in slots] if options.get("weighted") else None
+        return Pool(number, base, size_log, slots, alpha=rng.randrange(3), hyst=rng.randrange(3),
+                    weights=weights, **options)
+
+    # Pools of every d and policy
+    pools = [
+        pool(1, 0, 6, 24, d_code=0, weighted=weighted),
+        pool(2, 128, 6, 20, d_code=1, weighted=weighted),
+        pool(3, 256, 5, 16, d_code=2, weighted=weighted),
+    ]
+    if build.has_tree:
+        pools.append(pool(4, 512, 5, 12, policy=1, weighted=weighted))
+    small = Pool(5, 1024, 3, [1025, 1030])
+    pools.append(small)
+    numbers = [entry.number for entry in pools]
+    sources = [source_of(slot) for entry in pools for slot in entry.members]
+
+    known = []
+
+    def lookups(count, new_share):
+        stream = []
+        for _ in range(count):
+            if known and rng.random() > new_share:
+                stream.append(rng.choice(known))
+                continue
+            number = rng.choice(numbers) if rng.random() < 0.97 else FOREIGN_POOL
+            flow = pack_lookup(number, 0x0B000000 | rng.getrandbits(24), rng.getrandbits(128),
+                               rng.getrandbits(16), rng.choice((80, 443)), 6, F.SYN)
+            known.append(flow & ~(0xFF << 304))
+            stream.append(flow)
+        return stream
+
+    def gaps(count):
+        return [rng.random() < 0.25 for _ in range(count)]
+
+    def records(count):
+        return [(rng.choice(sources), rng.randrange(1 << 12)) for _ in range(count)]
+
+    drained = pools[0].members[3]
+    downed = pools[1].members[5]
+    clocks = PHASE_LOOKUPS * 4 // 3
+    phases = [
+        Phase([], [], lookups(PHASE_LOOKUPS, 0.6), gaps(PHASE_LOOKUPS), records(clocks // RECORD_PERIOD)),
+        Phase([F.cmd_member_drain(drained), F.cmd_epoch_commit(1),
+               F.cmd_member_drain(small.members[0]), F.cmd_member_drain(small.members[1]),
+               F.cmd_epoch_commit(small.number)],
+              [], lookups(PHASE_LOOKUPS, 0.3), gaps(PHASE_LOOKUPS), records(clocks // RECORD_PERIOD)),
+        Phase([F.cmd_member_add(1028, small.number, 1, source_of(1028))],
+              [F.cmd_member_down(downed), F.cmd_epoch_commit(2), F.cmd_epoch_commit(small.number)],
+              lookups(PHASE_LOOKUPS, 0.3), gaps(PHASE_LOOKUPS), records(clocks // RECORD_PERIOD)),
+    ]
+    return pools, phases
+
+
+# ----------------------------------------------------------------------------
+# Port recorder
+# ----------------------------------------------------------------------------
+
+class Recorder:
+    """Transfers on the four streams, in clocks from the first clock out of reset."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.origin = None
+        self.lookups = []
+        self.records = []
+        self.decisions = []
+        self.events = []
+
+    def sample(self, cycle):
+        dut = self.dut
+        if self.origin is None:
+            self.origin = cycle
+        when = cycle - self.origin
+        if int(dut.s_lookup_tvalid.value) and int(dut.s_lookup_tready.value):
+            self.lookups.append((when, int(dut.s_lookup_tdata.value)))
+        if int(dut.s_tel_tvalid.value) and int(dut.s_tel_tready.value):
+            self.records.append((when, int(dut.s_tel_tdata.value)))
+        if int(dut.m_decision_tvalid.value) and int(dut.m_decision_tready.value):
+            self.decisions.append((when, str(dut.m_decision_tdata.value)))
+        if int(dut.m_event_tvalid.value) and int(dut.m_event_tready.value):
+            self.events.append((when, str(dut.m_event_tdata.value)))
+
+
+def first_difference(name, first, second):
+    for number, (one, two) in enumerate(itertools.zip_longest(first, second)):
+        if one != two:
+            return f"{name} {number} differs: first run {one}, second run {two}"
+    return None
+
+
+def describe(item, kind):
+    if item is None:
+        return "nothing"
+    cycle, bits = item
+    if "x" in bits.lower() or "z" in bits.lower():
+        return f"cycle {cycle} {bits}"
+    value = int(bits, 2)
+    return f"cycle {cycle} " + (str(F.Decision(value)) if kind == "decision" else F.event_name(value))
+
+
+# ----------------------------------------------------------------------------
+# One run
+# ----------------------------------------------------------------------------
+
+async def play(bench, stream_of_build, run):
+    dut = bench.dut
+    bench.scoreboard.problems = []
+    dut.rst.value = 1
+    await bench.clocks(8)
+
+    # Cycles count from the first clock out of reset
+    recorder = Recorder(dut)
+    bench.monitor.on_cycle.append(recorder.sample)
+    build = await bench.start(decision_pause=random_pause(SEED + 1, 10), event_pause=random_pause(SEED + 2, 10))
+    bench.monitor.limit = bench.cycle + 200000
+    pools, phases = stream_of_build(build)
+
+    # Configuration
+    await bench.write(F.REG_TEL_SCALE, 1)
+    for pool in pools:
+        await bench.pool(pool.number, pool.base, pool.size_log, pool.members, policy=pool.policy,
+                         d_code=pool.d_code, weighted=pool.weighted, alpha=pool.alpha, hyst=pool.hyst,
+                         weights=pool.weights, sources=[source_of(slot) for slot in pool.members])
+
+    # Phases of lookups and records, with commands between and during them
+    for phase in phases:
+        for command in phase.commands:
+            await bench.command(command)
+        bench.lookups.set_pause_generator(itertools.chain([False], phase.gaps, itertools.repeat(False)))
+        bench.tel.set_pause_generator(itertools.cycle([False] + [True] * (RECORD_PERIOD - 1)))
+        for source, depth in phase.records:
+            bench.send_telemetry(source, depth)
+        for lookup in phase.lookups:
+            bench.send_lookup(lookup)
+        await bench.clocks(PHASE_LOOKUPS // 4)
+        for command in phase.in_flight:
+            await bench.in_flight_command(command)
+        await bench.settle()
+        bench.lookups.clear_pause_generator()
+        bench.tel.clear_pause_generator()
+
+    error = None
+    try:
+        await bench.finish()
+    except AssertionError as failure:
+        error = f"run {run}: {failure}"
+    bench.monitor.on_cycle.remove(recorder.sample)
+    model = bench.model
+    dut._log.info("run %d: %d lookups, %d records, %d decisions, %d events, %d of %d selections exact", run,
+                  len(recorder.lookups), len(recorder.records), len(recorder.decisions), len(recorder.events),
+                  model.exact_selections, model.selections)
+    return recorder, error
+
+
+# ----------------------------------------------------------------------------
+# Replay
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_replay(dut):
+    bench = Bench(dut, seed=SEED)
+    streams = {}
+
+    def stream_of_build(build):
+        if build.name not in streams:
+            streams[build.name] = make_stream(build)
+        return streams[build.name]
+
+    first, first_error = await play(bench, stream_of_build, 1)
+    second, second_error = await play(bench, stream_of_build, 2)
+    failures = [error for error in (first_error, second_error) if error]
+
+    # The stimulus itself must repeat, or a difference below says nothing
+    for name in ("lookups", "records"):
+        difference = first_difference(name, getattr(first, name), getattr(second, name))
+        if difference:
+            failures.append(f"stimulus not repeated, {difference}")
+
+    for name, kind in (("decisions", "decision"), ("events", "event")):
+        ones = getattr(first, name)
+        twos = getattr(second, name)
+        for number, (one, two) in enumerate(itertools.zip_longest(ones, twos)):
+            if one != two:
+                failures.append(f"{kind} {number}: first run {describe(one, kind)}, "
+                                f"second run {describe(two, kind)}")
+                break
+
+    assert first.decisions, "the first run produced no decisions"
+    assert not failures, "; ".join(failures)
