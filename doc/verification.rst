@@ -455,6 +455,10 @@ test_throughput             default  1       0       575 M lookups/s, no stall, 
 test_throughput             minimal  1       0
 test_visibility             default  3       0
 test_visibility             minimal  3       0
+test_replay                 default  1       0       12,000 decisions and 240 events equal in
+                                                     both runs
+test_replay                 minimal  1       0       12,000 decisions and 1 event equal in
+                                                     both runs
 test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
                                                      decision outside the possible winners
 test_closed_loop_conn       default  0       1       deepest queue 3.97 x the mean (3.2), no
@@ -468,6 +472,15 @@ the registers of banks it had not read, and failed
 clocks before a record of its slot was left standing by that record's clear.
 Both are fixed. The testbench runs at roughly 1,500 clocks per second on the
 default build when the machine is otherwise idle.
+
+The exact sampler check was also run with the model's draw moved to the next
+entry of each bank list, on a copy that was not kept. ``test_smoke``,
+``test_throughput`` and ``test_replay`` of the minimal build then failed on P2C
+members outside the candidates, while ``test_commands`` and
+``test_visibility``, whose pools hold at most one member per bank, still
+passed. In ``test_replay`` about 60% of the selections (default build) and 67%
+(minimal build) have exactly one possible outcome, and the rest are open only
+through loads and pending counts inside their windows.
 
 6 Readings of the specification
 ===============================
