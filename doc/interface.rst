@@ -576,9 +576,10 @@ never retires.
 -----------
 
 A pool's up members of one epoch are kept as eight lists, one per bank, where
-slot ``s`` belongs to bank ``s mod 8``. ``n_j`` is the length of bank ``j``'s
-list, and list order is not visible at the ports. The sampler is seeded by the
-fingerprint ``fp``.
+slot ``s`` belongs to bank ``s mod 8``. Each list holds its bank's up members
+of the pool's range in ascending slot order, because every commit rebuilds the
+lists of the new copy by walking the range upward. ``n_j`` is the length of
+bank ``j``'s list. The sampler is seeded by the fingerprint ``fp``.
 
 1. The bank order is row ``p = fp[63:59]`` of the table below.
 2. The candidate banks are the first ``min(d, k)`` banks in that order whose
@@ -603,9 +604,9 @@ p  order     p  order     p  order     p  order
 7  21345670  15 52346701  23 64570123  31 70123456
 == ========  == ========  == ========  == ========
 
-Because list order is not visible, a model predicts the candidate banks
-exactly and the candidate within a bank only as one of the bank's up members.
-A pool whose members all sit in one bank is sampled exactly.
+The candidates of a lookup therefore depend only on its fingerprint and the up
+members of its epoch, so a replay of the same commands and lookups draws the
+same candidates.
 
 7.2 Pending count
 -----------------

@@ -10,7 +10,7 @@ output with a transaction-level model written from the Stilton-LB Interface
 Specification. The model (``dv/model``) holds the commands and their error
 checks, the shadow and active pool state of every epoch, the flow table with
 exact placement, stash and eviction, SECDED error injection, the decision
-rules, the sampler's candidate banks, the tree root as an argmin, telemetry
+rules, the sampler's candidates, the tree root as an argmin, telemetry
 with EWMA, hysteresis and stale marks, events and all counters. Its own unit
 checks (``dv/model/test_model.py``, run with pytest) compare the hashes with
 the published check values of CRC-64/ECMA-182 and CRC-32/POSIX.
@@ -73,11 +73,17 @@ therefore lies between the certain selections after the second latest retire
 of any kind and every selection after the second latest certain retire. A
 record that may find its slot stale is taken as one retire for the upper
 bound and as a clear of both generations for the lower one. A stale mark is
-certain only from the stale limit plus one full sweep after the last stamp. A commit is possible from the start of its CMD_HI write and certain
-once DONE_COUNT has counted it. Within a bank the candidate is any of the
-bank's up members. When every such set has one member the check is exact, and
-the directed tests of the tree and of telemetry are built that way. While the
-scanner runs, an entry that a scan op could remove is taken as removed when the
+certain only from the stale limit plus one full sweep after the last stamp. A
+commit is possible from the start of its CMD_HI write and certain once
+DONE_COUNT has counted it. The candidates themselves are exact. The model
+draws each one from its bank's list with the bank order and seed bits of the
+sampler (Stilton-LB Interface Specification, section 7.1), taking the lists in
+ascending slot order, so only the keys and stale marks of the candidates are
+uncertain. A decision of status P2C whose member is not a candidate fails, and
+so does one that is not the winner where every candidate's key and class are
+settled. The scoreboard logs how many selections had exactly one possible
+outcome. While the scanner runs, an entry that a scan op could remove is taken
+as removed when the
 decision shows a miss, and a whole pass is applied when the scanner stops.
 
 Where a test needs a scan op at an exact place, it streams lookups in every
@@ -198,6 +204,10 @@ test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, s
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
                                          four clocks, no stall, rate printed             latency
+test_replay                     both     one random stream of commands, records and  replay
+                                         lookups run twice, each after a reset, with
+                                         identical decisions and events cycle for
+                                         cycle, both runs checked by the model
 test_closed_loop                default  32 queues with rates up to 4:1, telemetry       balance
                                          1,000 clocks late, deepest queue within 2x the
                                          mean (3.1), least-loaded herding printed
@@ -467,6 +477,26 @@ where the model is known to be approximate:
   because the model counts the slot's own place, which 8.1 leaves out.
 * Double-bit injections avoid the valid bit (section 6).
 
+3.4 Replay
+----------
+
+The replay test builds one stream from a fixed seed and plays it twice, each
+time from a reset of the block. The stream configures three P2C pools with
+``d`` of 2, 4 and 8, weighted where the build has weights, a least-loaded pool
+in the default build, and a pool of two members. Three phases of 4,000 lookups
+follow, with about one idle clock in four and a record every 8 clocks to a
+random source at a random depth. The first phase is 60% new flows and the
+others 30%, and a few lookups go to a pool that is never configured. Between
+the phases a member is drained and the two-member pool is emptied. During the
+last phase a member goes down and two pools are committed while lookups flow,
+so the flows of that member rehome and the emptied pool takes new flows again.
+
+Every transfer on the four streams is recorded with its clock counted from the
+first clock after reset. The lookups and records of the two runs must be equal,
+which shows that the stimulus itself was replayed. The decisions and events
+must then be equal in value and clock, and both runs must pass the
+scoreboard.
+
 4 Cover points
 ==============
 
@@ -524,6 +554,10 @@ test_visibility             default  3       0
 test_visibility             minimal  3       0
 test_pending                default  6       0
 test_pending                minimal  6       0
+test_replay                 default  1       0       12,000 decisions and 240 events equal in
+                                                     both runs
+test_replay                 minimal  1       0       12,000 decisions and 1 event equal in
+                                                     both runs
 test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
                                                      decision outside the possible winners
 test_closed_loop_conn       default  0       1       deepest queue 3.97 x the mean (3.2), no
@@ -547,6 +581,15 @@ Both are fixed. The soak runs are marked as known issues in the README and
 their failures are listed there. The times given are wall times of runs made
 three at a time on a shared machine. The testbench runs at roughly 1,500
 clocks per second on the default build when the machine is otherwise idle.
+
+The exact sampler check was also run with the model's draw moved to the next
+entry of each bank list, on a copy that was not kept. ``test_smoke``,
+``test_throughput`` and ``test_replay`` of the minimal build then failed on P2C
+members outside the candidates, while ``test_commands`` and
+``test_visibility``, whose pools hold at most one member per bank, still
+passed. In ``test_replay`` about 60% of the selections (default build) and 67%
+(minimal build) have exactly one possible outcome, and the rest are open only
+through loads and pending counts inside their windows.
 
 6 Readings of the specification
 ===============================

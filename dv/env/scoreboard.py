@@ -14,6 +14,7 @@ class Scoreboard:
     def __init__(self, bench):
         self.bench = bench
         self.log = logging.getLogger("scoreboard")
+        self.log.setLevel(logging.INFO)
         self.problems = []
         self.reset()
 
@@ -196,5 +197,9 @@ class Scoreboard:
             self.log.error(message)
 
     def report(self):
+        model = self.bench.model
+        if model is not None and model.selections:
+            self.log.info("%d selections checked, %d with exactly one possible outcome",
+                          model.selections, model.exact_selections)
         if self.problems:
             raise AssertionError(f"{len(self.problems)} mismatches, first: {self.problems[0]}")
