@@ -816,3 +816,8 @@ clock uncertainty      0.030 ns
 
 ``rst`` is a data input with the same budget. Before placement only the data
 pins are timed, because the reset net is buffered in placement.
+
+``m_decision_tdata`` and ``m_event_tdata`` are driven straight from output
+registers. ``m_decision_tvalid`` and ``m_event_tvalid`` are the valid bits of
+those registers, held low while ``rst`` is high (section 11). The event
+output register is one of the 32 places of the event queue.

@@ -50,8 +50,14 @@ module stl_out_evq (
     wire [`STL_EV_W-1:0] first_data   = keep0 ? ev0_data : ev1_data;
     wire                 second_valid = keep0 && keep1;
 
-    wire                 first_write  = first_valid && half_ready[wr_sel_reg];
-    wire                 second_write = second_valid && first_write &&
+    // The output register counts against the 32 places of the queue, so a
+    // half may be refused below its own depth.
+    reg  [5:0]           level_reg;
+
+    wire                 room_one     = level_reg < `STL_EV_FIFO_DEPTH;
+    wire                 room_two     = level_reg < `STL_EV_FIFO_DEPTH - 1;
+    wire                 first_write  = first_valid && room_one && half_ready[wr_sel_reg];
+    wire                 second_write = second_valid && first_write && room_two &&
                                         half_ready[!wr_sel_reg];
 
     wire [1:0]           push;
@@ -62,8 +68,13 @@ module stl_out_evq (
     assign push_data[0] = wr_sel_reg ? ev1_data     : first_data;
     assign push_data[1] = wr_sel_reg ? first_data   : ev1_data;
 
-    wire                 pop      = m_event_tvalid && m_event_tready;
-    wire [1:0]           pop_half = {pop && rd_sel_reg, pop && !rd_sel_reg};
+    // Head of the halves to the output register
+    reg                  out_valid_reg;
+    reg  [`STL_EV_W-1:0] out_data_reg;
+
+    wire                 pop       = m_event_tvalid && m_event_tready;
+    wire                 head_load = half_valid[rd_sel_reg] && (!out_valid_reg || pop);
+    wire [1:0]           pop_half  = {head_load && rd_sel_reg, head_load && !rd_sel_reg};
 
     genvar half;
     generate
@@ -93,20 +104,50 @@ module stl_out_evq (
             if (first_write && !second_write) begin
                 wr_sel_reg <= !wr_sel_reg;
             end
-            if (pop) begin
+            if (head_load) begin
                 rd_sel_reg <= !rd_sel_reg;
             end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            level_reg <= 6'd0;
+        end else begin
+            level_reg <= level_reg + {5'd0, first_write} + {5'd0, second_write} -
+                         {5'd0, pop};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Output register
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (rst) begin
+            out_valid_reg <= 1'b0;
+        end else if (head_load) begin
+            out_valid_reg <= 1'b1;
+        end else if (pop) begin
+            out_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (head_load) begin
+            out_data_reg <= half_data[rd_sel_reg];
         end
     end
 
     // ------------------------------------------------------------------------
     // Output and drops
     // ------------------------------------------------------------------------
-    assign m_event_tvalid = !rst && half_valid[rd_sel_reg];
-    assign m_event_tdata  = half_data[rd_sel_reg];
+    assign m_event_tvalid = !rst && out_valid_reg;
+    assign m_event_tdata  = out_data_reg;
 
     assign drop_count = {1'b0, first_valid && !first_write} +
                         {1'b0, second_valid && !second_write};
-    assign level      = {1'b0, half_count[0]} + {1'b0, half_count[1]};
+    assign level      = level_reg;
+
+    wire unused_counts = &{1'b0, half_count[0], half_count[1]};
 
 endmodule

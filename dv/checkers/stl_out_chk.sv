@@ -101,7 +101,10 @@ module stl_out_chk (
         event_level <= EV_DEPTH);
 
     event_valid_when_held: assert property (@(posedge clk) disable iff (rst)
-        m_event_tvalid == (event_level != 0));
+        m_event_tvalid |-> event_level != 0);
+
+    event_reaches_output: assert property (@(posedge clk) disable iff (rst)
+        event_level != 0 && !m_event_tvalid |=> m_event_tvalid);
 
     drop_only_when_full: assert property (@(posedge clk) disable iff (rst)
         (event_drops == 2'd2 |-> event_level == EV_DEPTH) and
