@@ -68,41 +68,80 @@ module stl_out_gcnt (
     // ------------------------------------------------------------------------
     // Counters
     // ------------------------------------------------------------------------
-    reg  [`STL_GCNT*CNT_W-1:0] count_reg;
-    wire [`STL_GCNT*CNT_W-1:0] count_next;
+    // Each counter is kept as two halves. The high half's neighbours (one
+    // above and one below) are held in registers, so a carry or borrow out
+    // of the low half only selects, and no stage holds more than a 16-bit add.
+    localparam HALF_W = CNT_W / 2;
+
+    wire [`STL_GCNT*CNT_W-1:0] count_flat;
 
     genvar index;
     generate
         for (index = 0; index < `STL_GCNT; index = index + 1) begin : g_count
-            wire [CNT_W-1:0] count = count_reg[index * CNT_W +: CNT_W];
+            reg  [HALF_W-1:0] low_reg;
+            reg  [HALF_W-1:0] high_reg;
+            reg  [HALF_W:0]   high_up_reg;
+            wire              high_full = high_up_reg[HALF_W];
+
+            assign count_flat[index * CNT_W +: CNT_W] = {high_reg, low_reg};
 
             if (index == `STL_GC_LIVE) begin : g_live
                 // Held at zero below and at all ones above
-                wire signed [CNT_W+1:0] step  = {{(CNT_W - 5){live_step_reg[6]}}, live_step_reg};
-                wire signed [CNT_W+1:0] total = $signed({2'b00, count}) + step;
-                wire                    unused_inc = &{1'b0, inc_reg[index * INC_W +: INC_W]};
+                reg  [HALF_W:0]          high_down_reg;
+                wire                     high_zero = high_down_reg[HALF_W];
+                wire signed [HALF_W+1:0] step      = {{(HALF_W - 5){live_step_reg[6]}}, live_step_reg};
+                wire signed [HALF_W+1:0] total     = $signed({2'b00, low_reg}) + step;
+                wire                     borrow    = total[HALF_W+1];
+                wire                     carry     = !total[HALF_W+1] && total[HALF_W];
+                wire                     unused_inc = &{1'b0, inc_reg[index * INC_W +: INC_W]};
 
-                assign count_next[index * CNT_W +: CNT_W] =
-                    total[CNT_W+1] ? {CNT_W{1'b0}} :
-                    total[CNT_W]   ? {CNT_W{1'b1}} : total[CNT_W-1:0];
+                always @(posedge clk) begin
+                    if (rst) begin
+                        low_reg       <= {HALF_W{1'b0}};
+                        high_reg      <= {HALF_W{1'b0}};
+                        high_up_reg   <= {{HALF_W{1'b0}}, 1'b1};
+                        high_down_reg <= {(HALF_W + 1){1'b1}};
+                    end else if (borrow && high_zero) begin
+                        low_reg       <= {HALF_W{1'b0}};
+                    end else if (carry && high_full) begin
+                        low_reg       <= {HALF_W{1'b1}};
+                    end else begin
+                        low_reg       <= total[HALF_W-1:0];
+                        if (borrow) begin
+                            high_reg      <= high_down_reg[HALF_W-1:0];
+                            high_up_reg   <= {1'b0, high_reg};
+                            high_down_reg <= high_down_reg - 1'b1;
+                        end else if (carry) begin
+                            high_reg      <= high_up_reg[HALF_W-1:0];
+                            high_up_reg   <= high_up_reg + 1'b1;
+                            high_down_reg <= {1'b0, high_reg};
+                        end
+                    end
+                end
             end else begin : g_plain
                 wire [INC_W-1:0] inc   = inc_reg[index * INC_W +: INC_W];
-                wire [CNT_W:0]   total = {1'b0, count} + {{(CNT_W - INC_W + 1){1'b0}}, inc};
+                wire [HALF_W:0]  total = {1'b0, low_reg} + {{(HALF_W - INC_W + 1){1'b0}}, inc};
+                wire             carry = total[HALF_W];
 
-                assign count_next[index * CNT_W +: CNT_W] =
-                    total[CNT_W] ? {CNT_W{1'b1}} : total[CNT_W-1:0];
+                always @(posedge clk) begin
+                    if (rst) begin
+                        low_reg     <= {HALF_W{1'b0}};
+                        high_reg    <= {HALF_W{1'b0}};
+                        high_up_reg <= {{HALF_W{1'b0}}, 1'b1};
+                    end else if (carry && high_full) begin
+                        low_reg     <= {HALF_W{1'b1}};
+                    end else begin
+                        low_reg     <= total[HALF_W-1:0];
+                        if (carry) begin
+                            high_reg    <= high_up_reg[HALF_W-1:0];
+                            high_up_reg <= high_up_reg + 1'b1;
+                        end
+                    end
+                end
             end
         end
     endgenerate
 
-    always @(posedge clk) begin
-        if (rst) begin
-            count_reg <= {(`STL_GCNT * CNT_W){1'b0}};
-        end else begin
-            count_reg <= count_next;
-        end
-    end
-
-    assign gcnt_flat = count_reg;
+    assign gcnt_flat = count_flat;
 
 endmodule
