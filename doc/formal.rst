@@ -19,7 +19,7 @@ Task                            Size                Mode   Depth  Engine
 ``stl_ttree`` bmc               8 slots, 2 pools    bmc    22     abc bmc3
 ``stl_ttree`` cover             8 slots, 2 pools    cover  24     smtbmc yices
 ``stl_hazard`` bmc              2.1                 bmc    28     smtbmc bitwuzla
-``stl_hazard`` window04 to 15   2.1, 3 operations   bmc    30-41  smtbmc bitwuzla
+``stl_hazard`` window04 to 16   2.1, 3 operations   bmc    30-42  smtbmc bitwuzla
 ``stl_hazard`` cover            2.1                 cover  33     smtbmc yices
 ``stl_hazard`` window_cover     2.1, 3 operations   cover  39     smtbmc yices
 ==============================  ==================  =====  =====  ===============
@@ -41,8 +41,10 @@ proved for any member the sampler picks. The build has ``BKT_W`` = 3,
 ``SLOT_W`` = 2, ``POOL_W`` = 1 and ``HAS_ECC`` = 0. The way RAMs are the
 behavioural branch of ``stl_ram_1r1w``, which returns the new word when a row
 is read and written in the same clock. The macro branch gives the same result
-through its bypass register, and the table relies on it for the writer 14
-clocks ahead.
+through its bypass register, and the table relies on it for the writer 15
+clocks ahead. The selector decides a write at L16, the encoder's output is
+registered, and the RAM is written at L17. A reader 13 or 14 clocks behind a
+writer takes the code word from the bypass at L4.
 
 Lookups use sixteen keys. Each key is hashed to row 0 or 1 of each subtable
 by a choice made in reset and held, so keys share buckets from the first
@@ -126,11 +128,11 @@ bmc       28       any four operations accepted back to back in steps 9 to
                    last table merge)
 windowNN  NN + 26  any three operations accepted in steps 9, 10 and 10 + NN,
                    so the third reads while the second's write is NN clocks
-                   ahead of it, for NN from 4 to 15
+                   ahead of it, for NN from 4 to 16
 ========  =======  ==========================================================
 
-Together the tasks put every writer from 1 to 15 clocks ahead of a reader,
-which spans the whole window from the RAM read at L2 to the write at L16 and
+Together the tasks put every writer from 1 to 16 clocks ahead of a reader,
+which spans the whole window from the RAM read at L2 to the write at L17 and
 the first read after it. In the window tasks the first two operations can
 insert a flow and then delete, close or rehome it, so the third sees a write
 that undoes an earlier one.

@@ -9,7 +9,7 @@ FORMAL_DIR     ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 900
 
 # folder.proof.task
-HAZARD_GAPS := 04 05 06 07 08 09 10 11 12 13 14 15
+HAZARD_GAPS := 04 05 06 07 08 09 10 11 12 13 14 15 16
 FORMAL_RUNS := ttree.stl_ttree.bmc \
                ttree.stl_ttree.cover \
                hazard.stl_hazard.bmc \

@@ -128,6 +128,10 @@ module stl_ftab #(
     reg               bkt_a_eq12_reg;
     reg               bkt_b_eq12_reg;
 
+    // Bucket equality with the write stage while this one is at L3
+    reg               bkt_a_eq14_reg;
+    reg               bkt_b_eq14_reg;
+
     wire              need_sel;
     wire              in_lookup = in_valid && !in_ctx[`STL_CTX_SCAN];
     wire [FP_W-1:0]   in_fp     = in_ctx[`STL_CTX_FP];
@@ -171,19 +175,23 @@ module stl_ftab #(
         end
     end
 
+    // Keys, buckets, views and the equality chains load every clock. An
+    // enable on them would fan out to a thousand flops per stage, and every
+    // reader already qualifies them by the stage's valid bit.
+    always @(posedge clk) begin
+        fp_reg[3]    <= in_fp;
+        bkt_a_reg[3] <= in_bkt_a;
+        bkt_b_reg[3] <= in_bkt_b;
+        for (stage = 4; stage <= 16; stage = stage + 1) begin
+            fp_reg[stage]    <= fp_reg[stage-1];
+            bkt_a_reg[stage] <= bkt_a_reg[stage-1];
+            bkt_b_reg[stage] <= bkt_b_reg[stage-1];
+        end
+    end
+
     always @(posedge clk) begin
         if (in_valid) begin
-            fp_reg[3]    <= in_fp;
-            bkt_a_reg[3] <= in_bkt_a;
-            bkt_b_reg[3] <= in_bkt_b;
-            ctx_reg[3]   <= in_ctx;
-        end
-        for (stage = 4; stage <= 16; stage = stage + 1) begin
-            if (valid_reg[stage-1]) begin
-                fp_reg[stage]    <= fp_reg[stage-1];
-                bkt_a_reg[stage] <= bkt_a_reg[stage-1];
-                bkt_b_reg[stage] <= bkt_b_reg[stage-1];
-            end
+            ctx_reg[3] <= in_ctx;
         end
         for (stage = 4; stage <= 6; stage = stage + 1) begin
             if (valid_reg[stage-1]) begin
@@ -203,6 +211,8 @@ module stl_ftab #(
             key_eq13_reg   <= valid_reg[15] && (in_fp == fp_reg[15]);
             bkt_a_eq13_reg <= valid_reg[15] && (in_bkt_a == bkt_a_reg[15]);
             bkt_b_eq13_reg <= valid_reg[15] && (in_bkt_b == bkt_b_reg[15]);
+            bkt_a_eq14_reg <= valid_reg[16] && (in_bkt_a == bkt_a_reg[16]);
+            bkt_b_eq14_reg <= valid_reg[16] && (in_bkt_b == bkt_b_reg[16]);
         end
         if (valid_reg[3]) begin
             key_eq12_reg   <= valid_reg[15] && (fp_reg[3] == fp_reg[15]);
@@ -220,11 +230,9 @@ module stl_ftab #(
             end
         end
         for (stage = 6; stage <= 14; stage = stage + 1) begin
-            if (valid_reg[stage-1]) begin
-                key_eq_reg[stage]   <= key_eq_reg[stage-1];
-                bkt_a_eq_reg[stage] <= bkt_a_eq_reg[stage-1];
-                bkt_b_eq_reg[stage] <= bkt_b_eq_reg[stage-1];
-            end
+            key_eq_reg[stage]   <= key_eq_reg[stage-1];
+            bkt_a_eq_reg[stage] <= bkt_a_eq_reg[stage-1];
+            bkt_b_eq_reg[stage] <= bkt_b_eq_reg[stage-1];
         end
     end
 
@@ -235,6 +243,12 @@ module stl_ftab #(
     wire [WAYS*CODE_W-1:0] way_code;
     wire [WAYS*CODE_W-1:0] way_rd_data;
     wire [WAYS-1:0]        ram_wr_en;
+
+    // Write stage at L17, between the encoder and the RAM
+    reg  [WAYS-1:0]        write_en_reg;
+    reg  [WAYS-1:0]        write_way_reg;
+    reg  [WAYS*BKT_W-1:0]  write_addr_reg;
+    reg  [WAYS*CODE_W-1:0] write_code_reg;
 
     // Injection
     reg                    inject_used_reg;
@@ -300,14 +314,32 @@ module stl_ftab #(
             assign wr_addr = !init_done_reg ? sweep_reg :
                              (way < `STL_LOC_B_LSB) ? wb_bkt_a : wb_bkt_b;
 
+            always @(posedge clk) begin
+                if (rst) begin
+                    write_en_reg[way]  <= 1'b0;
+                    write_way_reg[way] <= 1'b0;
+                end else begin
+                    write_en_reg[way]  <= ram_wr_en[way];
+                    write_way_reg[way] <= init_done_reg && way_write[way];
+                end
+            end
+
+            always @(posedge clk) begin
+                if (ram_wr_en[way]) begin
+                    write_addr_reg[way*BKT_W +: BKT_W]   <= wr_addr;
+                    write_code_reg[way*CODE_W +: CODE_W] <= way_write[way] ?
+                        way_code[way*CODE_W +: CODE_W] : {CODE_W{1'b0}};
+                end
+            end
+
             stl_ram_1r1w #(
                 .WIDTH  (CODE_W),
                 .ADDR_W (BKT_W)
             ) u_way_ram (
                 .clk     (clk),
-                .wr_en   (ram_wr_en[way]),
-                .wr_addr (wr_addr),
-                .wr_data (init_done_reg ? way_code[way*CODE_W +: CODE_W] : {CODE_W{1'b0}}),
+                .wr_en   (write_en_reg[way]),
+                .wr_addr (write_addr_reg[way*BKT_W +: BKT_W]),
+                .wr_data (write_code_reg[way*CODE_W +: CODE_W]),
                 .rd_en   (in_valid),
                 .rd_addr ((way < `STL_LOC_B_LSB) ? in_bkt_a : in_bkt_b),
                 .rd_data (way_rd_data[way*CODE_W +: CODE_W])
@@ -346,8 +378,11 @@ module stl_ftab #(
     endgenerate
 
     // ------------------------------------------------------------------------
-    // L4: read data with the write of thirteen ahead
+    // L4: read data with the writes of thirteen and fourteen ahead
     // ------------------------------------------------------------------------
+    // The RAM returns the new word for a read in the clock of its write, so
+    // only the two writes after the read need a bypass. The one thirteen
+    // ahead is still being encoded and wins over the registered one.
     reg  [CODE_W-1:0] code_reg [0:WAYS-1];
     reg  [STASH-1:0]  stash_hit4_reg;
     reg  [STASH-1:0]  stash_match;
@@ -366,15 +401,16 @@ module stl_ftab #(
 
     integer way_index;
     always @(posedge clk) begin
-        if (valid_reg[3]) begin
-            stash_hit4_reg <= stash_match;
-            for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-                if (way_write[way_index] &&
-                    ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq13_reg : bkt_b_eq13_reg)) begin
-                    code_reg[way_index] <= way_code[way_index*CODE_W +: CODE_W];
-                end else begin
-                    code_reg[way_index] <= way_rd_data[way_index*CODE_W +: CODE_W];
-                end
+        stash_hit4_reg <= stash_match;
+        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+            if (way_write[way_index] &&
+                ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq13_reg : bkt_b_eq13_reg)) begin
+                code_reg[way_index] <= way_code[way_index*CODE_W +: CODE_W];
+            end else if (write_way_reg[way_index] &&
+                         ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq14_reg : bkt_b_eq14_reg)) begin
+                code_reg[way_index] <= write_code_reg[way_index*CODE_W +: CODE_W];
+            end else begin
+                code_reg[way_index] <= way_rd_data[way_index*CODE_W +: CODE_W];
             end
         end
     end
@@ -520,14 +556,12 @@ module stl_ftab #(
             );
 
             always @(posedge clk) begin
-                if (valid_reg[merge_stage-1]) begin
-                    view_data_reg[merge_stage]     <= merge_data[merge_stage];
-                    view_hit_reg[merge_stage]      <= merge_hit[merge_stage];
-                    view_corr_reg[merge_stage]     <= merge_corr[merge_stage];
-                    view_lost_reg[merge_stage]     <= merge_lost[merge_stage];
-                    view_stored_reg[merge_stage]   <= merge_stored[merge_stage];
-                    view_syndrome_reg[merge_stage] <= merge_syndrome[merge_stage];
-                end
+                view_data_reg[merge_stage]     <= merge_data[merge_stage];
+                view_hit_reg[merge_stage]      <= merge_hit[merge_stage];
+                view_corr_reg[merge_stage]     <= merge_corr[merge_stage];
+                view_lost_reg[merge_stage]     <= merge_lost[merge_stage];
+                view_stored_reg[merge_stage]   <= merge_stored[merge_stage];
+                view_syndrome_reg[merge_stage] <= merge_syndrome[merge_stage];
             end
         end
     endgenerate

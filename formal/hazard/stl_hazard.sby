@@ -5,8 +5,8 @@
 # A window task runs three operations, the third HAZARD_GAP clocks after the
 # second, and its depth lets the check of the third decision run. A clocked
 # check samples the step before the one it is reported in, so every depth is
-# one more than the last decision step. Gaps 4 to 15 span the rest of
-# the window from the RAM read at L2 to the write at L16, which the bmc task
+# one more than the last decision step. Gaps 4 to 16 span the rest of
+# the window from the RAM read at L2 to the write at L17, which the bmc task
 # covers up to a gap of 3. The window cover shows a hit at a gap of 13.
 [tasks]
 bmc dense
@@ -23,6 +23,7 @@ window12 window
 window13 window
 window14 window
 window15 window
+window16 window
 window_cover
 
 [options]
@@ -43,6 +44,7 @@ window12: depth 38
 window13: depth 39
 window14: depth 40
 window15: depth 41
+window16: depth 42
 window_cover: mode cover
 window_cover: depth 39
 
@@ -67,6 +69,7 @@ window12: read_slang -D FORMAL -D HAZARD_GAP=12 -I . stl_defs.vh stl_ram_1r1w.v 
 window13: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 window14: read_slang -D FORMAL -D HAZARD_GAP=14 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 window15: read_slang -D FORMAL -D HAZARD_GAP=15 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window16: read_slang -D FORMAL -D HAZARD_GAP=16 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 prep -top stl_hazard_formal
 memory_map
 opt -fast

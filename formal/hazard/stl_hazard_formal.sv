@@ -567,21 +567,21 @@ module stl_hazard_formal (
     // ------------------------------------------------------------------------
     // Witnesses
     // ------------------------------------------------------------------------
-    reg [3:0]       distance;
+    reg [4:0]       distance;
     reg             new_flow_seen;
     reg [BKT_W-1:0] last_bkt_a;
 
     // Clocks from the decision of the last new flow to the next decision
     always @(posedge clk) begin
         if (rst) begin
-            distance      <= 4'd0;
+            distance      <= 5'd0;
             new_flow_seen <= 1'b0;
         end else if (exp_valid) begin
-            distance      <= 4'd1;
+            distance      <= 5'd1;
             new_flow_seen <= exp_insert || exp_rehome;
             last_bkt_a    <= wb_bkt_a;
-        end else if (distance != 4'hF) begin
-            distance      <= distance + 4'd1;
+        end else if (distance != 5'h1F) begin
+            distance      <= distance + 5'd1;
         end
     end
 
@@ -595,10 +595,10 @@ module stl_hazard_formal (
 `else
     always @(posedge clk) begin
         if (started && !rst) begin
-            hit_next_clock: cover (same_flow && distance == 4'd1 && dec_data[`STL_DEC_HIT]);
-            hit_after_gap: cover (same_flow && distance == 4'd6 && dec_data[`STL_DEC_HIT]);
-            rehome_after_hit: cover (exp_lookup && exp_rehome && new_flow_seen && distance == 4'd1);
-            shared_bucket_inserts: cover (exp_insert && new_flow_seen && distance == 4'd1 &&
+            hit_next_clock: cover (same_flow && distance == 5'd1 && dec_data[`STL_DEC_HIT]);
+            hit_after_gap: cover (same_flow && distance == 5'd6 && dec_data[`STL_DEC_HIT]);
+            rehome_after_hit: cover (exp_lookup && exp_rehome && new_flow_seen && distance == 5'd1);
+            shared_bucket_inserts: cover (exp_insert && new_flow_seen && distance == 5'd1 &&
                                           wb_bkt_a == last_bkt_a);
             scan_deletes: cover (exp_valid && exp_ctx[`STL_CTX_SCAN] && exp_inv != {LOCS{1'b0}});
             stash_written: cover (exp_new[LOCS-1:WAYS] != 8'd0);
