@@ -114,7 +114,20 @@ module stl_load_feeder #(
     wire [GROUP_SIZE-1:0] work_rest  = work_reg & (work_reg - 1'b1);
     wire                  load_group = (work_rest == {GROUP_SIZE{1'b0}}) && next_valid_reg;
 
-    wire [N_SLOTS-1:0] pick_vec = pick_valid ? (slot_one << pick_slot) : {N_SLOTS{1'b0}};
+    // The picked slot is cleared through a one-hot group register and the
+    // lowest work bit, so no address bit fans out to every dirty bit.
+    reg  [GROUPS-1:0]     group_hot_reg;
+    wire [GROUP_SIZE-1:0] low_hot = work_reg ^ work_rest;
+    reg  [N_SLOTS-1:0]    pick_vec;
+    integer pick_group;
+
+    always @(*) begin
+        for (pick_group = 0; pick_group < GROUPS; pick_group = pick_group + 1) begin
+            pick_vec[pick_group*GROUP_SIZE +: GROUP_SIZE] =
+                group_hot_reg[pick_group] ? low_hot : {GROUP_SIZE{1'b0}};
+        end
+    end
+
     reg  [N_SLOTS-1:0] mark_vec;
     integer m;
 
@@ -155,6 +168,7 @@ module stl_load_feeder #(
             next_group_reg <= {HIGH_W{1'b0}};
             next_valid_reg <= 1'b0;
             group_reg      <= {HIGH_W{1'b0}};
+            group_hot_reg  <= {{(GROUPS-1){1'b0}}, 1'b1};
             work_reg       <= {GROUP_SIZE{1'b0}};
         end else begin
             dirty_reg      <= (dirty_reg & ~pick_vec) | mark_vec;
@@ -162,8 +176,9 @@ module stl_load_feeder #(
             next_group_reg <= next_group;
             next_valid_reg <= |group_any_reg;
             if (load_group) begin
-                group_reg <= next_group_reg;
-                work_reg  <= group_word & ~pick_word;
+                group_reg     <= next_group_reg;
+                group_hot_reg <= {{(GROUPS-1){1'b0}}, 1'b1} << next_group_reg;
+                work_reg      <= group_word & ~pick_word;
             end else begin
                 work_reg  <= work_rest;
             end

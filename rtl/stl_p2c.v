@@ -42,7 +42,6 @@ module stl_p2c #(
     output reg  [SLOT_W-1:0]                   out_sel_slot
 );
 
-    localparam N_SLOTS = (1 << SLOT_W);
     localparam BANKS   = `STL_BANKS;
     localparam ROW_W   = SLOT_W - `STL_BANK_W;
     localparam CTX_W   = `STL_CTX_W;
@@ -261,7 +260,6 @@ module stl_p2c #(
     // ------------------------------------------------------------------------
     // Stages 4 to 6 per bank: class, key, weight
     // ------------------------------------------------------------------------
-    wire [N_SLOTS-1:0]       up3     = epoch3[0] ? up_map1 : up_map0;
     wire                     weigh4  = (HAS_WEIGHT != 0) && weighted4;
     wire [RECIP_W-1:0]       unit    = {1'b1, {(RECIP_W-1){1'b0}}};
     reg  [BANKS-1:0]         candidate4_reg;
@@ -303,7 +301,8 @@ module stl_p2c #(
 
             // Class
             wire [SLOT_W-1:0]       slot3 = {row3_reg[k*ROW_W +: ROW_W], k[2:0]};
-            wire [CLASS_W-1:0]      class3 = !up3[slot3]       ? `STL_CLASS_OUT   :
+            wire                    up3    = epoch3[0] ? up_map1[slot3] : up_map0[slot3];
+            wire [CLASS_W-1:0]      class3 = !up3              ? `STL_CLASS_OUT   :
                                              stale_map[slot3]  ? `STL_CLASS_STALE :
                                                                  `STL_CLASS_FRESH;
 
@@ -422,10 +421,11 @@ module stl_p2c #(
             wire [SLOT_F-1:0]  root_slot = root5_reg[SLOT_F-1:0];
             wire               unused_root_key = ^root5_reg[`STL_NODE_W-CLASS_W-1:SLOT_F];
             wire [SLOT_F-1:0]  keep      = {SLOT_F{1'b1}} << size5;
-            wire [N_SLOTS-1:0] up5       = epoch5[0] ? up_map1 : up_map0;
+            wire               up5       = epoch5[0] ? up_map1[root_slot[SLOT_W-1:0]] :
+                                                       up_map0[root_slot[SLOT_W-1:0]];
             wire               in_pool   = ((root_slot ^ base5) & keep) == {SLOT_F{1'b0}};
             wire               root_ok   = root5_reg[`STL_NODE_W-1 -: CLASS_W] == `STL_CLASS_FRESH &&
-                                           in_pool && up5[root_slot[SLOT_W-1:0]] &&
+                                           in_pool && up5 &&
                                            !stale_map[root_slot[SLOT_W-1:0]];
             reg                root_ok6_reg;
             reg [SLOT_W-1:0]   root_slot6_reg;

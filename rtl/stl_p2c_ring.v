@@ -21,7 +21,6 @@ module stl_p2c_ring #(
     output reg  [SLOT_W-1:0]     ring_slot
 );
 
-    localparam N_SLOTS = (1 << SLOT_W);
     localparam WORD_W  = 64;
     localparam BIT_W   = 6;
     localparam GROUP_W = SLOT_W - BIT_W;
@@ -58,16 +57,23 @@ module stl_p2c_ring #(
     // ------------------------------------------------------------------------
     // Stage 1: group occupancy and the start word
     // ------------------------------------------------------------------------
-    wire [N_SLOTS-1:0] up_in     = copy ? up_map1 : up_map0;
+    // Both map copies are reduced and read before the copy is chosen, so the
+    // choice selects words and not every slot of the map.
     wire [SLOT_W-1:0]  low_mask  = ~({SLOT_W{1'b1}} << size_log);
     wire [SLOT_W-1:0]  start     = base | (offset & low_mask);
-    reg  [GROUPS-1:0]  group_any_next;
+    reg  [GROUPS-1:0]  group_any0;
+    reg  [GROUPS-1:0]  group_any1;
 
     always @(*) begin
         for (i = 0; i < GROUPS; i = i + 1) begin
-            group_any_next[i] = |up_in[i*WORD_W +: WORD_W];
+            group_any0[i] = |up_map0[i*WORD_W +: WORD_W];
+            group_any1[i] = |up_map1[i*WORD_W +: WORD_W];
         end
     end
+
+    wire [GROUPS-1:0]  group_any_next = copy ? group_any1 : group_any0;
+    wire [WORD_W-1:0]  start_word0    = up_map0[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
+    wire [WORD_W-1:0]  start_word1    = up_map1[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
 
     reg [GROUPS-1:0] group_any_reg;
     reg [WORD_W-1:0] start_word_reg;
@@ -78,7 +84,7 @@ module stl_p2c_ring #(
     always @(posedge clk) begin
         if (run[0]) begin
             group_any_reg  <= group_any_next;
-            start_word_reg <= up_in[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
+            start_word_reg <= copy ? start_word1 : start_word0;
             start_reg      <= start;
             size1_reg      <= size_log;
             copy1_reg      <= copy;
@@ -148,8 +154,9 @@ module stl_p2c_ring #(
     // ------------------------------------------------------------------------
     // Stage 3: fetch and mask the chosen word
     // ------------------------------------------------------------------------
-    wire [N_SLOTS-1:0] up_chosen = copy2_reg ? up_map1 : up_map0;
-    wire [WORD_W-1:0]  word      = up_chosen[group_reg*WORD_W +: WORD_W];
+    wire [WORD_W-1:0]  word0     = up_map0[group_reg*WORD_W +: WORD_W];
+    wire [WORD_W-1:0]  word1     = up_map1[group_reg*WORD_W +: WORD_W];
+    wire [WORD_W-1:0]  word      = copy2_reg ? word1 : word0;
 
     reg [WORD_W-1:0]  word_reg;
     reg [GROUP_W-1:0] group3_reg;

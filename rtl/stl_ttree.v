@@ -58,6 +58,24 @@ module stl_ttree #(
 
     assign ttree_init_done = init_done_reg;
 
+    // Each level has its own registered sweep write, so the end of the
+    // sweep does not fan out from one register to the write ports of all
+    // levels. Bit l is high while the sweep writes level l.
+    reg  [SLOT_W-1:0] sweep_write_reg;
+    wire [SLOT_W-1:0] sweep_index_next = sweep_index_reg + 1'b1;
+    integer           sweep_level;
+
+    always @(posedge clk) begin
+        for (sweep_level = 0; sweep_level < SLOT_W; sweep_level = sweep_level + 1) begin
+            if (rst) begin
+                sweep_write_reg[sweep_level] <= 1'b1;
+            end else if (!init_done_reg) begin
+                sweep_write_reg[sweep_level] <= !(&sweep_index_reg) &&
+                    ((sweep_index_next >> (SLOT_W - sweep_level)) == {SLOT_W{1'b0}});
+            end
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Update pipeline
     // ------------------------------------------------------------------------
@@ -180,20 +198,20 @@ module stl_ttree #(
             wire [ADDR_W-1:0] sweep_addr = sweep_index_reg[ADDR_W-1:0];
 
             wire              wr_en      = sweep_wr || update_write;
-            wire [ADDR_W-1:0] wr_addr    = init_done_reg ? update_addr : sweep_addr;
+            wire [ADDR_W-1:0] wr_addr    = sweep_wr ? sweep_addr : update_addr;
             wire [WIDTH-1:0]  wr_data;
             wire [WIDTH-1:0]  rd_data;
             wire [NODE_W-1:0] read_node;
 
             // Sweep writes the lowest leaf of each subtree
+            assign sweep_wr = sweep_write_reg[l];
+
             if (l == 0) begin : g_leaf
-                assign sweep_wr = !init_done_reg;
-                assign wr_data = init_done_reg ? write_node[NODE_W-1:SLOT_F] : IDLE_VALUE;
+                assign wr_data = sweep_wr ? IDLE_VALUE : write_node[NODE_W-1:SLOT_F];
                 assign read_node = {rd_data, {(SLOT_F-SLOT_W){1'b0}}, sibling_addr};
             end else begin : g_inner
-                assign sweep_wr = !init_done_reg && sweep_index_reg[SLOT_W-1:ADDR_W] == {l{1'b0}};
-                assign wr_data = init_done_reg ? {write_node[NODE_W-1:SLOT_F], write_node[l-1:0]}
-                                               : {IDLE_VALUE, {l{1'b0}}};
+                assign wr_data = sweep_wr ? {IDLE_VALUE, {l{1'b0}}}
+                                          : {write_node[NODE_W-1:SLOT_F], write_node[l-1:0]};
                 assign read_node = {rd_data[WIDTH-1:l], {(SLOT_F-SLOT_W){1'b0}},
                                   sibling_addr, rd_data[l-1:0]};
             end
