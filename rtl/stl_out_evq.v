@@ -72,9 +72,9 @@ module stl_out_evq (
     reg                  out_valid_reg;
     reg  [`STL_EV_W-1:0] out_data_reg;
 
-    wire                 pop       = m_event_tvalid && m_event_tready;
-    wire                 head_load = half_valid[rd_sel_reg] && (!out_valid_reg || pop);
-    wire [1:0]           pop_half  = {head_load && rd_sel_reg, head_load && !rd_sel_reg};
+    wire                 pop      = m_event_tvalid && m_event_tready;
+    wire                 load     = half_valid[rd_sel_reg] && (!out_valid_reg || pop);
+    wire [1:0]           pop_half = {load && rd_sel_reg, load && !rd_sel_reg};
 
     genvar half;
     generate
@@ -104,7 +104,7 @@ module stl_out_evq (
             if (first_write && !second_write) begin
                 wr_sel_reg <= !wr_sel_reg;
             end
-            if (head_load) begin
+            if (load) begin
                 rd_sel_reg <= !rd_sel_reg;
             end
         end
@@ -125,7 +125,7 @@ module stl_out_evq (
     always @(posedge clk) begin
         if (rst) begin
             out_valid_reg <= 1'b0;
-        end else if (head_load) begin
+        end else if (load) begin
             out_valid_reg <= 1'b1;
         end else if (pop) begin
             out_valid_reg <= 1'b0;
@@ -133,7 +133,7 @@ module stl_out_evq (
     end
 
     always @(posedge clk) begin
-        if (head_load) begin
+        if (load) begin
             out_data_reg <= half_data[rd_sel_reg];
         end
     end
