@@ -49,6 +49,7 @@ module stl_ftab #(
     output wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
     output wire                                      view_inject_corr,
     output wire                                      view_inject_lost,
+    output wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome,
 
     // Table writes decided at L16
     input  wire [BKT_W-1:0]                          wb_bkt_a,
@@ -264,6 +265,38 @@ module stl_ftab #(
     assign ecc_inject_done  = inject_done_reg;
     assign view_inject_corr = (HAS_ECC != 0) && inject_fire && !inject_lost;
     assign view_inject_lost = (HAS_ECC != 0) && inject_fire && inject_lost;
+
+    // Syndrome of the injected write
+    generate
+        if (HAS_ECC != 0) begin : g_inject_syndrome
+            // A clean word has syndrome zero, so the word with the mask
+            // applied has the syndrome of the mask alone.
+            wire [CODE_W-1:0] mask =
+                ({{(CODE_W-1){1'b0}}, 1'b1} << ecc_inject_bit_a) |
+                ({{(CODE_W-1){1'b0}}, ecc_inject_double} << ecc_inject_bit_b);
+            wire [CHK_W-1:0]  mask_syndrome;
+            // verilator lint_off UNUSEDSIGNAL
+            wire [ENT_W-1:0]  mask_data;
+            wire              mask_corrected;
+            wire              mask_uncorrectable;
+            // verilator lint_on UNUSEDSIGNAL
+
+            stl_secded_dec #(
+                .DATA_W  (ENT_W),
+                .CHECK_W (CHK_W)
+            ) u_mask_dec (
+                .code          (mask),
+                .data          (mask_data),
+                .syndrome      (mask_syndrome),
+                .corrected     (mask_corrected),
+                .uncorrectable (mask_uncorrectable)
+            );
+
+            assign view_inject_syndrome = inject_fire ? mask_syndrome : {CHK_W{1'b0}};
+        end else begin : g_plain_syndrome
+            assign view_inject_syndrome = {CHK_W{1'b0}};
+        end
+    endgenerate
 
     genvar way;
     generate
@@ -508,6 +541,7 @@ module stl_ftab #(
                 .wb_entry       (wb_entry),
                 .wb_inject_corr (view_inject_corr),
                 .wb_inject_lost (view_inject_lost),
+                .wb_syndrome    (view_inject_syndrome),
                 .wb_inv         (wb_inv[WAYS-1:0]),
                 .wb_scrub       (wb_scrub),
                 .wb_scrub_data  (wb_scrub_data),

@@ -43,6 +43,7 @@ module stl_sel #(
     input  wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
     input  wire                                      view_inject_corr,
     input  wire                                      view_inject_lost,
+    input  wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome,
 
     // Table writes at L16
     output reg  [BKT_W-1:0]                          wb_bkt_a,
@@ -144,6 +145,7 @@ module stl_sel #(
         .view_stash        (view_stash),
         .view_inject_corr  (view_inject_corr),
         .view_inject_lost  (view_inject_lost),
+        .view_inject_syndrome (view_inject_syndrome),
         .wb_new            (wb_new),
         .wb_entry          (wb_entry),
         .wb_inv            (wb_inv),
@@ -393,7 +395,8 @@ module stl_sel #(
         for (location = 0; location < WAYS; location = location + 1) begin
             if (report_one[location]) begin
                 report_way      = location[2:0];
-                report_syndrome = v_syndrome[location*CHK_W +: CHK_W];
+                report_syndrome = near_new[location] ? view_inject_syndrome :
+                                                       v_syndrome[location*CHK_W +: CHK_W];
             end
         end
     end

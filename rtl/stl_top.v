@@ -224,6 +224,7 @@ module stl_top #(
     wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash;
     wire                                      view_inject_corr;
     wire                                      view_inject_lost;
+    wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome;
 
     // The minimal build has no table to take the selector's writes
     // verilator lint_off UNUSEDSIGNAL
@@ -390,6 +391,7 @@ module stl_top #(
                 .view_stash        (view_stash),
                 .view_inject_corr  (view_inject_corr),
                 .view_inject_lost  (view_inject_lost),
+                .view_inject_syndrome (view_inject_syndrome),
                 .wb_bkt_a          (wb_bkt_a),
                 .wb_bkt_b          (wb_bkt_b),
                 .wb_new            (wb_new),
@@ -439,6 +441,7 @@ module stl_top #(
             assign view_stash        = {(`STL_STASH*`STL_ENT_W){1'b0}};
             assign view_inject_corr  = 1'b0;
             assign view_inject_lost  = 1'b0;
+            assign view_inject_syndrome = {`STL_ENT_CHECK_W{1'b0}};
         end
     endgenerate
 
@@ -515,6 +518,7 @@ module stl_top #(
         .view_stash     (view_stash),
         .view_inject_corr (view_inject_corr),
         .view_inject_lost (view_inject_lost),
+        .view_inject_syndrome (view_inject_syndrome),
         .wb_bkt_a       (wb_bkt_a),
         .wb_bkt_b       (wb_bkt_b),
         .wb_new         (wb_new),

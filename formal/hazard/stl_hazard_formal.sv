@@ -162,6 +162,7 @@ module stl_hazard_formal (
     wire [`STL_STASH*ENT_W-1:0]               view_stash;
     wire                                      view_inject_corr;
     wire                                      view_inject_lost;
+    wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome;
     wire [BKT_W-1:0]                          wb_bkt_a;
     wire [BKT_W-1:0]                          wb_bkt_b;
     wire [LOCS-1:0]                           wb_new;
@@ -212,6 +213,7 @@ module stl_hazard_formal (
         .view_stash        (view_stash),
         .view_inject_corr  (view_inject_corr),
         .view_inject_lost  (view_inject_lost),
+        .view_inject_syndrome (view_inject_syndrome),
         .wb_bkt_a          (wb_bkt_a),
         .wb_bkt_b          (wb_bkt_b),
         .wb_new            (wb_new),
@@ -326,6 +328,7 @@ module stl_hazard_formal (
         .view_stash        (view_stash),
         .view_inject_corr  (view_inject_corr),
         .view_inject_lost  (view_inject_lost),
+        .view_inject_syndrome (view_inject_syndrome),
         .wb_bkt_a          (wb_bkt_a),
         .wb_bkt_b          (wb_bkt_b),
         .wb_new            (wb_new),
