@@ -57,3 +57,57 @@ async def test_lost_count_needs_valid(dut):
 
     # The model counts every lost way, so the counters are left out here
     await bench.finish(counters=False)
+
+
+# ----------------------------------------------------------------------------
+# Syndrome of a way read soon after its injected write
+# ----------------------------------------------------------------------------
+
+# Data, check and overall parity bits, the valid bit left out
+SINGLE_BITS = [0, 7, 19, 20, 52, 83, 84, 86, 88, 92, 93]
+DOUBLE_BITS = [(1, 40), (20, 84), (60, 87), (86, 93), (10, 92), (33, 34)]
+
+
+def single_error(bit):
+    return 1 | bit << 8
+
+
+def ecc_events(events):
+    return [event for event in events if event & 0xF in (F.EV_ECC_CORR, F.EV_ECC_LOST)]
+
+
+@cocotb.test()
+async def test_syndrome_near_write(dut):
+    bench = Bench(dut, seed=93)
+    build = await bench.start()
+    if not build.has_ecc:
+        raise AssertionError("this test needs SECDED, run it in the default build")
+    await bench.pool(POOL, BASE, 2, MEMBERS)
+
+    number = 100
+    for distance in range(1, 17):
+        single = SINGLE_BITS[distance % len(SINGLE_BITS)]
+        first, second = DOUBLE_BITS[distance % len(DOUBLE_BITS)]
+        for value in (single_error(single), double_error(first, second)):
+            number += 1
+            lookup = flow(number)
+            await bench.write(F.REG_ECC_INJECT, value)
+            received_before = len(bench.scoreboard.received_events)
+            expected_before = len(bench.model.events)
+            await bench.run_lookups([lookup] + bench.filler(distance - 1) + [lookup])
+            await bench.clocks(32)
+            assert await bench.read(F.REG_ECC_INJECT) & 1 == 0, "ARM did not clear after the injection"
+
+            received = ecc_events([raw for _, raw in bench.scoreboard.received_events[received_before:]])
+            expected = ecc_events([raw for _, raw, _ in bench.model.events[expected_before:]])
+            label = f"distance {distance}, ECC_INJECT {value:#x}"
+            assert expected, f"{label}: the model gives no ECC event"
+            assert len(received) == len(expected), f"{label}: {len(received)} ECC events, {len(expected)} expected"
+            for seen, wanted in zip(received, expected):
+                assert seen & 0xF == wanted & 0xF, f"{label}: {F.event_name(seen)}, expected {F.event_name(wanted)}"
+                syndrome = (seen >> 64) & 0xFF
+                wanted_syndrome = (wanted >> 64) & 0xFF
+                assert syndrome == wanted_syndrome, \
+                    f"{label}: syndrome {syndrome:#04x}, expected {wanted_syndrome:#04x}"
+
+    await bench.finish(counters=False)
