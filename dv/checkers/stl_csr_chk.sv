@@ -118,8 +118,15 @@ module stl_csr_chk #(
     // ------------------------------------------------------------------------
     // Configuration bus
     // ------------------------------------------------------------------------
+    // The bus register still shows its last value in the clock in which rst
+    // is first sampled high. Every unit behind the bus is in reset in that
+    // clock and its RAM rows are swept afterwards, so quiet is required from
+    // the next clock on.
     bus_quiet_in_reset: assert property (@(posedge clk)
-        rst || !init_done |-> !cfg_valid);
+        rst |=> !cfg_valid);
+
+    bus_quiet_in_init: assert property (@(posedge clk) disable iff (rst)
+        !init_done |-> !cfg_valid);
 
     bus_only_for_commands: assert property (@(posedge clk) disable iff (rst)
         cfg_valid |-> $past(engine_busy));
