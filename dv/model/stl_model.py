@@ -253,6 +253,8 @@ class StlModel:
     def reset(self):
         build = self.build
         self.regs = dict(REG_RESET)
+        self.last_cycle = -INFINITY
+        self.stale_rates = [(-INFINITY, REG_RESET[F.REG_STALE_RATE])]
         self.tick = 0
         self.scan_passes = 0
         self.shadow_desc = {}
@@ -313,6 +315,10 @@ class StlModel:
         self.tel_version += 1
         if address in REG_MASK:
             self.regs[address] = value & REG_MASK[address]
+            # Register writes carry no cycle, so a new rate is taken from the
+            # last operation seen, which can only make the sweep look slower
+            if address == F.REG_STALE_RATE:
+                self.stale_rates.append((self.last_cycle, self.regs[address]))
         elif address == F.REG_ECC_INJECT:
             self.regs[address] = value & 0x17F7F01
         elif address == F.REG_ERR_CLEAR:
@@ -406,6 +412,7 @@ class StlModel:
     def command(self, command, cycle):
         """Apply a command as the engine takes it and return its error code."""
         self.tel_version += 1
+        self.last_cycle = max(self.last_cycle, cycle)
         error = self.check_command(command)
         record = {"command": command, "issue": cycle, "done": None, "error": error, "epoch": None}
         self.commands.append(record)
@@ -562,13 +569,13 @@ class StlModel:
             return 0, 0
         dynamics = self.slot_dynamics(slot)
         limit = desc.stale * 64
-        rate = self.regs[F.REG_STALE_RATE]
-        sweep = self.build.slots * rate if rate else INFINITY
         stamps = [stamp for stamp in dynamics.stamps if stamp[0] <= cycle]
         if not stamps:
             return 0, 1
         start, end = stamps[-1]
         end = cycle if end is None else end
+        rate = self.sweep_rate(start, cycle)
+        sweep = self.build.slots * rate if rate else INFINITY
 
         possible = cycle >= start + limit - 64
         sure = cycle - window >= end + limit + 128 + sweep + STALE_VISIBLE and start <= cycle - window - TEL_VISIBLE
@@ -578,11 +585,25 @@ class StlModel:
                 possible = True
         return int(sure), int(possible or sure)
 
+    def sweep_rate(self, since, cycle):
+        """Slowest STALE_RATE in effect from since to cycle, 0 if the sweep was stopped.
+
+        The sweep keeps its place when the rate changes, so one full pass can
+        take as long as every slot at the slowest of those rates.
+        """
+        rates = []
+        for number, (changed, rate) in enumerate(self.stale_rates):
+            following = self.stale_rates[number + 1][0] if number + 1 < len(self.stale_rates) else INFINITY
+            if changed <= cycle and following > since:
+                rates.append(rate)
+        return 0 if 0 in rates else max(rates)
+
     # ------------------------------------------------------------------
     # Telemetry
     # ------------------------------------------------------------------
     def telemetry(self, record, cycle):
         self.operation += 1
+        self.last_cycle = max(self.last_cycle, cycle)
         self.tel_version += 1
         source = record & 0xFFF
         seq = (record >> 16) & 0xFFFF
@@ -856,6 +877,7 @@ class StlModel:
         before its decision was formed, which its sampler may still see.
         """
         self.operation += 1
+        self.last_cycle = max(self.last_cycle, cycle)
         self.future_records = list(future_records)
         problems = []
         pool = data & 0xFF
