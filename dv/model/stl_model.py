@@ -561,10 +561,15 @@ class StlModel:
     # ------------------------------------------------------------------
     # Stale marks
     # ------------------------------------------------------------------
-    def stale_range(self, slot, cycle, window=0):
-        """Return (surely stale, possibly stale) for the sampler at this cycle."""
+    def stale_range(self, slot, cycle, window=0, epoch_desc=None):
+        """Return (surely stale, possibly stale) for the sampler at this cycle.
+
+        A slot that a commit has moved out of its pool's range has no pool in
+        the model, while an earlier epoch still in flight holds it. The
+        descriptor of that epoch then gives the stale limit.
+        """
         shadow = self.slots[slot]
-        desc = self.pool_desc_now(shadow.pool) if shadow.pool is not None else None
+        desc = self.pool_desc_now(shadow.pool) if shadow.pool is not None else epoch_desc
         if desc is None or desc.stale == 0:
             return 0, 0
         dynamics = self.slot_dynamics(slot)
@@ -708,7 +713,7 @@ class StlModel:
     def slot_class(self, epoch, slot, cycle, window=0):
         if epoch.state(slot) != F.UP:
             return 2, 2
-        sure, possible = self.stale_range(slot, cycle, window)
+        sure, possible = self.stale_range(slot, cycle, window, epoch.desc)
         if sure and slot in self.future_effects():
             sure = 0
         return sure, possible
