@@ -73,11 +73,15 @@ therefore lies between the certain selections after the second latest retire
 of any kind and every selection after the second latest certain retire. A
 record that may find its slot stale is taken as one retire for the upper
 bound and as a clear of both generations for the lower one. A stale mark is
-certain only from the stale limit plus one full sweep after the last stamp. A commit is possible from the start of its CMD_HI write and certain
-once DONE_COUNT has counted it. Within a bank the candidate is any of the
-bank's up members. When every such set has one member the check is exact, and
-the directed tests of the tree and of telemetry are built that way. While the
-scanner runs, an entry that a scan op could remove is taken as removed when the
+certain only from the stale limit plus one full sweep after the last stamp.
+The sweep keeps its place when STALE_RATE changes, so a full sweep is timed
+at the slowest rate in effect since the stamp. A slot that a commit moves out
+of its pool's range takes its stale limit from the epoch of the lookup while
+that epoch is still possible. A commit is possible from the start of its
+CMD_HI write and certain once DONE_COUNT has counted it. Within a bank the
+candidate is any of the bank's up members. When every such set has one
+member the check is exact, and the directed tests of the tree and of
+telemetry are built that way. While the scanner runs, an entry that a scan op could remove is taken as removed when the
 decision shows a miss, and a whole pass is applied when the scanner stops.
 
 Where a test needs a scan op at an exact place, it streams lookups in every
@@ -129,6 +133,9 @@ test_ecc_errors                 default  double-bit error on a hit entry (ECC_LO
 test_ecc_syndromes              default  syndromes of ten single-bit and five            C6, 6.4
                                          double-bit errors against values worked out
                                          from the code-word layout
+test_syndrome_near_write        default  a new flow written with an injected single-bit  C6, 6.4
+                                         or double-bit error and read again 1 to 16
+                                         clocks later, event syndrome from the model
 test_write_then_same_flow       default  FIN, RST, rehome and eviction followed by the   R1
                                          same flow at distances 1 to 16
 test_age_delete_then_same_flow  default  scan op deleting an aged flow, then the same    R1
@@ -532,21 +539,32 @@ test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7
 test_smoke                  layout   2       0
 test_throughput             layout   1       0
 test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.7%, table 4.8 to 4.9%
-test_soak, seed 11          default  0       1       ECC_CORR with syndrome 0, 93 s
-test_soak, seed 12          default  0       1       tree root outside the model's set, 101 s
-test_soak, seed 13          default  0       1       ECC_LOST with syndrome 0, 89 s
-test_soak, seed 14          minimal  0       1       scoreboard passes, CSR reset assertion, 41 s
-test_soak, seed 15          layout   0       1       ECC_CORR with syndrome 0, 89 s
+test_ecc_valid              default  2       0
+test_soak, seed 11          default  1       0       157 s
+test_soak, seed 12          default  0       1       RETIRING never provoked, scoreboard
+                                                     passes, 144 s
+test_soak, seed 13          default  1       0       148 s
+test_soak, seed 14          minimal  1       0       56 s
+test_soak, seed 15          layout   1       0       83 s
 ==========================  =======  ======  ======  ============================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read
 the registers of banks it had not read, and failed
 ``test_pending_around_record``, because a selection accepted one to seven
 clocks before a record of its slot was left standing by that record's clear.
-Both are fixed. The soak runs are marked as known issues in the README and
-their failures are listed there. The times given are wall times of runs made
-three at a time on a shared machine. The testbench runs at roughly 1,500
-clocks per second on the default build when the machine is otherwise idle.
+Both are fixed. The first soak runs found four more faults, one in the RTL, one
+in the CSR checker and two in the model, and all are fixed. An ECC event of a
+way read within a few clocks of its injected write carried syndrome 0, because
+the write merges of the table view did not carry the syndrome.
+``test_syndrome_near_write`` fails on that RTL at the first distance, one
+clock. The CSR checker wanted the configuration bus quiet in the clock in which
+``rst`` is first sampled, where the bus register still shows its last value.
+The model held slots surely stale too early after a change of STALE_RATE, and
+never stale once a commit had moved them out of the range. Seed 12 still fails,
+because it never provokes RETIRING, and is marked as a known issue in the
+README. The times given are wall times of runs made three at a time on a shared
+machine. The testbench runs at roughly 1,500 clocks per second on the default
+build when the machine is otherwise idle.
 
 6 Readings of the specification
 ===============================

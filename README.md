@@ -122,7 +122,5 @@ no routed figures are given.
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 | A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
-| ecc-event-syndrome: an ECC_CORR or ECC_LOST event carries syndrome 0 (`make test`, test_soak seeds 11 and 13 in the default build and 15 in the layout build, marked `known`) | The event names the right way, but the syndrome field reads zero where the code word layout gives a nonzero value. It was seen when the way was read a few clocks after its injected write (one to seven clocks in the cases traced), which the directed ECC tests never do. |
-| reset-bus-checker: the bound assertion `bus_quiet_in_reset` of the CSR checker fails in the first clock of a reset (`make test`, test_soak seed 14 in the minimal build, and seeds 11, 12 and 15 as well) | It fires at the first clock edge from a random start and when `rst` rises while a command executes. The assertion wants the configuration bus idle in the clock in which `rst` is first high, so either the checker or the bus must change. The scoreboard of seed 14 passes. |
-| soak-root-mismatch: a least-loaded pool returns a tree root that the model rules out (`make test`, test_soak seed 12 in the default build) | The root names a slot with load 0 and a saturated pending count, while the model gives other slots of the pool a lower key bound. It is not yet known whether the model or the block is wrong. |
+| soak-retiring-unprovoked: test_soak seed 12 in the default build never provokes the RETIRING refusal (`make test`, marked `known` in the test list) | The run issues one MEMBER_DOWN, after the reset of its third round, and the refusals that follow pick other pools, so the final check that every error code was provoked fails. Every decision, event and counter of the run matches the model. The stimulus, not the block, needs to change. |
 
