@@ -1,5 +1,5 @@
 // ============================================================================
-// stl_csr_engine.v : command engine, shadow state and configuration bus
+// stl_csr_engine.v : command engine and configuration bus
 // ============================================================================
 `include "stl_defs.vh"
 
@@ -13,7 +13,7 @@ module stl_csr_engine #(
     input  wire                        clk,
     input  wire                        rst,
     input  wire                        init_done,
-    output reg                         csr_init_done,
+    output wire                        csr_init_done,
 
     // Command queue head
     input  wire                        cmd_valid,
@@ -40,13 +40,11 @@ module stl_csr_engine #(
     input  wire                        snap_done
 );
 
-    localparam ROW_W       = SLOT_W - `STL_BANK_W;
-    localparam SRC_ROW_W   = 9;
-    localparam SRC_COL_W   = 12 - SRC_ROW_W;
-    localparam SRC_ENTRY_W = `STL_CFGR_ENTRY_W;
-    localparam SRC_W       = 4 * SRC_ENTRY_W;
+    localparam SRC_ROW_W    = 9;
+    localparam SRC_COL_W    = 12 - SRC_ROW_W;
+    localparam SRC_ENTRY_W  = `STL_CFGR_ENTRY_W;
+    localparam SRC_W        = 4 * SRC_ENTRY_W;
     localparam SRC_ROW_BITS = (1 << SRC_COL_W) * SRC_W;
-    localparam SWEEP_W     = (SLOT_W > SRC_ROW_W) ? SLOT_W : SRC_ROW_W;
     // Clocks from the descriptor write until no lookup of the old epoch is left
     localparam [5:0] FOLD_WAIT = 6'd32;
 
@@ -71,12 +69,6 @@ module stl_csr_engine #(
 
     // Pool parameters, kept as command bits 51:24
     localparam PP_W      = 28;
-    localparam PP_POLICY = `STL_PS_POLICY - 24;
-    localparam PP_DSEL   = PP_POLICY + 1;
-    localparam PP_WEIGHTED = PP_DSEL + 2;
-    localparam PP_ALPHA  = PP_WEIGHTED + 1;
-    localparam PP_HYST   = PP_ALPHA + 4;
-    localparam PP_STALE  = PP_HYST + 4;
 
     // ------------------------------------------------------------------------
     // States
@@ -110,22 +102,6 @@ module stl_csr_engine #(
     // ------------------------------------------------------------------------
     // Helpers
     // ------------------------------------------------------------------------
-    function [SLOT_W-1:0] size_mask;
-        input [3:0] size;
-        begin
-            size_mask = ~({SLOT_W{1'b1}} << size);
-        end
-    endfunction
-
-    function in_range;
-        input [SLOT_W-1:0] slot;
-        input [SLOT_W-1:0] base;
-        input [3:0]        size;
-        begin
-            in_range = ((slot ^ base) & ~size_mask(size)) == {SLOT_W{1'b0}};
-        end
-    endfunction
-
     // Epochs count modulo 256 through zero, so the copy parity always flips
     function [7:0] epoch_after;
         input [7:0] epoch;
@@ -207,12 +183,9 @@ module stl_csr_engine #(
     reg  [POOL_W-1:0]       state_rd_addr;
     wire [PS_W-1:0]         state_rd_data;
     reg                     state_wr_en;
-    reg  [POOL_W-1:0]       state_wr_addr;
     reg  [PS_W-1:0]         state_wr_data;
 
     reg                     param_wr_en;
-    reg  [POOL_W-1:0]       param_wr_addr;
-    reg  [PP_W-1:0]         param_wr_data;
     wire [PP_W-1:0]         param_rd_data;
 
     reg                     src_rd_en;
@@ -222,56 +195,39 @@ module stl_csr_engine #(
     reg  [SRC_ROW_W-1:0]    src_wr_addr;
     reg  [SRC_ROW_BITS-1:0] src_wr_data;
 
-    stl_ram_1r1w #(
-        .WIDTH  (SR_W),
-        .ADDR_W (SLOT_W)
-    ) u_slot_ram (
-        .clk     (clk),
-        .wr_en   (slot_wr_en),
-        .wr_addr (slot_wr_addr),
-        .wr_data (slot_wr_data),
-        .rd_en   (slot_rd_en),
-        .rd_addr (slot_rd_addr),
-        .rd_data (slot_rd_data)
-    );
+    wire                    sweep_last;
 
-    stl_ram_1r1w #(
-        .WIDTH  (PS_W),
-        .ADDR_W (POOL_W)
-    ) u_state_ram (
-        .clk     (clk),
-        .wr_en   (state_wr_en),
-        .wr_addr (state_wr_addr),
-        .wr_data (state_wr_data),
-        .rd_en   (state_rd_en),
-        .rd_addr (state_rd_addr),
-        .rd_data (state_rd_data)
-    );
-
-    stl_ram_1r1w #(
-        .WIDTH  (PP_W),
-        .ADDR_W (POOL_W)
-    ) u_param_ram (
-        .clk     (clk),
-        .wr_en   (param_wr_en),
-        .wr_addr (param_wr_addr),
-        .wr_data (param_wr_data),
-        .rd_en   (state_rd_en),
-        .rd_addr (state_rd_addr),
-        .rd_data (param_rd_data)
-    );
-
-    stl_ram_1r1w #(
-        .WIDTH  (SRC_ROW_BITS),
-        .ADDR_W (SRC_ROW_W)
-    ) u_src_ram (
-        .clk     (clk),
-        .wr_en   (src_wr_en),
-        .wr_addr (src_wr_addr),
-        .wr_data (src_wr_data),
-        .rd_en   (src_rd_en),
-        .rd_addr (src_rd_addr),
-        .rd_data (src_rd_data)
+    stl_csr_store #(
+        .SLOT_W (SLOT_W),
+        .POOL_W (POOL_W)
+    ) u_store (
+        .clk           (clk),
+        .rst           (rst),
+        .sweep_en      (state_reg == S_SWEEP),
+        .sweep_last    (sweep_last),
+        .csr_init_done (csr_init_done),
+        .slot_rd_en    (slot_rd_en),
+        .slot_rd_addr  (slot_rd_addr),
+        .slot_rd_data  (slot_rd_data),
+        .slot_wr_en    (slot_wr_en),
+        .slot_wr_addr  (slot_wr_addr),
+        .slot_wr_data  (slot_wr_data),
+        .state_rd_en   (state_rd_en),
+        .state_rd_addr (state_rd_addr),
+        .state_rd_data (state_rd_data),
+        .param_rd_data (param_rd_data),
+        .state_wr_en   (state_wr_en),
+        .state_wr_addr (cmd_pool),
+        .state_wr_data (state_wr_data),
+        .param_wr_en   (param_wr_en),
+        .param_wr_addr (cmd_pool),
+        .param_wr_data (ps_params),
+        .src_rd_en     (src_rd_en),
+        .src_rd_addr   (src_rd_addr),
+        .src_rd_data   (src_rd_data),
+        .src_wr_en     (src_wr_en),
+        .src_wr_addr   (src_wr_addr),
+        .src_wr_data   (src_wr_data)
     );
 
     // ------------------------------------------------------------------------
@@ -303,22 +259,6 @@ module stl_csr_engine #(
         .query_shadow_size (range_size),
         .query_overlap     (range_overlap)
     );
-
-    // ------------------------------------------------------------------------
-    // Initialization sweep
-    // ------------------------------------------------------------------------
-    reg  [SWEEP_W-1:0] sweep_reg;
-    wire               sweep_last = (sweep_reg == {SWEEP_W{1'b1}});
-
-    always @(posedge clk) begin
-        if (rst) begin
-            sweep_reg     <= {SWEEP_W{1'b0}};
-            csr_init_done <= 1'b0;
-        end else if (state_reg == S_SWEEP) begin
-            sweep_reg     <= sweep_reg + 1'b1;
-            csr_init_done <= sweep_last;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Command records
@@ -414,154 +354,57 @@ module stl_csr_engine #(
     // ------------------------------------------------------------------------
     // Commit walk
     // ------------------------------------------------------------------------
-    // A commit walks the union of the old and new range twice (rebuild and
-    // fold) and the new range once (dirty). Disjoint ranges are two segments.
-    reg [POOL_W-1:0]  cm_pool_reg;
-    reg [SLOT_W-1:0]  cm_new_base_reg;
-    reg [3:0]         cm_new_size_reg;
-    reg               cm_old_valid_reg;
-    reg [SLOT_W-1:0]  cm_old_base_reg;
-    reg [3:0]         cm_old_size_reg;
-    reg [7:0]         cm_epoch_reg;
-    reg [31:0]        cm_stamp_reg;
-    reg [SLOT_W-1:0]  seg_base_reg [0:1];
-    reg [3:0]         seg_size_reg [0:1];
-    reg               seg_two_reg;
+    reg  [5:0]                 wait_reg;
+    wire                       walk_idle;
+    wire                       walk_rd_en;
+    wire [SLOT_W-1:0]          walk_rd_addr;
+    wire                       walk_wr_en;
+    wire [SLOT_W-1:0]          walk_wr_addr;
+    wire [SR_W-1:0]            walk_wr_data;
+    wire [PS_W-1:0]            walk_pool_record;
+    wire                       walk_bus_valid;
+    wire [`STL_CFG_KIND_W-1:0] walk_bus_kind;
+    wire                       walk_bus_copy;
+    wire [`STL_CFG_ADDR_W-1:0] walk_bus_addr;
+    wire [`STL_CFG_DATA_W-1:0] walk_bus_data;
 
-    reg               walk_run_reg;
-    reg               walk_seg_reg;
-    reg [SLOT_W-1:0]  walk_base_reg;
-    reg [SLOT_W-1:0]  walk_mask_reg;
-    reg [SLOT_W-1:0]  walk_offset_reg;
-    wire [SLOT_W-1:0] walk_slot = walk_base_reg | walk_offset_reg;
-    wire              walk_last = (walk_offset_reg == walk_mask_reg);
-
-    reg               p1_valid_reg;
-    reg [SLOT_W-1:0]  p1_slot_reg;
-    reg               p1_new_reg;
-    reg               p1_old_reg;
-    reg               p2_valid_reg;
-    reg [SLOT_W-1:0]  p2_slot_reg;
-    reg               p2_new_reg;
-    reg               p2_old_reg;
-    reg [SR_W-1:0]    p2_rec_reg;
-
-    reg [`STL_LEN_W-1:0]  len_reg [0:`STL_BANKS-1];
-    reg [SLOT_W:0]        up_count_reg;
-    reg [5:0]             wait_reg;
-
-    wire walk_active = (state_reg == S_CM_REBUILD) || (state_reg == S_CM_FOLD) ||
-                       (state_reg == S_CM_DIRTY);
-    wire walk_idle   = !walk_run_reg && !p1_valid_reg && !p2_valid_reg;
-
-    wire [SLOT_W-1:0] cm_new_mask = size_mask(cm_new_size_reg);
-    wire              ranges_meet = ((range_base ^ pool_rec_reg[PS_BASE +: SLOT_W]) &
-                                     ~(size_mask(range_size) |
-                                       size_mask(pool_rec_reg[PS_SIZE +: 4]))) == {SLOT_W{1'b0}};
-
-    // Second-pass data of the slot in stage 2
-    wire [1:0]        p2_admin  = p2_rec_reg[SR_ADMIN +: 2];
-    wire [7:0]        p2_weight = p2_rec_reg[SR_WEIGHT +: 8];
-    wire              p2_owned  = (p2_rec_reg[SR_POOL +: POOL_W] == cm_pool_reg);
-    wire              p2_member = p2_owned && (p2_admin != `STL_ADMIN_ABSENT);
-    wire              p2_up     = p2_owned && (p2_admin == `STL_ADMIN_UP);
-    wire [2:0]        p2_bank   = p2_slot_reg[`STL_BANK_W-1:0];
-    wire [ROW_W-1:0]  p2_row    = p2_slot_reg[SLOT_W-1:`STL_BANK_W];
-    wire [ROW_W-1:0]  list_row  = cm_new_base_reg[SLOT_W-1:`STL_BANK_W] + len_reg[p2_bank][ROW_W-1:0];
-
-    integer b;
-    integer k;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            walk_run_reg <= 1'b0;
-            p1_valid_reg <= 1'b0;
-            p2_valid_reg <= 1'b0;
-        end else begin
-            if ((state_reg == S_CM_SETUP) || (state_reg == S_CM_DESC) ||
-                (state_reg == S_CM_DIRTY) && walk_idle && (wait_reg == 6'd0)) begin
-                walk_run_reg    <= 1'b1;
-                walk_seg_reg    <= 1'b0;
-                walk_offset_reg <= {SLOT_W{1'b0}};
-                if (state_reg == S_CM_DESC) begin
-                    walk_base_reg <= cm_new_base_reg;
-                    walk_mask_reg <= cm_new_mask;
-                end else if (state_reg == S_CM_SETUP) begin
-                    walk_base_reg <= ranges_meet && pool_rec_reg[PS_VALID] &&
-                                     (pool_rec_reg[PS_SIZE +: 4] > range_size) ?
-                                     pool_rec_reg[PS_BASE +: SLOT_W] : range_base;
-                    walk_mask_reg <= size_mask(ranges_meet && pool_rec_reg[PS_VALID] &&
-                                               (pool_rec_reg[PS_SIZE +: 4] > range_size) ?
-                                               pool_rec_reg[PS_SIZE +: 4] : range_size);
-                end else begin
-                    walk_base_reg <= seg_base_reg[0];
-                    walk_mask_reg <= size_mask(seg_size_reg[0]);
-                end
-            end else if (walk_active && walk_run_reg) begin
-                walk_offset_reg <= walk_offset_reg + 1'b1;
-                if (walk_last) begin
-                    if (!walk_seg_reg && seg_two_reg && (state_reg != S_CM_DIRTY)) begin
-                        walk_seg_reg    <= 1'b1;
-                        walk_base_reg   <= seg_base_reg[1];
-                        walk_mask_reg   <= size_mask(seg_size_reg[1]);
-                        walk_offset_reg <= {SLOT_W{1'b0}};
-                    end else begin
-                        walk_run_reg <= 1'b0;
-                    end
-                end
-            end
-
-            p1_valid_reg <= walk_run_reg && ((state_reg == S_CM_REBUILD) || (state_reg == S_CM_FOLD));
-            p2_valid_reg <= p1_valid_reg;
-        end
-    end
-
-    always @(posedge clk) begin
-        p1_slot_reg <= walk_slot;
-        p1_new_reg  <= in_range(walk_slot, cm_new_base_reg, cm_new_size_reg);
-        p1_old_reg  <= cm_old_valid_reg && in_range(walk_slot, cm_old_base_reg, cm_old_size_reg);
-        p2_slot_reg <= p1_slot_reg;
-        p2_new_reg  <= p1_new_reg;
-        p2_old_reg  <= p1_old_reg;
-        p2_rec_reg  <= slot_rd_data;
-    end
-
-    // Commit parameters, taken once the records are in
-    always @(posedge clk) begin
-        if (state_reg == S_CM_SETUP) begin
-            cm_pool_reg      <= cmd_pool;
-            cm_new_base_reg  <= range_base;
-            cm_new_size_reg  <= range_size;
-            cm_old_valid_reg <= pool_rec_reg[PS_VALID];
-            cm_old_base_reg  <= pool_rec_reg[PS_BASE +: SLOT_W];
-            cm_old_size_reg  <= pool_rec_reg[PS_SIZE +: 4];
-            cm_epoch_reg     <= add_epoch;
-            cm_stamp_reg     <= pool_rec_reg[PS_STAMP +: 32];
-            seg_base_reg[0]  <= range_base;
-            seg_size_reg[0]  <= range_size;
-            seg_base_reg[1]  <= pool_rec_reg[PS_BASE +: SLOT_W];
-            seg_size_reg[1]  <= pool_rec_reg[PS_SIZE +: 4];
-            seg_two_reg      <= pool_rec_reg[PS_VALID] && !ranges_meet;
-            if (pool_rec_reg[PS_VALID] && ranges_meet &&
-                (pool_rec_reg[PS_SIZE +: 4] > range_size)) begin
-                seg_base_reg[0] <= pool_rec_reg[PS_BASE +: SLOT_W];
-                seg_size_reg[0] <= pool_rec_reg[PS_SIZE +: 4];
-            end
-        end
-    end
-
-    // Member lists of the new copy
-    always @(posedge clk) begin
-        if (state_reg == S_CM_SETUP) begin
-            for (b = 0; b < `STL_BANKS; b = b + 1) begin
-                len_reg[b] <= {`STL_LEN_W{1'b0}};
-            end
-            up_count_reg <= {(SLOT_W + 1){1'b0}};
-        end else if ((state_reg == S_CM_REBUILD) && p2_valid_reg && p2_new_reg && p2_up) begin
-            len_reg[p2_bank] <= len_reg[p2_bank] + 1'b1;
-            up_count_reg     <= up_count_reg + 1'b1;
-        end
-    end
+    stl_csr_walk #(
+        .HAS_TREE (HAS_TREE),
+        .SLOT_W   (SLOT_W),
+        .POOL_W   (POOL_W)
+    ) u_walk (
+        .clk          (clk),
+        .rst          (rst),
+        .setup_en     (state_reg == S_CM_SETUP),
+        .rebuild_en   (state_reg == S_CM_REBUILD),
+        .desc_en      (state_reg == S_CM_DESC),
+        .dirty_en     (state_reg == S_CM_DIRTY),
+        .fold_en      (state_reg == S_CM_FOLD),
+        .wait_over    (wait_reg == 6'd0),
+        .walk_idle    (walk_idle),
+        .setup_pool   (cmd_pool),
+        .setup_base   (range_base),
+        .setup_size   (range_size),
+        .old_valid    (pool_rec_reg[PS_VALID]),
+        .old_base     (pool_rec_reg[PS_BASE +: SLOT_W]),
+        .old_size     (pool_rec_reg[PS_SIZE +: 4]),
+        .setup_epoch  (add_epoch),
+        .old_stamp    (pool_rec_reg[PS_STAMP +: 32]),
+        .params       (param_reg),
+        .scan_passes  (scan_passes),
+        .slot_rd_en   (walk_rd_en),
+        .slot_rd_addr (walk_rd_addr),
+        .slot_rd_data (slot_rd_data),
+        .slot_wr_en   (walk_wr_en),
+        .slot_wr_addr (walk_wr_addr),
+        .slot_wr_data (walk_wr_data),
+        .pool_record  (walk_pool_record),
+        .bus_valid    (walk_bus_valid),
+        .bus_kind     (walk_bus_kind),
+        .bus_copy     (walk_bus_copy),
+        .bus_addr     (walk_bus_addr),
+        .bus_data     (walk_bus_data)
+    );
 
     always @(posedge clk) begin
         if (state_reg == S_CM_DESC) begin
@@ -689,8 +532,8 @@ module stl_csr_engine #(
                 src_rd_addr   = slot_rd_data[SR_SRC + SRC_COL_W +: SRC_ROW_W];
             end
             S_CM_REBUILD, S_CM_FOLD: begin
-                slot_rd_en   = walk_run_reg;
-                slot_rd_addr = walk_slot;
+                slot_rd_en   = walk_rd_en;
+                slot_rd_addr = walk_rd_addr;
             end
             default: begin
             end
@@ -700,38 +543,18 @@ module stl_csr_engine #(
     // ------------------------------------------------------------------------
     // Store writes
     // ------------------------------------------------------------------------
-    reg [SR_W-1:0] slot_new;
-
     always @(*) begin
         slot_wr_en    = 1'b0;
         slot_wr_addr  = cmd_slot;
         slot_wr_data  = slot_rec_reg;
         state_wr_en   = 1'b0;
-        state_wr_addr = cm_pool_reg;
-        state_wr_data = {PS_W{1'b0}};
+        state_wr_data = walk_pool_record;
         param_wr_en   = 1'b0;
-        param_wr_addr = cmd_pool;
-        param_wr_data = ps_params;
         src_wr_en     = 1'b0;
         src_wr_addr   = src_row;
         src_wr_data   = src_row_reg;
-        slot_new      = p2_rec_reg;
 
         case (state_reg)
-            S_SWEEP: begin
-                slot_wr_en    = 1'b1;
-                slot_wr_addr  = sweep_reg[SLOT_W-1:0];
-                slot_wr_data  = {SR_W{1'b0}};
-                state_wr_en   = 1'b1;
-                state_wr_addr = sweep_reg[POOL_W-1:0];
-                param_wr_en   = 1'b1;
-                param_wr_addr = sweep_reg[POOL_W-1:0];
-                param_wr_data = {PP_W{1'b0}};
-                src_wr_en     = 1'b1;
-                src_wr_addr   = sweep_reg[SRC_ROW_W-1:0];
-                src_wr_data   = {SRC_ROW_BITS{1'b0}};
-            end
-
             S_POOL_SET: begin
                 param_wr_en = 1'b1;
             end
@@ -767,45 +590,14 @@ module stl_csr_engine #(
                 src_wr_data = unmap_row_next;
             end
 
-            S_CM_REBUILD: begin
-                // A slot of the new range that is no member here is taken over
-                // as absent, and a slot that leaves the range turns absent.
-                slot_wr_addr = p2_slot_reg;
-                if (p2_new_reg && !p2_member) begin
-                    slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
-                    slot_new[SR_POOL +: POOL_W] = cm_pool_reg;
-                end else if (!p2_new_reg && p2_owned) begin
-                    slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
-                end
-                slot_wr_en   = p2_valid_reg && (slot_new != p2_rec_reg);
-                slot_wr_data = slot_new;
-            end
-
-            S_CM_FOLD: begin
-                // A slot taken down by this commit is only marked here. Its stamp
-                // is the pass count recorded when this fold ends, which the next
-                // fold of the pool copies into the slot.
-                slot_wr_addr = p2_slot_reg;
-                if (p2_new_reg && p2_owned) begin
-                    if (p2_rec_reg[SR_STP]) begin
-                        slot_new[SR_STAMP +: 32] = cm_stamp_reg;
-                        slot_new[SR_STV]         = 1'b1;
-                        slot_new[SR_STP]         = 1'b0;
-                    end else if ((p2_admin == `STL_ADMIN_DOWN) && !p2_rec_reg[SR_STV]) begin
-                        slot_new[SR_STP]         = 1'b1;
-                    end
-                end
-                slot_wr_en   = p2_valid_reg && (slot_new != p2_rec_reg);
-                slot_wr_data = slot_new;
+            S_CM_REBUILD, S_CM_FOLD: begin
+                slot_wr_en   = walk_wr_en;
+                slot_wr_addr = walk_wr_addr;
+                slot_wr_data = walk_wr_data;
             end
 
             S_CM_END: begin
                 state_wr_en = 1'b1;
-                state_wr_data[PS_VALID]            = 1'b1;
-                state_wr_data[PS_EPOCH +: 8]       = cm_epoch_reg;
-                state_wr_data[PS_BASE +: SLOT_W]   = cm_new_base_reg;
-                state_wr_data[PS_SIZE +: 4]        = cm_new_size_reg;
-                state_wr_data[PS_STAMP +: 32]      = scan_passes;
             end
 
             default: begin
@@ -823,15 +615,16 @@ module stl_csr_engine #(
     reg [`STL_CFG_DATA_W-1:0]   bus_data;
 
     always @(*) begin
-        bus_valid = 1'b0;
-        bus_kind  = `STL_CFG_SLOT;
-        bus_copy  = 1'b0;
-        bus_addr  = {`STL_CFG_ADDR_W{1'b0}};
-        bus_data  = {`STL_CFG_DATA_W{1'b0}};
+        bus_valid = walk_bus_valid;
+        bus_kind  = walk_bus_kind;
+        bus_copy  = walk_bus_copy;
+        bus_addr  = walk_bus_addr;
+        bus_data  = walk_bus_data;
 
         case (state_reg)
             S_ADD_SLOT: begin
                 bus_valid = 1'b1;
+                bus_kind  = `STL_CFG_SLOT;
                 bus_copy  = add_epoch[0];
                 bus_addr  = slot_addr(cmd_slot);
                 bus_data  = slot_word(`STL_ADMIN_UP, ma_weight, cmd_pool, 1'b1, 1'b1);
@@ -841,6 +634,7 @@ module stl_csr_engine #(
                 bus_valid = 1'b1;
                 bus_kind  = `STL_CFG_TSLOT;
                 bus_addr  = slot_addr(cmd_slot);
+                bus_data  = {`STL_CFG_DATA_W{1'b0}};
                 bus_data[POOL_W-1:0]         = cmd_pool;
                 bus_data[`STL_CFGT_ASSIGNED] = 1'b1;
             end
@@ -849,11 +643,13 @@ module stl_csr_engine #(
                 bus_valid = 1'b1;
                 bus_kind  = `STL_CFG_SRC;
                 bus_addr  = {4'd0, ma_src};
+                bus_data  = {`STL_CFG_DATA_W{1'b0}};
                 bus_data[SRC_W-1:0] = src_entry_added;
             end
 
             S_MEMBER: begin
                 bus_valid = 1'b1;
+                bus_kind  = `STL_CFG_SLOT;
                 bus_copy  = member_copy;
                 bus_addr  = slot_addr(cmd_slot);
                 bus_data  = slot_word(op_down ? `STL_ADMIN_DOWN : `STL_ADMIN_DRAIN,
@@ -864,65 +660,8 @@ module stl_csr_engine #(
                 bus_valid = 1'b1;
                 bus_kind  = `STL_CFG_SRC;
                 bus_addr  = {4'd0, rec_src};
+                bus_data  = {`STL_CFG_DATA_W{1'b0}};
                 bus_data[SRC_W-1:0] = src_entry_removed;
-            end
-
-            S_CM_REBUILD: begin
-                bus_copy = cm_epoch_reg[0];
-                if (p2_new_reg && p2_up) begin
-                    bus_valid = p2_valid_reg;
-                    bus_kind  = `STL_CFG_LIST;
-                    bus_addr[`STL_CFGL_BANK] = p2_bank;
-                    bus_addr[ROW_W-1:0]      = list_row;
-                    bus_data[ROW_W-1:0]      = p2_row;
-                end else if (p2_new_reg && (!p2_old_reg || !p2_owned)) begin
-                    bus_valid = p2_valid_reg;
-                    bus_addr  = slot_addr(p2_slot_reg);
-                    bus_data  = slot_word(p2_member ? p2_admin : `STL_ADMIN_ABSENT,
-                                          p2_weight, cm_pool_reg, 1'b0, 1'b1);
-                end else if (!p2_new_reg && p2_owned) begin
-                    bus_valid = p2_valid_reg;
-                    bus_addr  = slot_addr(p2_slot_reg);
-                    bus_data  = slot_word(`STL_ADMIN_ABSENT, p2_weight, cm_pool_reg, 1'b0, 1'b0);
-                end
-            end
-
-            S_CM_DESC: begin
-                bus_valid = 1'b1;
-                bus_kind  = `STL_CFG_DESC;
-                bus_addr[POOL_W-1:0] = cm_pool_reg;
-                bus_data[`STL_DESC_VALID]    = 1'b1;
-                bus_data[`STL_DESC_EPOCH]    = cm_epoch_reg;
-                bus_data[`STL_DESC_BASE]     = 12'd0;
-                bus_data[9 +: SLOT_W]        = cm_new_base_reg;
-                bus_data[`STL_DESC_SIZE_LOG] = cm_new_size_reg;
-                bus_data[`STL_DESC_POLICY]   = param_reg[PP_POLICY];
-                bus_data[`STL_DESC_DSEL]     = param_reg[PP_DSEL +: 2];
-                bus_data[`STL_DESC_WEIGHTED] = param_reg[PP_WEIGHTED];
-                bus_data[`STL_DESC_ALPHA]    = param_reg[PP_ALPHA +: 4];
-                bus_data[`STL_DESC_HYST]     = param_reg[PP_HYST +: 4];
-                bus_data[`STL_DESC_STALE]    = param_reg[PP_STALE +: 16];
-                for (k = 0; k < `STL_BANKS; k = k + 1) begin
-                    bus_data[`STL_DESC_LENS_LSB + k * `STL_LEN_W +: `STL_LEN_W] = len_reg[k];
-                end
-                bus_data[133 +: SLOT_W + 1] = up_count_reg;
-            end
-
-            S_CM_DIRTY: begin
-                if (HAS_TREE != 0) begin
-                    bus_valid = walk_run_reg;
-                    bus_kind  = `STL_CFG_DIRTY;
-                    bus_addr  = slot_addr(walk_slot);
-                end
-            end
-
-            S_CM_FOLD: begin
-                bus_copy = !cm_epoch_reg[0];
-                if (p2_new_reg || p2_owned) begin
-                    bus_valid = p2_valid_reg;
-                    bus_addr  = slot_addr(p2_slot_reg);
-                    bus_data  = slot_word(p2_admin, p2_weight, cm_pool_reg, 1'b0, p2_new_reg);
-                end
             end
 
             default: begin

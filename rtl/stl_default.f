@@ -8,6 +8,8 @@ rtl/stl_csr_axil.v
 rtl/stl_csr_check.v
 rtl/stl_csr_engine.v
 rtl/stl_csr_pools.v
+rtl/stl_csr_store.v
+rtl/stl_csr_walk.v
 rtl/stl_fifo.v
 rtl/stl_ftab.v
 rtl/stl_ftab_merge.v
