@@ -294,9 +294,10 @@ SNAPSHOT        6       -          none
 POOL_SET writes the shadow descriptor of a pool. MEMBER_ADD, MEMBER_DRAIN and
 MEMBER_DOWN edit the shadow state of one slot. Shadow changes take effect for
 lookups only at the pool's next EPOCH_COMMIT. MEMBER_ADD also clears the
-slot's load, pending count and EWMA and stamps its report time, at once. The telemetry source mapping of
-MEMBER_ADD and its removal by MEMBER_DOWN take effect when the command ends,
-whatever the epoch. In an unweighted pool the weight is kept but not used.
+slot's load, pending count and EWMA and stamps its report time, at once. The
+telemetry source mapping of MEMBER_ADD and its removal by MEMBER_DOWN or
+EPOCH_COMMIT take effect when the command ends, whatever the epoch (8.1). In an
+unweighted pool the weight is kept but not used.
 
 5.3 Errors
 ----------
@@ -342,7 +343,8 @@ MEMBER_DRAIN    32
 MEMBER_DOWN     32
 EPOCH_COMMIT    4 x 2^size_log + 128 (size of the larger of the old
                 and new range), or 6 x 2^size_log + 128 when the
-                new range does not meet the old one
+                new range does not meet the old one, plus 3 for
+                each source mapping that the commit removes
 SNAPSHOT        2^SLOT_W + 128
 failed command  16
 ==============  ==================================================
@@ -360,8 +362,8 @@ Every lookup accepted after DONE_COUNT has counted an EPOCH_COMMIT carries
 that commit's epoch or a later one.
 
 A commit that changes the pool's range leaves every slot that has left the
-range absent, and the slots of the new range take part in the pool as their
-shadow state says. After a commit, the pool's tree root is brought up to date
+range absent and removes its source mapping (8.1), and the slots of the new
+range take part in the pool as their shadow state says. After a commit, the pool's tree root is brought up to date
 for every slot of its range within the bound of 9.1, whether or not a slot's
 load changed.
 
@@ -647,10 +649,17 @@ pool's active epoch.
 8.1 Records
 -----------
 
-A source maps to up to four slots (MEMBER_ADD with a source). A slot that
-leaves its pool's range at a commit stays mapped until its next MEMBER_ADD
-replaces the mapping, and its own place is not counted by the SOURCE_FULL
-check. A record from a source that maps no slot is dropped (TEL_UNMAPPED). A
+A source maps to up to four slots (MEMBER_ADD with a source). The mapping of
+a slot is removed by MEMBER_DOWN and by every EPOCH_COMMIT that leaves the slot
+absent, which happens when the slot leaves the pool's range. The source can
+then serve a new slot, so a server can be moved to new slots under the same
+source once the commit that moves its pool has ended. A removal takes effect
+before DONE_COUNT counts its command. A record accepted after that never
+updates the slot, and a record accepted while the command runs may or may not
+update it. Each record is applied either to the old mapping or to the new one,
+never to a mix of both.
+
+A record from a source that maps no slot is dropped (TEL_UNMAPPED). A
 record whose sequence is not newer than the last accepted one of its source, by
 16-bit serial-number comparison (``(seq - last) mod 65536`` in 1 to 32,767), is
 dropped (TEL_OLD). The first record after any change of a source's mapping is

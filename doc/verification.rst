@@ -156,6 +156,8 @@ test_drain_commit_down          both     DRAIN, commit, DOWN, commit with lookup
 test_sequence                   both     old, unmapped and wrapped sequence numbers      telemetry
 test_ewma_hysteresis            both     EWMA and hysteresis seen through the winner     telemetry
 test_fan_out                    both     one source on four slots, SOURCE_FULL           telemetry
+test_source_moves               both     a server moved to new slots under its source,   8.1
+                                         records reach only its current slots
 test_stale_sweep                both     silent member turns stale, a record clears it   telemetry
 test_stale_pool_fallback        both     whole pool stale, removing one member moves     R4
                                          only its flows
@@ -328,8 +330,8 @@ test_corners                default  7       0
 test_review                 default  12      0
 test_commands               default  4       0
 test_commands               minimal  4       0
-test_telemetry              default  6       0
-test_telemetry              minimal  6       0
+test_telemetry              default  7       0
+test_telemetry              minimal  7       0
 test_tel_limits             minimal  2       0
 test_counters               default  4       0
 test_counters               minimal  4       0

@@ -94,7 +94,8 @@ module stl_csr_engine #(
                      S_CM_DIRTY   = 5'd18,
                      S_CM_FOLD    = 5'd19,
                      S_CM_END     = 5'd20,
-                     S_DONE       = 5'd21;
+                     S_DONE       = 5'd21,
+                     S_CM_UNMAP   = 5'd22;
 
     reg [4:0] state_reg;
     reg [4:0] state_next;
@@ -270,6 +271,7 @@ module stl_csr_engine #(
     reg [PP_W-1:0]         param_reg;
     reg [SRC_ROW_BITS-1:0] src_row_reg;
     reg [SRC_ROW_BITS-1:0] unmap_row_reg;
+    reg [SLOT_W-1:0]       unmap_slot_reg;
 
     wire [1:0]        rec_admin  = slot_rec_reg[SR_ADMIN +: 2];
     wire [7:0]        rec_weight = slot_rec_reg[SR_WEIGHT +: 8];
@@ -280,7 +282,12 @@ module stl_csr_engine #(
     wire              rec_stp    = slot_rec_reg[SR_STP];
     wire [31:0]       rec_stamp  = slot_rec_reg[SR_STAMP +: 32];
 
-    // Source of the command (MEMBER_ADD) and earlier source of the slot
+    // ------------------------------------------------------------------------
+    // Source mapping
+    // ------------------------------------------------------------------------
+    // MEMBER_ADD takes the first free entry of its source. MEMBER_DOWN and a
+    // commit that makes a mapped slot absent clear the slot's entry.
+    wire [SLOT_W-1:0]    unmap_slot  = op_commit ? unmap_slot_reg : cmd_slot;
     wire [SRC_COL_W-1:0] src_col     = ma_src[SRC_COL_W-1:0];
     wire [SRC_ROW_W-1:0] src_row     = ma_src[11:SRC_COL_W];
     wire [SRC_W-1:0]     src_entry   = src_row_reg[src_col * SRC_W +: SRC_W];
@@ -288,11 +295,6 @@ module stl_csr_engine #(
     wire [SRC_ROW_W-1:0] unmap_row   = rec_src[11:SRC_COL_W];
     wire [SRC_W-1:0]     unmap_entry = unmap_row_reg[unmap_col * SRC_W +: SRC_W];
 
-    // A slot that left its range while mapped is still in its old source,
-    // and MEMBER_ADD takes it out first. Its own place does not count as
-    // taken when it is added back to the same source.
-    wire                    remap_same = rec_srcv && (rec_src == ma_src);
-    wire                    source_ok;
     reg  [SRC_W-1:0]        src_entry_added;
     reg  [SRC_W-1:0]        src_entry_removed;
     reg                     src_free;
@@ -308,15 +310,13 @@ module stl_csr_engine #(
                 src_entry_added[e * SRC_ENTRY_W +: SRC_ENTRY_W] = source_entry(cmd_slot);
                 src_free = 1'b1;
             end
-            if (unmap_entry[e * SRC_ENTRY_W +: SRC_ENTRY_W] == source_entry(cmd_slot)) begin
+            if (unmap_entry[e * SRC_ENTRY_W +: SRC_ENTRY_W] == source_entry(unmap_slot)) begin
                 src_entry_removed[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] = 1'b0;
             end
         end
         unmap_row_next = unmap_row_reg;
         unmap_row_next[unmap_col * SRC_W +: SRC_W] = src_entry_removed;
     end
-
-    assign source_ok = src_free || remap_same;
 
     // ------------------------------------------------------------------------
     // Checks
@@ -339,7 +339,7 @@ module stl_csr_engine #(
         .slot_stamp    (rec_stamp),
         .pool_stamp    (owner_stamp_reg),
         .scan_passes   (scan_passes),
-        .source_free   (source_ok),
+        .source_free   (src_free),
         .range_set     (range_set),
         .range_base    (range_base),
         .range_size    (range_size),
@@ -362,6 +362,9 @@ module stl_csr_engine #(
     wire [SLOT_W-1:0]          walk_wr_addr;
     wire [SR_W-1:0]            walk_wr_data;
     wire [PS_W-1:0]            walk_pool_record;
+    wire                       walk_unmap_req;
+    wire [SLOT_W-1:0]          walk_unmap_slot;
+    wire [SR_W-1:0]            walk_unmap_record;
     wire                       walk_bus_valid;
     wire [`STL_CFG_KIND_W-1:0] walk_bus_kind;
     wire                       walk_bus_copy;
@@ -381,6 +384,7 @@ module stl_csr_engine #(
         .dirty_en     (state_reg == S_CM_DIRTY),
         .fold_en      (state_reg == S_CM_FOLD),
         .wait_over    (wait_reg == 6'd0),
+        .walk_hold    ((state_reg == S_CM_UNMAP) || (state_reg == S_UNMAP_SRC)),
         .walk_idle    (walk_idle),
         .setup_pool   (cmd_pool),
         .setup_base   (range_base),
@@ -399,6 +403,9 @@ module stl_csr_engine #(
         .slot_wr_addr (walk_wr_addr),
         .slot_wr_data (walk_wr_data),
         .pool_record  (walk_pool_record),
+        .unmap_req    (walk_unmap_req),
+        .unmap_slot   (walk_unmap_slot),
+        .unmap_record (walk_unmap_record),
         .bus_valid    (walk_bus_valid),
         .bus_kind     (walk_bus_kind),
         .bus_copy     (walk_bus_copy),
@@ -439,7 +446,7 @@ module stl_csr_engine #(
                 end else if (op_pool_set) begin
                     state_next = S_POOL_SET;
                 end else if (op_add) begin
-                    state_next = rec_srcv ? S_UNMAP_SRC : S_ADD_SLOT;
+                    state_next = S_ADD_SLOT;
                 end else if (op_drain || op_down) begin
                     state_next = S_MEMBER;
                 end else if (op_commit) begin
@@ -455,11 +462,18 @@ module stl_csr_engine #(
             S_ADD_TSLOT:  state_next = ma_src_valid ? S_ADD_SRC : S_DONE;
             S_ADD_SRC:    state_next = S_DONE;
             S_MEMBER:     state_next = (op_down && rec_srcv) ? S_UNMAP_SRC : S_DONE;
-            S_UNMAP_SRC:  state_next = op_add ? S_ADD_SLOT : S_DONE;
+            S_UNMAP_SRC:  state_next = op_commit ? S_CM_REBUILD : S_DONE;
             S_SNAP:       state_next = S_SNAP_WAIT;
             S_SNAP_WAIT:  if (snap_done) state_next = S_DONE;
             S_CM_SETUP:   state_next = S_CM_REBUILD;
-            S_CM_REBUILD: if (walk_idle) state_next = S_CM_DESC;
+            S_CM_REBUILD: begin
+                if (walk_unmap_req) begin
+                    state_next = S_CM_UNMAP;
+                end else if (walk_idle) begin
+                    state_next = S_CM_DESC;
+                end
+            end
+            S_CM_UNMAP:   state_next = S_UNMAP_SRC;
             S_CM_DESC:    state_next = S_CM_DIRTY;
             S_CM_DIRTY:   if (walk_idle && (wait_reg == 6'd0)) state_next = S_CM_FOLD;
             S_CM_FOLD:    if (walk_idle) state_next = S_CM_END;
@@ -503,9 +517,13 @@ module stl_csr_engine #(
             unmap_row_reg   <= src_rd_data;
         end
 
-        // Both sources can share a row
-        if ((state_reg == S_UNMAP_SRC) && op_add && (unmap_row == src_row)) begin
-            src_row_reg <= unmap_row_next;
+        // Slot of the commit whose mapping is removed
+        if (walk_unmap_req) begin
+            slot_rec_reg   <= walk_unmap_record;
+            unmap_slot_reg <= walk_unmap_slot;
+        end
+        if (state_reg == S_CM_UNMAP) begin
+            unmap_row_reg <= src_rd_data;
         end
     end
 
@@ -528,12 +546,14 @@ module stl_csr_engine #(
             S_READ1: begin
                 state_rd_en   = 1'b1;
                 state_rd_addr = slot_rd_data[SR_POOL +: POOL_W];
-                src_rd_en     = op_down || op_add;
+                src_rd_en     = op_down;
                 src_rd_addr   = slot_rd_data[SR_SRC + SRC_COL_W +: SRC_ROW_W];
             end
-            S_CM_REBUILD, S_CM_FOLD: begin
+            S_CM_REBUILD, S_CM_FOLD, S_CM_UNMAP, S_UNMAP_SRC: begin
                 slot_rd_en   = walk_rd_en;
                 slot_rd_addr = walk_rd_addr;
+                src_rd_en    = walk_unmap_req;
+                src_rd_addr  = walk_unmap_record[SR_SRC + SRC_COL_W +: SRC_ROW_W];
             end
             default: begin
             end

@@ -18,6 +18,7 @@ module stl_csr_walk #(
     input  wire                        dirty_en,
     input  wire                        fold_en,
     input  wire                        wait_over,
+    input  wire                        walk_hold,
     output wire                        walk_idle,
 
     // Commit parameters, taken at setup
@@ -40,6 +41,11 @@ module stl_csr_walk #(
     output wire [SLOT_W-1:0]           slot_wr_addr,
     output reg  [POOL_W+56:0]          slot_wr_data,
     output wire [SLOT_W+44:0]          pool_record,
+
+    // Source mapping of a slot made absent
+    output wire                        unmap_req,
+    output wire [SLOT_W-1:0]           unmap_slot,
+    output wire [POOL_W+56:0]          unmap_record,
 
     // Configuration bus
     output reg                         bus_valid,
@@ -170,13 +176,21 @@ module stl_csr_walk #(
     wire [ROW_W-1:0]  p2_row    = p2_slot_reg[SLOT_W-1:`STL_BANK_W];
     wire [ROW_W-1:0]  list_row  = cm_new_base_reg[SLOT_W-1:`STL_BANK_W] + len_reg[p2_bank][ROW_W-1:0];
 
-    // A slot of the new range that is no member here, or one that leaves
-    // the range, turns absent at the rebuild
+    // Rebuild turns a slot absent when it is no member in the new range or
+    // leaves the range, and the engine then removes its source mapping.
     wire              p2_taken  = p2_new_reg && !p2_member;
     wire              p2_leaves = !p2_new_reg && p2_owned;
 
-    assign slot_rd_en   = walk_run_reg;
-    assign slot_rd_addr = walk_slot;
+    assign unmap_req    = rebuild_en && p2_valid_reg && (p2_taken || p2_leaves) && p2_rec_reg[SR_SRCV];
+    assign unmap_slot   = p2_slot_reg;
+    assign unmap_record = p2_rec_reg;
+
+    // The walk stops while a mapping is removed. Stage 1 keeps its slot and
+    // reads it again, so its record is on the read port when the walk resumes.
+    wire hold = walk_hold || unmap_req;
+
+    assign slot_rd_en   = hold ? p1_valid_reg : walk_run_reg;
+    assign slot_rd_addr = hold ? p1_slot_reg : walk_slot;
 
     integer b;
     integer k;
@@ -188,6 +202,8 @@ module stl_csr_walk #(
         if (rst) begin
             walk_run_reg <= 1'b0;
             p1_valid_reg <= 1'b0;
+            p2_valid_reg <= 1'b0;
+        end else if (hold) begin
             p2_valid_reg <= 1'b0;
         end else begin
             if (setup_en || desc_en || fold_start) begin
@@ -224,9 +240,11 @@ module stl_csr_walk #(
     end
 
     always @(posedge clk) begin
-        p1_slot_reg <= walk_slot;
-        p1_new_reg  <= in_range(walk_slot, cm_new_base_reg, cm_new_size_reg);
-        p1_old_reg  <= cm_old_valid_reg && in_range(walk_slot, cm_old_base_reg, cm_old_size_reg);
+        if (!hold) begin
+            p1_slot_reg <= walk_slot;
+            p1_new_reg  <= in_range(walk_slot, cm_new_base_reg, cm_new_size_reg);
+            p1_old_reg  <= cm_old_valid_reg && in_range(walk_slot, cm_old_base_reg, cm_old_size_reg);
+        end
         p2_slot_reg <= p1_slot_reg;
         p2_new_reg  <= p1_new_reg;
         p2_old_reg  <= p1_old_reg;
@@ -289,8 +307,10 @@ module stl_csr_walk #(
             if (p2_taken) begin
                 slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
                 slot_new[SR_POOL +: POOL_W] = cm_pool_reg;
+                slot_new[SR_SRCV]           = 1'b0;
             end else if (p2_leaves) begin
                 slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
+                slot_new[SR_SRCV]           = 1'b0;
             end
         end else if (fold_en) begin
             // A slot taken down by this commit is only marked here. Its stamp

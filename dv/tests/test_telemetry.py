@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from env import Bench
 from model import fields as F
@@ -187,4 +188,61 @@ async def test_one_bank_pool(dut):
     await bench.in_flight_command(F.cmd_epoch_commit(pool))
     await bench.settle()
     assert await bench.gcnt(F.GC_TEL_ACCEPT) == 40
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# A server moved to new slots under its source
+# ----------------------------------------------------------------------------
+
+async def watch_record_writes(dut, writes):
+    """Slots of the record writes that leave the telemetry unit."""
+    while True:
+        await RisingEdge(dut.clk)
+        tel = dut.u_tel
+        if int(tel.tel_wr_valid.value) and int(tel.tel_wr_ready.value) and int(tel.tel_wr_kind.value) == 0:
+            writes.append(int(tel.tel_wr_slot.value))
+
+
+@cocotb.test()
+async def test_source_moves(dut):
+    bench = Bench(dut, seed=66)
+    await bench.start()
+    await bench.write(F.REG_PEND_SHIFT, 0)
+    server = 0x70
+    writes = []
+    cocotb.start_soon(watch_record_writes(dut, writes))
+
+    # One server in two pools, two slots in each, so its source is full
+    await bench.pool(7, 128, 3, [128, 129, 130], sources=[server, server, 0x71])
+    await bench.pool(8, 144, 3, [144, 145], sources=[server, server])
+    await bench.command(F.cmd_member_add(146, 8, source=server), expect=F.ERR_SOURCE_FULL)
+    bench.send_telemetry(server, 700)
+    bench.send_telemetry(0x71, 300)
+    await probe(bench, 7, 2)
+
+    # Pool 7 moves away, and its old slots leave with the commit
+    await bench.command(F.cmd_pool_set(7, 160, 3))
+    await bench.command(F.cmd_member_add(160, 7, source=server), expect=F.ERR_SOURCE_FULL)
+    await bench.command(F.cmd_epoch_commit(7))
+    for slot in (160, 161, 162):
+        source = server if slot != 162 else 0x71
+        await bench.command(F.cmd_member_add(slot, 7, source=source))
+    await bench.command(F.cmd_member_add(163, 7, source=server), expect=F.ERR_SOURCE_FULL)
+    await bench.command(F.cmd_epoch_commit(7))
+    assert sorted(bench.model.sources[server]) == [144, 145, 160, 161]
+    await bench.check_errors()
+
+    # Records of the server reach its new slots and its slots of pool 8 only
+    await bench.settle()
+    writes.clear()
+    for depth in (900, 100, 500, 2000):
+        bench.send_telemetry(server, depth)
+        bench.send_telemetry(0x71, 600)
+        await probe(bench, 7, 2)
+        await probe(bench, 8, 2)
+    await bench.settle()
+    expected = set(bench.model.sources[server]) | set(bench.model.sources[0x71])
+    assert set(writes) == expected, f"records wrote slots {sorted(set(writes))}, expected {sorted(expected)}"
+    assert len(writes) == 4 * len(expected)
     await bench.finish()

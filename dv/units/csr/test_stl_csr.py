@@ -55,6 +55,7 @@ class Model:
         self.sources = {}
         self.slot_source = {}
         self.down_done = {}
+        self.unmapped = 0
 
     def in_range(self, slot, rng):
         base, size = rng
@@ -97,8 +98,7 @@ class Model:
                 return 6
             if weight == 0:
                 return 7
-            others = [s for s in self.sources.get(source, []) if s != slot]
-            if has_source and len(others) == 4:
+            if has_source and len(self.sources.get(source, [])) == 4:
                 return 8
             state = self.admin.get(slot, ABSENT)
             if state == DOWN and self.has_ftab:
@@ -124,9 +124,6 @@ class Model:
             self.admin[slot] = UP
             self.slot_pool[slot] = pool
             self.down_done.pop(slot, None)
-            earlier = self.slot_source.pop(slot, None)
-            if earlier is not None:
-                self.sources[earlier].remove(slot)
             if (word >> 40) & 1:
                 source = (word >> 28) & 0xFFF
                 self.sources.setdefault(source, []).append(slot)
@@ -137,23 +134,36 @@ class Model:
             slot = word & 0xFFF
             self.admin[slot] = DOWN
             self.down_done[slot] = None
-            source = self.slot_source.pop(slot, None)
-            if source is not None:
-                self.sources[source].remove(slot)
+            self.unmap(slot)
         elif op == 5:
             pool = word & 0xFF
             old = self.active.get(pool)
             new = self.shadow[pool]
+            self.unmapped = 0
             if old is not None and old != new:
                 for slot in range(old[0], old[0] + (1 << old[1])):
                     if not self.in_range(slot, new) and self.slot_pool.get(slot) == pool:
                         self.admin[slot] = ABSENT
+                        self.unmap(slot)
+
+            # A slot of the new range owned by another pool is taken over as absent
+            for slot in range(new[0], new[0] + (1 << new[1])):
+                if self.slot_pool.get(slot, pool) != pool:
+                    self.admin[slot] = ABSENT
+                    self.slot_pool[slot] = pool
+                    self.unmap(slot)
             self.active[pool] = new
             epoch = self.epoch.get(pool, 0) + 1
             self.epoch[pool] = epoch % 256
             for slot in range(new[0], new[0] + (1 << new[1])):
                 if self.admin.get(slot) == DOWN and self.slot_pool.get(slot) == pool and self.down_done.get(slot, 0) is None:
                     self.down_done[slot] = passes_at_end
+
+    def unmap(self, slot):
+        source = self.slot_source.pop(slot, None)
+        if source is not None:
+            self.sources[source].remove(slot)
+            self.unmapped += 1
 
     def members(self, pool):
         base, size = self.active[pool]
@@ -379,8 +389,13 @@ async def test_commands(dut):
         pass
     times = {}
 
+    extra = {}
+
+    # A commit takes 3 clocks more for each slot whose mapping it removes
     def note(name, clocks):
         times.setdefault(name, []).append(clocks)
+        if name.startswith("EPOCH_COMMIT"):
+            extra[name] = max(extra.get(name, 0), 3 * bench.model.unmapped)
 
     note("POOL_SET", await bench.run(pool_set(1, 16, 4)))
     for slot in range(16, 24):
@@ -457,7 +472,7 @@ async def test_commands(dut):
               "EPOCH_COMMIT 32 shrink": 4 * 32 + 128, "EPOCH_COMMIT 8 move": 4 * 16 + 128,
               "EPOCH_COMMIT 128": 4 * 128 + 128, "SNAPSHOT": (1 << bench.slot_w) + 128}
     for name, clocks in times.items():
-        assert max(clocks) <= limits[name], (name, clocks)
+        assert max(clocks) <= limits[name] + extra.get(name, 0), (name, clocks)
 
 
 @cocotb.test()
@@ -535,8 +550,8 @@ async def test_overlap_active(dut):
 
 
 @cocotb.test()
-async def test_source_remap(dut):
-    """Slots that left their range keep their source until added again."""
+async def test_source_unmap(dut):
+    """A commit that makes a slot absent frees its place in its source."""
     bench = Bench(dut)
     await bench.reset()
     while not (await bench.read(STATUS)) & 1:
@@ -550,29 +565,42 @@ async def test_source_remap(dut):
     for slot in range(4):
         await bench.run(member_add(slot, 4, source=7))
     await bench.run(member_add(5, 4, source=12))
+    await bench.run(member_add(6, 4))
     await bench.run(commit(4))
+    await bench.run_error(member_add(7, 4, source=7), 8)
+
+    # The whole pool moves, and every mapped slot leaves its source
     await bench.run(pool_set(4, 32, 4))
+    await bench.run(member_add(33, 4, source=7), 8)
+    clocks = await bench.run(commit(4))
+    bench.check_pool(4)
+    assert bench.rx.sources[7] == [] and bench.rx.sources[12] == []
+    assert bench.model.unmapped == 5
+    assert clocks <= 6 * 16 + 128 + 3 * 5, clocks
+    sources_match()
+
+    # The freed source serves new slots, the old slots among them
+    await bench.run(member_add(33, 4, source=7), 0)
+    await bench.run(member_add(34, 4, source=7), 0)
+    await bench.run(pool_set(5, 0, 4))
+    await bench.run(member_add(0, 5, source=7), 0)
+    await bench.run(member_add(1, 5, source=7), 0)
+    await bench.run_error(member_add(2, 5, source=7), 8)
+    await bench.run(member_add(2, 5, source=12), 0)
+    await bench.run(commit(5))
     await bench.run(commit(4))
     bench.check_pool(4)
-    assert bench.rx.sources[7] == [0, 1, 2, 3]
-
-    # Added back to a full source, to other sources and to none
-    await bench.run(pool_set(5, 0, 4))
-    clocks = [await bench.run(member_add(0, 5, source=7), 0)]
-    assert bench.rx.sources[7] == [0, 1, 2, 3]
-    clocks.append(await bench.run(member_add(1, 5, source=9), 0))
-    clocks.append(await bench.run(member_add(2, 5), 0))
-    clocks.append(await bench.run(member_add(3, 5, source=6), 0))
-    clocks.append(await bench.run(member_add(5, 5, source=7), 0))
-    assert bench.rx.sources[7] == [0, 5] and bench.rx.sources[12] == []
-    assert bench.rx.sources[9] == [1] and bench.rx.sources[6] == [3]
-    await bench.run(member_add(4, 5, source=7), 0)
-    assert bench.rx.sources[7] == [0, 4, 5]
+    bench.check_pool(5)
+    assert bench.rx.sources[7] == [0, 1, 33, 34] and bench.rx.sources[12] == [2]
     sources_match()
-    assert max(clocks) <= 32, clocks
 
+    # A shrink unmaps the slots past the new end
+    await bench.run(pool_set(4, 32, 1))
+    await bench.run(commit(4))
+    bench.check_pool(4)
+    assert bench.rx.sources[7] == [0, 1, 33]
     await bench.run(member_down(1))
     await bench.run(commit(5))
     bench.check_pool(5)
-    assert bench.rx.sources[9] == []
+    assert bench.rx.sources[7] == [0, 33]
     sources_match()
