@@ -251,7 +251,6 @@ module stl_csr_engine #(
         .set_size          (ps_size),
         .commit_en         (state_reg == S_CM_END),
         .commit_pool       (cmd_pool),
-        .query_en          (state_reg == S_FETCH),
         .query_pool        (cmd_pool),
         .query_base        (ps_base),
         .query_size        (ps_size),

@@ -18,7 +18,6 @@ module stl_csr_pools #(
     input  wire              commit_en,
     input  wire [POOL_W-1:0] commit_pool,
 
-    input  wire              query_en,
     input  wire [POOL_W-1:0] query_pool,
     input  wire [SLOT_W-1:0] query_base,
     input  wire [3:0]        query_size,
@@ -48,21 +47,55 @@ module stl_csr_pools #(
 
     integer p;
 
+    // ------------------------------------------------------------------------
+    // Pool strobes
+    // ------------------------------------------------------------------------
+    // POOL_SET and EPOCH_COMMIT are written one clock after the engine asks,
+    // by a registered strobe of each pool, so no enable net loads every
+    // range register. The engine holds the command until then.
+    reg  [N_POOLS-1:0] set_hit_reg;
+    reg  [N_POOLS-1:0] commit_hit_reg;
+
+    genvar q;
+    generate
+        for (q = 0; q < N_POOLS; q = q + 1) begin : g_strobe
+            localparam [POOL_W-1:0] POOL_ID = q;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    set_hit_reg[q]    <= 1'b0;
+                    commit_hit_reg[q] <= 1'b0;
+                end else begin
+                    set_hit_reg[q]    <= set_en && (set_pool == POOL_ID);
+                    commit_hit_reg[q] <= commit_en && (commit_pool == POOL_ID);
+                end
+            end
+        end
+    endgenerate
+
+    wire [SLOT_W-1:0] set_mask = size_mask(set_size);
+
     always @(posedge clk) begin
         if (rst) begin
             for (p = 0; p < N_POOLS; p = p + 1) begin
                 set_reg[p] <= 1'b0;
             end
-        end else if (set_en) begin
-            set_reg[set_pool] <= 1'b1;
+        end else begin
+            for (p = 0; p < N_POOLS; p = p + 1) begin
+                if (set_hit_reg[p]) begin
+                    set_reg[p] <= 1'b1;
+                end
+            end
         end
     end
 
     always @(posedge clk) begin
-        if (set_en) begin
-            base_reg[set_pool] <= set_base;
-            mask_reg[set_pool] <= size_mask(set_size);
-            size_reg[set_pool] <= set_size;
+        for (p = 0; p < N_POOLS; p = p + 1) begin
+            if (set_hit_reg[p]) begin
+                base_reg[p] <= set_base;
+                mask_reg[p] <= set_mask;
+                size_reg[p] <= set_size;
+            end
         end
     end
 
@@ -80,15 +113,21 @@ module stl_csr_pools #(
             for (p = 0; p < N_POOLS; p = p + 1) begin
                 active_set_reg[p] <= 1'b0;
             end
-        end else if (commit_en) begin
-            active_set_reg[commit_pool] <= 1'b1;
+        end else begin
+            for (p = 0; p < N_POOLS; p = p + 1) begin
+                if (commit_hit_reg[p]) begin
+                    active_set_reg[p] <= 1'b1;
+                end
+            end
         end
     end
 
     always @(posedge clk) begin
-        if (commit_en) begin
-            active_base_reg[commit_pool] <= base_reg[commit_pool];
-            active_size_reg[commit_pool] <= size_reg[commit_pool];
+        for (p = 0; p < N_POOLS; p = p + 1) begin
+            if (commit_hit_reg[p]) begin
+                active_base_reg[p] <= base_reg[p];
+                active_size_reg[p] <= size_reg[p];
+            end
         end
     end
 
@@ -101,31 +140,47 @@ module stl_csr_pools #(
     reg [N_POOLS-1:0] active_hit_reg;
     wire [SLOT_W-1:0] query_mask = size_mask(query_size);
 
-    genvar q;
+    // The query registers take no enable, to keep the engine state off
+    // their 512 flops. Their inputs hold still while a command runs.
     generate
         for (q = 0; q < N_POOLS; q = q + 1) begin : g_hit
             localparam [POOL_W-1:0] POOL_ID = q;
 
             always @(posedge clk) begin
-                if (query_en) begin
-                    shadow_hit_reg[q] <= set_reg[q] && (query_pool != POOL_ID) &&
-                                         (((query_base ^ base_reg[q]) & ~(query_mask | mask_reg[q])) ==
-                                          {SLOT_W{1'b0}});
-                    active_hit_reg[q] <= active_set_reg[q] && (query_pool != POOL_ID) &&
-                                         (((query_base ^ active_base_reg[q]) &
-                                           ~(query_mask | size_mask(active_size_reg[q]))) ==
-                                          {SLOT_W{1'b0}});
-                end
+                shadow_hit_reg[q] <= set_reg[q] && (query_pool != POOL_ID) &&
+                                     (((query_base ^ base_reg[q]) & ~(query_mask | mask_reg[q])) ==
+                                      {SLOT_W{1'b0}});
+                active_hit_reg[q] <= active_set_reg[q] && (query_pool != POOL_ID) &&
+                                     (((query_base ^ active_base_reg[q]) &
+                                       ~(query_mask | size_mask(active_size_reg[q]))) ==
+                                      {SLOT_W{1'b0}});
             end
         end
     endgenerate
 
-    always @(posedge clk) begin
-        if (query_en) begin
-            query_set         <= set_reg[query_pool];
-            query_shadow_base <= base_reg[query_pool];
-            query_shadow_size <= size_reg[query_pool];
+    // Range of the named pool, read through its decoded strobe rather than
+    // a mux tree whose low select bit would load thousands of cells
+    reg              pick_set;
+    reg [SLOT_W-1:0] pick_base;
+    reg [3:0]        pick_size;
+
+    always @(*) begin
+        pick_set  = 1'b0;
+        pick_base = {SLOT_W{1'b0}};
+        pick_size = 4'd0;
+        for (p = 0; p < N_POOLS; p = p + 1) begin
+            if (query_pool == p[POOL_W-1:0]) begin
+                pick_set  = pick_set | set_reg[p];
+                pick_base = pick_base | base_reg[p];
+                pick_size = pick_size | size_reg[p];
+            end
         end
+    end
+
+    always @(posedge clk) begin
+        query_set         <= pick_set;
+        query_shadow_base <= pick_base;
+        query_shadow_size <= pick_size;
     end
 
     always @(posedge clk) begin

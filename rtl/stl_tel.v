@@ -50,12 +50,13 @@ module stl_tel #(
     localparam PARAM_W     = 24;
     localparam CFG_W       = `STL_DESC_LENS_LSB;
     localparam TSLOT_W     = SLOT_W + POOL_W + 1;
+    localparam FLAG_W      = 6;
+    localparam FLAG_ROWS   = N_SRC >> FLAG_W;
+    localparam FLAG_COLS   = 1 << FLAG_W;
 
     localparam [1:0] OP_RECORD = 2'd0;
     localparam [1:0] OP_SWEEP  = 2'd1;
     localparam [1:0] OP_RESET  = 2'd2;
-
-    wire [N_SRC-1:0] src_one = {{(N_SRC-1){1'b0}}, 1'b1};
 
     // ========================================================================
     // Initialization sweep and time base
@@ -176,6 +177,9 @@ module stl_tel #(
     reg                      r3_seq_valid_reg;
     reg                      r3_written_reg;
 
+    reg  [FLAG_ROWS-1:0]     r2_row_reg;
+    reg  [FLAG_COLS-1:0]     r2_col_reg;
+
     reg  [N_SRC-1:0]         src_written_reg;
     reg  [N_SRC-1:0]         seq_valid_reg;
 
@@ -208,12 +212,104 @@ module stl_tel #(
     wire                     r3_old    = r3_valid_reg && r3_mapped && r3_seq_valid_reg && !r3_newer;
     wire                     r3_drop   = r3_valid_reg && !r3_mapped;
 
-    // Source flags. A mapping written in the same clock as an accepted
-    // record starts the source over, so the configuration wins.
-    wire [N_SRC-1:0] src_cfg_vec   = c1_is_src ? (src_one << c1_src) : {N_SRC{1'b0}};
-    wire [N_SRC-1:0] seq_set_vec   = r3_take ? (src_one << r3_src_reg) : {N_SRC{1'b0}};
-    wire [N_SRC-1:0] seq_valid_next   = (seq_valid_reg | seq_set_vec) & ~src_cfg_vec;
-    wire [N_SRC-1:0] src_written_next = src_written_reg | src_cfg_vec;
+    // ========================================================================
+    // Source flags
+    // ========================================================================
+    // The flags of 4,096 sources are written one clock after the record or
+    // the mapping, from decoded row and column strobes, so no net loads
+    // every flag. A read applies the writes still on their way, oldest
+    // first. A mapping written in the same clock as an accepted record
+    // starts the source over, so the configuration wins.
+    reg  [FLAG_ROWS-1:0]     take_row_reg;
+    reg  [FLAG_COLS-1:0]     take_col_reg;
+    reg  [FLAG_ROWS-1:0]     cfg_row_reg;
+    reg  [FLAG_COLS-1:0]     cfg_col_reg;
+    reg                      take_pending_reg;
+    reg  [SRC_W-1:0]         take_src_reg;
+    reg                      cfg_pending_reg;
+    reg  [SRC_W-1:0]         cfg_src_reg;
+
+    function [FLAG_ROWS-1:0] row_strobe;
+        input [SRC_W-FLAG_W-1:0] row_number;
+        begin
+            row_strobe = {{(FLAG_ROWS-1){1'b0}}, 1'b1} << row_number;
+        end
+    endfunction
+
+    function [FLAG_COLS-1:0] col_strobe;
+        input [FLAG_W-1:0] col_number;
+        begin
+            col_strobe = {{(FLAG_COLS-1){1'b0}}, 1'b1} << col_number;
+        end
+    endfunction
+
+    always @(posedge clk) begin
+        if (rst) begin
+            take_row_reg     <= {FLAG_ROWS{1'b0}};
+            cfg_row_reg      <= {FLAG_ROWS{1'b0}};
+            take_pending_reg <= 1'b0;
+            cfg_pending_reg  <= 1'b0;
+        end else begin
+            take_row_reg     <= r3_take ? row_strobe(r3_src_reg[SRC_W-1:FLAG_W]) : {FLAG_ROWS{1'b0}};
+            cfg_row_reg      <= c1_is_src ? row_strobe(c1_src[SRC_W-1:FLAG_W]) : {FLAG_ROWS{1'b0}};
+            take_pending_reg <= r3_take;
+            cfg_pending_reg  <= c1_is_src;
+        end
+        take_col_reg <= col_strobe(r3_src_reg[FLAG_W-1:0]);
+        cfg_col_reg  <= col_strobe(c1_src[FLAG_W-1:0]);
+        take_src_reg <= r3_src_reg;
+        cfg_src_reg  <= c1_src;
+    end
+
+    wire [N_SRC-1:0] flag_set;
+    wire [N_SRC-1:0] flag_clear;
+
+    genvar row;
+    generate
+        for (row = 0; row < FLAG_ROWS; row = row + 1) begin : g_flag_row
+            assign flag_set[row * FLAG_COLS +: FLAG_COLS]   = take_row_reg[row] ? take_col_reg :
+                                                                                  {FLAG_COLS{1'b0}};
+            assign flag_clear[row * FLAG_COLS +: FLAG_COLS] = cfg_row_reg[row] ? cfg_col_reg :
+                                                                                 {FLAG_COLS{1'b0}};
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (rst) begin
+            seq_valid_reg   <= {N_SRC{1'b0}};
+            src_written_reg <= {N_SRC{1'b0}};
+        end else begin
+            seq_valid_reg   <= (seq_valid_reg | flag_set) & ~flag_clear;
+            src_written_reg <= src_written_reg | flag_clear;
+        end
+    end
+
+    // Flag read of the record in stage 2
+    reg  [FLAG_COLS-1:0]     seq_col_bits;
+    reg  [FLAG_COLS-1:0]     written_col_bits;
+    integer f;
+
+    always @(*) begin
+        seq_col_bits     = {FLAG_COLS{1'b0}};
+        written_col_bits = {FLAG_COLS{1'b0}};
+        for (f = 0; f < FLAG_ROWS; f = f + 1) begin
+            if (r2_row_reg[f]) begin
+                seq_col_bits     = seq_col_bits | seq_valid_reg[f * FLAG_COLS +: FLAG_COLS];
+                written_col_bits = written_col_bits | src_written_reg[f * FLAG_COLS +: FLAG_COLS];
+            end
+        end
+    end
+
+    wire r2_seq_stored     = |(seq_col_bits & r2_col_reg);
+    wire r2_written_stored = |(written_col_bits & r2_col_reg);
+
+    wire r2_take_pending = take_pending_reg && (take_src_reg == r2_src_reg);
+    wire r2_cfg_pending  = cfg_pending_reg && (cfg_src_reg == r2_src_reg);
+    wire r2_take_now     = r3_take && (r3_src_reg == r2_src_reg);
+    wire r2_cfg_now      = c1_is_src && (c1_src == r2_src_reg);
+
+    wire r2_seq_valid = (((r2_seq_stored || r2_take_pending) && !r2_cfg_pending) || r2_take_now) && !r2_cfg_now;
+    wire r2_written   = r2_written_stored || r2_cfg_pending || r2_cfg_now;
 
     stl_ram_1r1w #(
         .WIDTH  (MAP_W),
@@ -247,8 +343,6 @@ module stl_tel #(
             r1_valid_reg     <= 1'b0;
             r2_valid_reg     <= 1'b0;
             r3_valid_reg     <= 1'b0;
-            src_written_reg  <= {N_SRC{1'b0}};
-            seq_valid_reg    <= {N_SRC{1'b0}};
             cnt_tel_accept   <= 1'b0;
             cnt_tel_old      <= 1'b0;
             cnt_tel_unmapped <= 1'b0;
@@ -261,8 +355,6 @@ module stl_tel #(
             r1_valid_reg     <= rec_accept;
             r2_valid_reg     <= r1_valid_reg;
             r3_valid_reg     <= r2_valid_reg;
-            src_written_reg  <= src_written_next;
-            seq_valid_reg    <= seq_valid_next;
             cnt_tel_accept   <= r3_take;
             cnt_tel_old      <= r3_old;
             cnt_tel_unmapped <= r3_drop;
@@ -277,6 +369,8 @@ module stl_tel #(
         end
 
         if (r1_valid_reg) begin
+            r2_row_reg    <= row_strobe(r1_src_reg[SRC_W-1:FLAG_W]);
+            r2_col_reg    <= col_strobe(r1_src_reg[FLAG_W-1:0]);
             r2_src_reg    <= r1_src_reg;
             r2_seq_reg    <= r1_seq_reg;
             r2_sample_reg <= r1_sample;
@@ -289,8 +383,8 @@ module stl_tel #(
             r3_sample_reg    <= r2_sample_reg;
             r3_map_reg       <= (c1_is_src && (c1_src == r2_src_reg)) ? c1_map : map_data;
             r3_last_reg      <= (r3_take && (r3_src_reg == r2_src_reg)) ? r3_seq_reg : seq_data;
-            r3_seq_valid_reg <= seq_valid_next[r2_src_reg];
-            r3_written_reg   <= src_written_next[r2_src_reg];
+            r3_seq_valid_reg <= r2_seq_valid;
+            r3_written_reg   <= r2_written;
         end
     end
 
