@@ -100,8 +100,8 @@ full-size default build unless the row says otherwise.
 | Herding of least-loaded without pending counts | printed | 5.45x the mean, 99.9% of new flows to one member per report interval | `make test` (test_closed_loop) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.6%, table 4.9% | `make test` (test_power) |
-| Setup slack at 575 MHz, slow corner | 0 ps or more | +48 ps by the synthesis layout estimate; -3,427 ps before buffering, on high-fanout nets | `make synth` |
-| Size at full scale | | 773,784 cells, 1,416 register-file macros | `make synth` |
+| Setup slack at 575 MHz, slow corner | 0 ps or more | +12 ps by the synthesis layout estimate; -3,462 ps before buffering, on high-fanout nets | `make synth` |
+| Size at full scale | | 785,774 cells, 1,416 register-file macros | `make synth` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches | line 83.5% (598 of 716 points), branch 96.1% (1,188 of 1,236) | `make coverage` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
@@ -114,7 +114,7 @@ no routed figures are given.
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant, and records 1,000 clocks old clear pending counts of newer selections. |
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
-| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
+| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, keep maps) fail by up to 3.5 ns before buffering and have not been restructured. The base and pool fields of the command register still load about 1,300 cells each through the pool range registers and their overlap compares. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
