@@ -117,10 +117,9 @@ no routed figures are given.
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant. The figure predates the two-generation pending count and has not been measured again. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.97x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
-| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The sampler's last valid bit (about 2,100 loads, the selector's L15 enable), the ingress valid bit at L2 (about 1,000 loads, the way RAMs' read enables) and the engine's command register (about 1,300 loads a bit) remain, and the telemetry sequence valid bits and keep maps were not changed. |
+| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The sampler's last valid bit (about 2,100 loads, the selector's L15 enable), the ingress valid bit at L2 (about 1,000 loads, the way RAMs' read enables) and the engine's command register (about 1,300 loads a bit) remain, and the keep maps were not changed. The engine state and the telemetry sequence valid bits were replicated. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
-| A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
 | soak-retiring-unprovoked: test_soak seed 12 in the default build never provokes the RETIRING refusal (`make test`, marked `known` in the test list) | The run issues one MEMBER_DOWN, after the reset of its third round, and the refusals that follow pick other pools, so the final check that every error code was provoked fails. Every decision, event and counter of the run matches the model. The stimulus, not the block, needs to change. |
 
