@@ -284,18 +284,23 @@ runs weighted P2C with ``d = 2`` in Python on the same plant, drawing
 candidates from two banks as the block does but comparing exact current depths
 with no pending count.
 
-The figures measured in the simulator are listed below. The second attempt
-differs from the committed settings only in PEND_SHIFT 10, so that a pending
-selection counts about two flows.
+The figures measured in the simulator are listed below. The first row holds
+the committed settings with the two-generation pending count (Stilton-LB
+Interface Specification, section 7.2). The second attempt changes only TEL_SCALE to 4,
+which leaves PEND_SHIFT at 9, so that a pending selection counts 8,192 bytes
+(about two flows). It gains 0.02 in bytes but loses 0.06 in delay, and the
+matching attempt of 3.2 loses 0.13 in bytes, so it was not kept. Before the
+two-generation pending count the committed settings measured 2.52 in bytes and
+3.39 in delay, and PEND_SHIFT 10 measured 2.47 and 3.46.
 
-==================================  =====  ======  =========  ===========
-Run                                 Bytes  Delay   Top share  Mean depth
-==================================  =====  ======  =========  ===========
-weighted P2C, PEND_SHIFT 9          2.52   3.39    12.5%      22,216 B
-weighted P2C, PEND_SHIFT 10         2.47   3.46    12.6%      23,880 B
-least-loaded, no pending count      5.45   11.50   99.9%      1,638,604 B
-P2C on exact depths (reference)     2.42   2.71    9.9%       5,456 B
-==================================  =====  ======  =========  ===========
+==========================================  =====  ======  =========  ===========
+Run                                         Bytes  Delay   Top share  Mean depth
+==========================================  =====  ======  =========  ===========
+weighted P2C, TEL_SCALE 3, PEND_SHIFT 9     2.56   3.46    12.5%      18,993 B
+weighted P2C, TEL_SCALE 4, PEND_SHIFT 9     2.54   3.52    12.5%      19,246 B
+least-loaded, no pending count              5.45   11.50   99.9%      1,638,604 B
+P2C on exact depths (reference)             2.42   2.71    9.9%       5,456 B
+==========================================  =====  ======  =========  ===========
 
 An earlier model left out records accepted on the lookup's own edge, and the
 RTL of that time let a record's clear miss selections accepted up to seven
@@ -308,15 +313,17 @@ average while the deepest of 32 holds several. Second, candidates are drawn
 uniformly, so a member is a candidate in about one lookup in 16, and the
 fastest member (5% of the service rate) must win about 80% of its draws. It
 does so only when its key is well below the others', so the slow members run
-at longer delays, as the higher ratio in clocks shows. Third, the figures were
-measured when every record cleared the member's pending count, while the
-depth it carries predates the last 1,000 clocks of selections (about 50 flows
-for the fastest member), so the key forgot those flows until the queue showed
-them. The two-generation count keeps them, and the test has not been run
-again since. At these settings the
-block stays 0.1 above the exact reference. An earlier version of the test
-(records every 128 clocks per member, TEL_SCALE 4, PEND_SHIFT 8, alpha 2, 80%
-load) measured 4.33. Without pending counts, least-loaded sends nearly every
+at longer delays, as the higher ratio in clocks shows. Third, the sampler key
+has no term for the bytes that a member has served since its sample. A depth
+is 1,000 to 2,024 clocks old when it is used, several times the mean queueing
+delay (about 120 clocks), and the pending count adds the flows sent since the
+sample without removing what was served. A member's key therefore grows with
+the age of its record, and members whose record has just arrived are
+favoured. The two-generation count keeps the flows that the depth does not
+show, yet the figure went from 2.52 to 2.56, and the four settings measured
+so far lie between 2.47 and 2.56, 0.05 to 0.14 above the exact reference. An
+earlier version of the test (records every 128 clocks per member, TEL_SCALE 4,
+PEND_SHIFT 8, alpha 2, 80% load) measured 4.33. Without pending counts, least-loaded sends nearly every
 new flow of a record interval to one member while others run idle, so the
 queues keep growing through the run.
 
@@ -384,25 +391,31 @@ drawn in proportion to its service rate, with no knowledge of the queues.
 The traffic has 9,000 connections in each run, 1,355 bytes per connection on
 average and 338.9 bytes per clock offered, so the service rates run from 4.8
 to 19.1 bytes per clock and PEND_SHIFT is 9. The figures measured in the
-simulator are listed below.
+simulator are listed below. The first row holds the committed settings with
+the two-generation pending count, and before that count the same settings
+measured 3.97 in bytes and 3.96 in delay. The second attempt sets TEL_SCALE 2
+and PEND_SHIFT 10, so that a pending selection counts 4,096 bytes (about three
+connections). It lowers the delay ratio but raises the byte ratio, so it was
+not kept.
 
-==================================  =====  =====  =========  ==========
-Run                                 Bytes  Delay  Top share  Mean depth
-==================================  =====  =====  =========  ==========
-weighted P2C                        3.97   3.96   23.8%      4,742 B
-least-loaded, no pending count      7.79   14.41  99.9%      185,876 B
-P2C on exact depths (reference)     3.68   4.79   22.3%      3,499 B
-random by service rate (reference)  6.29   7.24   22.0%      8,293 B
-==================================  =====  =====  =========  ==========
+==========================================  =====  =====  =========  ==========
+Run                                         Bytes  Delay  Top share  Mean depth
+==========================================  =====  =====  =========  ==========
+weighted P2C, TEL_SCALE 1, PEND_SHIFT 9     3.53   3.96   23.5%      4,304 B
+weighted P2C, TEL_SCALE 2, PEND_SHIFT 10    3.66   3.86   23.3%      5,024 B
+least-loaded, no pending count              7.79   14.41  99.9%      185,876 B
+P2C on exact depths (reference)             3.68   4.79   22.3%      3,499 B
+random by service rate (reference)          6.29   7.24   22.0%      8,293 B
+==========================================  =====  =====  =========  ==========
 
 The target is missed, and the exact reference misses it as well. A
 connection's packets reach its member through the whole lifetime, long after
 the placement, and about 31 connections share a member. Each queue therefore
 rises and falls with the packets of connections it already holds, and at 90%
 load this keeps the deepest of 32 queues well above twice the mean even with
-exact depths. A policy can only steer the next connections. The block stays 0.29
-above the exact reference and far below random placement, so the late
-records and the pending counts still steer. Least-loaded without pending
+exact depths. A policy can only steer the next connections. With the committed
+settings the block measures 0.15 below the exact reference and far below
+random placement, so the late records and the pending counts still steer. Least-loaded without pending
 counts sends nearly every new connection of a record interval to one member,
 and its queues grow through the run.
 3.3 Random soak
@@ -558,9 +571,9 @@ test_replay                 default  1       0       12,000 decisions and 240 ev
                                                      both runs
 test_replay                 minimal  1       0       12,000 decisions and 1 event equal in
                                                      both runs
-test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
+test_closed_loop            default  0       1       deepest queue 2.56 x the mean (3.1), no
                                                      decision outside the possible winners
-test_closed_loop_conn       default  0       1       deepest queue 3.97 x the mean (3.2), no
+test_closed_loop_conn       default  0       1       deepest queue 3.53 x the mean (3.2), no
                                                      decision outside the possible winners
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.8%, table 4.9%
 test_smoke                  layout   2       0
