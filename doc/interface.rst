@@ -115,7 +115,7 @@ Bits     Field     Description
 23:16    epoch     pool epoch the lookup was resolved under (0 for NOPOOL)
 31:24    pool      pool number of the lookup
 47:32    seq       acceptance sequence number, modulo 2^16, from 0 after reset
-48       rehome    the flow's member was down or out of range and was replaced
+48       rehome    the flow's member was down, absent or out of range and was replaced
 49       insert    a new table entry was written for the flow
 50       delete    the flow's entry was deleted (RST)
 51       closing   this packet carries FIN and the flow's entry is kept
@@ -153,10 +153,10 @@ Bits     Field       Description
 15:8     pool        pool of the lookup (zero for events of scan ops)
 27:16    slot        EVICTED: victim's member; REHOMED: old member
 39:28    slot2       EVICTED: new flow's member; REHOMED: new member
-40       loc_stash   location is a stash entry
+40       loc_stash   zero, every event location is a way
 41       loc_sub     location is in subtable B
 43:42    loc_way     way within the bucket
-56:44    loc_index   bucket index, or stash entry number in bits 46:44
+56:44    loc_index   bucket index
 127:64   fp          EVICTED and REHOMED: fingerprint of the flow named
 71:64    syndrome    ECC_CORR and ECC_LOST: SECDED syndrome (8 bits)
 =======  ==========  ==================================================
@@ -201,11 +201,11 @@ Offset   Name          Type  Reset        Description
 0x050    TEL_SCALE     RW    0            depth right shift, bits 4:0
 0x054    PEND_SHIFT    RW    0x8          sampler pending left shift, bits 3:0
 0x058    TPEND_SHIFT   RW    0x2          tree pending right shift, bits 3:0
-0x05C    STALE_RATE    RW    0x0010       clocks between stale sweep steps, bits 15:0
+0x05C    STALE_RATE    RW    0x0010       least clocks between sweep steps, bits 15:0 (0 stops)
 0x060    EVENT_MASK    RW    0x3E         bit t enables event type t, bits 5:0
 0x064    ECC_INJECT    RW    0            error injection (4.2)
-0x080    GCNT[0..15]   RO    0            global counters at 0x080 + 4 x index (8.1)
-0x0C0    CNT_SELECT    RW    0            counter window select (8.2)
+0x080    GCNT[0..15]   RO    0            global counters at 0x080 + 4 x index (10.1)
+0x0C0    CNT_SELECT    RW    0            counter window select (10.2)
 0x0C4    CNT_DATA      RO    0            selected counter of the frozen bank
 0x0C8    SNAP_COUNT    RO    0            completed snapshots
 0x0CC    SCAN_PASSES   RO    0            completed scanner passes
@@ -462,7 +462,7 @@ the greatest age, ``(tick - last_seen) mod 256``, is evicted (subtable A before
 B, then the lower way, on a tie). The new flow takes its place, and one
 EVICTED event names the victim.
 
-Entries are protected by a SECDED code of 8 check bits over 86 data bits. The
+Way entries are protected by a SECDED code of 8 check bits over 86 data bits. The
 94-bit code word holds the data in bits 85:0 (tick 7:0, slot 19:8, fingerprint
 83:20, closing 84, valid 85), seven Hamming check bits in bits 92:86 and the
 overall parity in bit 93. Data bit ``i`` takes the ``(i+1)``-th Hamming
@@ -480,7 +480,8 @@ single-bit or double-bit error sends at most one ECC event per operation,
 ECC_LOST before ECC_CORR and otherwise in the match order above. Every read of
 a corrected way counts once. A way that an operation rewrites for any reason
 is written with corrected data, and a scan op writes back every corrected way
-it reads.
+it reads. Stash entries are kept in flip-flops and carry no code, so an ECC
+event always names a way.
 
 6.5 Selection
 -------------
@@ -749,7 +750,10 @@ command can hold the next record off for a few clocks.
 Time is counted in units of 64 clocks from reset. MEMBER_ADD stamps the slot.
 A sweep visits one slot every STALE_RATE clocks, in slot order, and marks the
 slot stale when its pool's stale limit is not zero and more than that many
-units have passed since its stamp. A stale limit must stay below 32,768 units,
+units have passed since its stamp. The sweep runs only while some pool's
+active descriptor has a stale limit, and a STALE_RATE of zero stops it. A
+visit can be held off for a few clocks while a record or a slot reset is
+applied. A stale limit must stay below 32,768 units,
 and a slot must be visited before 65,536 units have passed since its stamp,
 so ``2^SLOT_W x STALE_RATE`` must be below ``(65536 - limit) x 64`` clocks.
 
