@@ -153,7 +153,7 @@ Bits     Field       Description
 15:8     pool        pool of the lookup (zero for events of scan ops)
 27:16    slot        EVICTED: victim's member; REHOMED: old member
 39:28    slot2       EVICTED: new flow's member; REHOMED: new member
-40       loc_stash   zero, every event location is a way
+40       loc_stash   zero (events name only ways)
 41       loc_sub     location is in subtable B
 43:42    loc_way     way within the bucket
 56:44    loc_index   bucket index
@@ -750,12 +750,12 @@ command can hold the next record off for a few clocks.
 Time is counted in units of 64 clocks from reset. MEMBER_ADD stamps the slot.
 A sweep visits one slot every STALE_RATE clocks, in slot order, and marks the
 slot stale when its pool's stale limit is not zero and more than that many
-units have passed since its stamp. The sweep runs only while some pool's
-active descriptor has a stale limit, and a STALE_RATE of zero stops it. A
-visit can be held off for a few clocks while a record or a slot reset is
-applied. A stale limit must stay below 32,768 units,
-and a slot must be visited before 65,536 units have passed since its stamp,
-so ``2^SLOT_W x STALE_RATE`` must be below ``(65536 - limit) x 64`` clocks.
+units have passed since its stamp. The sweep runs only while the active
+descriptor of some pool has a nonzero stale limit, and a visit can be held off
+for a few clocks while a record or a slot reset is applied. A stale limit must
+stay below 32,768 units, and a slot must be visited before 65,536 units have
+passed since its stamp, so ``2^SLOT_W x STALE_RATE`` must be below
+``(65536 - limit) x 64`` clocks.
 
 9 Visibility
 ============
