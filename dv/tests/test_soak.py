@@ -120,10 +120,13 @@ class Soak:
                 self.retired_sources.add(source)
         return command
 
+    def free_slots(self, pool):
+        return [slot for slot in self.slots_in(pool, (F.ABSENT, F.DOWN))
+                if not (self.model.slots[slot].admin == F.DOWN and self.model.retiring(slot))]
+
     def member_add(self, pool):
         rng = self.rng
-        free = [slot for slot in self.slots_in(pool, (F.ABSENT, F.DOWN))
-                if not (self.model.slots[slot].admin == F.DOWN and self.model.retiring(slot))]
+        free = self.free_slots(pool)
         if not free:
             return None
         slot = rng.choice(free)
@@ -148,14 +151,15 @@ class Soak:
     # ------------------------------------------------------------------
     # Commands that must be refused, by error code
     # ------------------------------------------------------------------
-    def refused(self, code):
+    def refused(self, code, pool=None):
         rng = self.rng
         build = self.build
         model = self.model
         pools = [pool for pool in self.regions if pool in model.shadow_desc]
         if not pools:
             return None
-        pool = rng.choice(pools)
+        if pool is None:
+            pool = rng.choice(pools)
         desc = model.shadow_desc[pool]
         spare = next((spare for spare in self.spare_pools if spare not in model.shadow_desc), None)
 
@@ -629,6 +633,55 @@ async def reset_in_traffic(soak):
 
 
 # ----------------------------------------------------------------------------
+# Closing phase for codes the rounds missed
+# ----------------------------------------------------------------------------
+
+async def provoke(soak, code):
+    for pool in [pool for pool in soak.regions if pool in soak.model.shadow_desc]:
+        command = soak.refused(code, pool)
+        if command is not None:
+            await run_command(soak, command, code)
+            return True
+    return False
+
+
+async def prepare(soak, code):
+    pools = [pool for pool in soak.regions if pool in soak.model.shadow_desc]
+    if not pools:
+        return
+    pool = max(pools, key=lambda pool: len(soak.free_slots(pool)))
+
+    # Member to refuse again or to take down
+    if code in (F.ERR_EXISTS, F.ERR_RETIRING, F.ERR_NOT_MEMBER) and not soak.slots_in(pool, (F.UP, F.DRAIN)):
+        command = soak.member_add(pool)
+        if command is not None:
+            await run_command(soak, command, F.ERR_NONE)
+
+    # Down slot, retiring until two scan passes after a commit
+    if code in (F.ERR_RETIRING, F.ERR_NOT_MEMBER):
+        command = soak.member_down(pool)
+        if command is not None:
+            await run_command(soak, command, F.ERR_NONE)
+
+    # Fresh source on four free slots
+    if code == F.ERR_SOURCE_FULL:
+        source = soak.fresh_source()
+        free = [(slot, other) for other in pools for slot in soak.free_slots(other)]
+        for slot, other in free[:4]:
+            await run_command(soak, F.cmd_member_add(slot, other, soak.rng.randrange(1, 256), source), F.ERR_NONE)
+
+
+async def close_codes(soak):
+    """Provoke every code still missing, with commands made from the model's state."""
+    missing = sorted(set(soak.error_codes()) - soak.provoked)
+    soak.bench.dut._log.info("error codes left to the closing phase: %s", missing)
+    for code in missing:
+        if not await provoke(soak, code):
+            await prepare(soak, code)
+            await provoke(soak, code)
+
+
+# ----------------------------------------------------------------------------
 # Soak
 # ----------------------------------------------------------------------------
 
@@ -656,6 +709,9 @@ async def test_soak(dut):
         await set_registers(soak)
         dut._log.info("round %d done at cycle %d: %s, %d lookups checked", round_number, bench.cycle,
                       soak.seen, bench.scoreboard.lookups_checked)
+
+    # Codes are closed after the rounds to keep the random sequence of every seed
+    await close_codes(soak)
 
     # Every refusal the build can give was provoked and matched
     missing = sorted(set(soak.error_codes()) - soak.provoked)
