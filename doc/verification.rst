@@ -455,12 +455,18 @@ aging               IDLE_TMO 0 to 3, CLOSE_TMO 1 or 2, one or two tick moves,
 
 After each round the global counters, the flow count invariant, the error
 registers and the events are compared at a quiet point, and a SNAPSHOT is
-compared for every pool and twelve slots. The test fails if any error code of
-the build was never provoked. Once per run, lookups, records and four commands
-are in flight when ``rst`` is raised for one to five clocks. A read of ID, a
-write of PEND_SHIFT and a lookup are driven for the first edge after ``rst``
-falls. The read and the write must be taken at that edge, and the lookup must
-wait for the sweep and return NOPOOL. The pools are then configured again.
+compared for every pool and twelve slots. A refusal is planned in every round
+for each error code not yet provoked. A code still missing after the last round
+is provoked in a closing phase, with commands made from the model's shadow
+state and, where the state holds no target, a passing MEMBER_ADD or MEMBER_DOWN
+first (a slot taken down is refused with RETIRING at once). The closing phase
+runs only after the last round, so every seed keeps the random sequence of its
+rounds. The test fails if any error code of the build was never provoked. Once
+per run, lookups, records and four commands are in flight when ``rst`` is
+raised for one to five clocks. A read of ID, a write of PEND_SHIFT and a lookup
+are driven for the first edge after ``rst`` falls. The read and the write must
+be taken at that edge, and the lookup must wait for the sweep and return
+NOPOOL. The pools are then configured again.
 
 The full-size default build runs four rounds, with the scanner passes in the
 second and the reset in the third. The minimal and layout builds run six
@@ -575,12 +581,11 @@ test_smoke                  layout   2       0
 test_throughput             layout   1       0
 test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.7%, table 4.8 to 4.9%
 test_ecc_valid              default  2       0
-test_soak, seed 11          default  1       0       157 s
-test_soak, seed 12          default  0       1       RETIRING never provoked, scoreboard
-                                                     passes, 144 s
-test_soak, seed 13          default  1       0       148 s
-test_soak, seed 14          minimal  1       0       56 s
-test_soak, seed 15          layout   1       0       83 s
+test_soak, seed 11          default  1       0       183 s
+test_soak, seed 12          default  1       0       196 s, RETIRING in the closing phase
+test_soak, seed 13          default  1       0       196 s
+test_soak, seed 14          minimal  1       0       94 s
+test_soak, seed 15          layout   1       0       140 s
 ==========================  =======  ======  ======  ============================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read
@@ -595,11 +600,12 @@ the write merges of the table view did not carry the syndrome.
 clock. The CSR checker wanted the configuration bus quiet in the clock in which
 ``rst`` is first sampled, where the bus register still shows its last value.
 The model held slots surely stale too early after a change of STALE_RATE, and
-never stale once a commit had moved them out of the range. Seed 12 still fails,
-because it never provokes RETIRING, and is marked as a known issue in the
-README. The times given are wall times of runs made three at a time on a shared
-machine. The testbench runs at roughly 1,500 clocks per second on the default
-build when the machine is otherwise idle.
+never stale once a commit had moved them out of the range. Seed 12 provoked
+every code but RETIRING in its rounds, and the closing phase provokes it with a
+MEMBER_ADD of a slot that is still retiring. The seeds 11, 13, 14 and 15
+provoke every code in their rounds. The times given are wall times of runs made
+three at a time on a shared machine. The testbench runs at roughly 1,500 clocks
+per second on the default build when the machine is otherwise idle.
 
 The exact sampler check was also run with the model's draw moved to the next
 entry of each bank list, on a copy that was not kept. ``test_smoke``,

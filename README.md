@@ -121,5 +121,4 @@ no routed figures are given.
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
-| soak-retiring-unprovoked: test_soak seed 12 in the default build never provokes the RETIRING refusal (`make test`, marked `known` in the test list) | The run issues one MEMBER_DOWN, after the reset of its third round, and the refusals that follow pick other pools, so the final check that every error code was provoked fails. Every decision, event and counter of the run matches the model. The stimulus, not the block, needs to change. |
 
