@@ -603,9 +603,12 @@ The model held slots surely stale too early after a change of STALE_RATE, and
 never stale once a commit had moved them out of the range. Seed 12 provoked
 every code but RETIRING in its rounds, and the closing phase provokes it with a
 MEMBER_ADD of a slot that is still retiring. The seeds 11, 13, 14 and 15
-provoke every code in their rounds. The times given are wall times of runs made
-three at a time on a shared machine. The testbench runs at roughly 1,500 clocks
-per second on the default build when the machine is otherwise idle.
+provoke every code in their rounds. The closing phase was also run for every
+code of the build, each after its setup commands, on a copy of the test that
+was not kept, and seeds 12, 14 and 15 passed with every refusal matching the
+model. The times given are wall times of runs made three at a time on a shared
+machine. The testbench runs at roughly 1,500 clocks per second on the default
+build when the machine is otherwise idle.
 
 The exact sampler check was also run with the model's draw moved to the next
 entry of each bank list, on a copy that was not kept. ``test_smoke``,
