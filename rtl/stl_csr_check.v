@@ -14,8 +14,9 @@ module stl_csr_check #(
     input  wire              check_en,
     input  wire [63:0]       command,
 
-    // Shadow state of the named slot and of its pool
+    // Shadow and active state of the named slot, shadow state of its pool
     input  wire [1:0]        slot_admin,
+    input  wire              slot_live,
     input  wire              stamp_valid,
     input  wire              stamp_pending,
     input  wire [31:0]       slot_stamp,
@@ -100,7 +101,8 @@ module stl_csr_check #(
             down_add_reg        <= (HAS_FTAB != 0) && op_add && (slot_admin == `STL_ADMIN_DOWN);
             down_unfolded_reg   <= !stamp_valid && !stamp_pending;
             bad_exists_reg      <= op_add &&
-                                   ((slot_admin == `STL_ADMIN_UP) || (slot_admin == `STL_ADMIN_DRAIN));
+                                   ((slot_admin == `STL_ADMIN_UP) || (slot_admin == `STL_ADMIN_DRAIN) ||
+                                    slot_live);
             passes_since_reg    <= scan_passes - down_stamp;
         end
     end

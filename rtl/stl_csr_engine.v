@@ -57,7 +57,8 @@ module stl_csr_engine #(
     localparam SR_STV    = SR_SRCV + 1;
     localparam SR_STP    = SR_STV + 1;
     localparam SR_STAMP  = SR_STP + 1;
-    localparam SR_W      = SR_STAMP + 32;
+    localparam SR_LIVE   = SR_STAMP + 32;
+    localparam SR_W      = SR_LIVE + 1;
 
     // Pool state record
     localparam PS_VALID  = 0;
@@ -280,6 +281,7 @@ module stl_csr_engine #(
     wire              rec_stv    = slot_rec_reg[SR_STV];
     wire              rec_stp    = slot_rec_reg[SR_STP];
     wire [31:0]       rec_stamp  = slot_rec_reg[SR_STAMP +: 32];
+    wire              rec_live   = slot_rec_reg[SR_LIVE];
 
     // ------------------------------------------------------------------------
     // Source mapping
@@ -333,6 +335,7 @@ module stl_csr_engine #(
         .check_en      (state_reg == S_CHECK),
         .command       (cmd_reg),
         .slot_admin    (rec_admin),
+        .slot_live     (rec_live),
         .stamp_valid   (rec_stv),
         .stamp_pending (rec_stp),
         .slot_stamp    (rec_stamp),

@@ -36,16 +36,16 @@ module stl_csr_walk #(
     // Slot store
     output wire                        slot_rd_en,
     output wire [SLOT_W-1:0]           slot_rd_addr,
-    input  wire [POOL_W+56:0]          slot_rd_data,
+    input  wire [POOL_W+57:0]          slot_rd_data,
     output reg                         slot_wr_en,
     output wire [SLOT_W-1:0]           slot_wr_addr,
-    output reg  [POOL_W+56:0]          slot_wr_data,
+    output reg  [POOL_W+57:0]          slot_wr_data,
     output wire [SLOT_W+44:0]          pool_record,
 
     // Source mapping of a slot made absent
     output wire                        unmap_req,
     output wire [SLOT_W-1:0]           unmap_slot,
-    output wire [POOL_W+56:0]          unmap_record,
+    output wire [POOL_W+57:0]          unmap_record,
 
     // Configuration bus
     output reg                         bus_valid,
@@ -66,7 +66,8 @@ module stl_csr_walk #(
     localparam SR_STV    = SR_SRCV + 1;
     localparam SR_STP    = SR_STV + 1;
     localparam SR_STAMP  = SR_STP + 1;
-    localparam SR_W      = SR_STAMP + 32;
+    localparam SR_LIVE   = SR_STAMP + 32;
+    localparam SR_W      = SR_LIVE + 1;
 
     // Pool parameters, kept as command bits 51:24
     localparam PP_POLICY   = `STL_PS_POLICY - 24;
@@ -312,6 +313,9 @@ module stl_csr_walk #(
                 slot_new[SR_ADMIN +: 2]     = `STL_ADMIN_ABSENT;
                 slot_new[SR_SRCV]           = 1'b0;
             end
+
+            // Up or draining in the epoch this commit makes active
+            slot_new[SR_LIVE] = p2_new_reg && p2_member && (p2_admin != `STL_ADMIN_DOWN);
         end else if (fold_en) begin
             // A slot taken down by this commit is only marked here. Its stamp
             // is the pass count recorded when this fold ends, which the next

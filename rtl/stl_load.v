@@ -139,7 +139,7 @@ module stl_load #(
     wire [ROW_W-1:0]           c1_list_row  = c1_addr_reg[ROW_W-1:0];
 
     wire unused_cfg = &{1'b0, cfg_data[`STL_CFG_DATA_W-1:CFG_W], c1_addr_reg,
-                        c1_data_reg, c1_epoch, c1_is_desc, c1_is_dirty};
+                        c1_data_reg, c1_epoch, c1_is_desc, c1_is_dirty, c1_is_tslot};
 
     // ========================================================================
     // Telemetry writes
@@ -153,6 +153,8 @@ module stl_load #(
     wire                   tel_accept   = tel_wr_valid && tel_wr_ready;
     wire                   tel_clear    = tel_accept && (tel_wr_kind == `STL_TW_ACCEPT);
     wire                   tel_stale    = tel_accept && (tel_wr_kind == `STL_TW_STALE);
+    wire                   stale_set    = tel_stale && tel_wr_load_en;
+    wire                   stale_reset  = tel_stale && !tel_wr_load_en;
     wire                   tel_load_wr  = tel_clear && tel_wr_load_en;
     wire                   tel_reseed   = tel_clear && stale_map[tel_wr_slot];
     wire [`STL_BANK_W-1:0] tel_bank     = tel_wr_slot[`STL_BANK_W-1:0];
@@ -373,10 +375,12 @@ module stl_load #(
     wire [N_SLOTS-1:0] slot_copy0 = (c1_is_slot && !c1_copy_reg) ? c1_vec : {N_SLOTS{1'b0}};
     wire [N_SLOTS-1:0] slot_copy1 = (c1_is_slot &&  c1_copy_reg) ? c1_vec : {N_SLOTS{1'b0}};
 
-    // Configuration reached the bus a clock before a record accepted now,
-    // so the record is applied last.
-    wire [N_SLOTS-1:0] stale_cfg  = (c1_reset || c1_is_tslot) ? (stale_map & ~c1_vec) : stale_map;
-    wire [N_SLOTS-1:0] stale_next = tel_stale ? (stale_cfg | tel_vec) :
+    // Stale marks change only by telemetry writes, so they follow the order
+    // of the telemetry unit. A slot reset from MEMBER_ADD clears the mark
+    // through that unit rather than from the bus, because a sweep step that
+    // marked the slot just before the reset can still be on its way.
+    wire [N_SLOTS-1:0] stale_cfg  = stale_reset ? (stale_map & ~tel_vec) : stale_map;
+    wire [N_SLOTS-1:0] stale_next = stale_set ? (stale_cfg | tel_vec) :
                                     tel_clear ? (stale_cfg & ~tel_vec) : stale_cfg;
 
     // Load flags: a slot reset makes the load read zero until a record
@@ -465,7 +469,7 @@ module stl_load #(
             // load write and the slot is not stale. Every pending retire
             // marks its slot again when it lands.
             wire tel_mark = tel_clear ? (tel_wr_load_en || stale_map[tel_wr_slot]) :
-                            tel_stale && !stale_map[tel_wr_slot];
+                            tel_stale && (tel_wr_load_en != stale_map[tel_wr_slot]);
             wire cfg_mark = c1_is_slot || c1_is_tslot || c1_is_dirty;
 
             stl_load_feeder #(

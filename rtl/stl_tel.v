@@ -481,7 +481,7 @@ module stl_tel #(
     // not its record is taken, to keep the check off the sequence compare.
     wire lane_free = !rec_grant && !r3_valid_reg;
 
-    assign tslot_grant = tslot_valid && lane_free;
+    assign tslot_grant = tslot_valid && lane_free && credit_ok;
 
     wire sweep_grant = sweep_req && lane_free && !tslot_valid && credit_ok &&
                        !(hold_valid && (hold_slot == sweep_slot_reg));

@@ -268,14 +268,18 @@ module stl_tel_slot #(
             u5_kind_reg    <= u4_kind_reg;
             u5_slot_reg    <= u4_slot_reg;
             u5_out_reg     <= u4_out;
-            u5_push_reg    <= (u4_kind_reg == OP_RECORD) || u4_expired_reg;
-            u5_load_en_reg <= u4_publish;
+            u5_push_reg    <= (u4_kind_reg != OP_SWEEP) || u4_expired_reg;
+            u5_load_en_reg <= (u4_kind_reg == OP_RECORD) ? u4_publish : (u4_kind_reg == OP_SWEEP);
         end
     end
 
     // ========================================================================
     // Write queue to the load banks
     // ========================================================================
+    // The load unit keeps its stale marks from this queue alone, so a mark
+    // set by a sweep step and cleared by a slot reset lands in the order of
+    // this pipeline. A stale write carries the mark in its enable bit, set
+    // by a sweep step and clear for a slot reset.
     wire [OUT_DEPTH_W:0] out_count;
     wire                 out_space;
     wire [OUT_W-1:0]     out_data;
@@ -290,8 +294,7 @@ module stl_tel_slot #(
         .rst     (rst),
         .s_valid (out_push),
         .s_ready (out_space),
-        .s_data  ({out_kind, u5_slot_reg, u5_load_en_reg && (u5_kind_reg == OP_RECORD),
-                   u5_out_reg[ST_PUB +: `STL_LOAD_W]}),
+        .s_data  ({out_kind, u5_slot_reg, u5_load_en_reg, u5_out_reg[ST_PUB +: `STL_LOAD_W]}),
         .m_valid (tel_wr_valid),
         .m_ready (tel_wr_ready),
         .m_data  (out_data),
@@ -303,13 +306,10 @@ module stl_tel_slot #(
     assign tel_wr_load_en = out_data[`STL_LOAD_W];
     assign tel_wr_load    = out_data[`STL_LOAD_W-1:0];
 
-    // Every record or sweep step in flight may push one write, so issue
-    // waits until the queue can take all of them.
-    wire [2:0] in_flight = {2'b0, u1_valid_reg && (u1_kind_reg != OP_RESET)} +
-                           {2'b0, u2_valid_reg && (u2_kind_reg != OP_RESET)} +
-                           {2'b0, u3_valid_reg && (u3_kind_reg != OP_RESET)} +
-                           {2'b0, u4_valid_reg && (u4_kind_reg != OP_RESET)} +
-                           {2'b0, u5_valid_reg && (u5_kind_reg != OP_RESET)};
+    // Every operation in flight may push one write, so issue waits until
+    // the queue can take all of them.
+    wire [2:0] in_flight = {2'b0, u1_valid_reg} + {2'b0, u2_valid_reg} + {2'b0, u3_valid_reg} +
+                           {2'b0, u4_valid_reg} + {2'b0, u5_valid_reg};
 
     wire unused_space = out_space;
 

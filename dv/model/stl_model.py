@@ -182,6 +182,7 @@ class SlotDynamics:
         self.clear_cycles = [-INFINITY, -INFINITY]
         self.low_clear_cycles = [-INFINITY, -INFINITY]
         self.stamps = []
+        self.add_starts = set()
         self.ewma = 0
         self.seeded = False
         self.ewma_known = True
@@ -359,7 +360,10 @@ class StlModel:
                 return F.ERR_POOL
             if desc.size_log > build.slot_w or desc.base % desc.size or desc.base + desc.size > build.slots:
                 return F.ERR_ALIGN
-            for other, other_desc in self.shadow_desc.items():
+            # Shadow and active ranges of every other pool
+            ranges = [(other, other_desc) for other, other_desc in self.shadow_desc.items()]
+            ranges += [(other, history[-1].desc) for other, history in self.epochs.items() if history]
+            for other, other_desc in ranges:
                 if other == pool:
                     continue
                 if desc.base < other_desc.base + other_desc.size and other_desc.base < desc.base + desc.size:
@@ -399,7 +403,7 @@ class StlModel:
             shadow = self.slots[slot]
             if shadow.admin == F.DOWN and self.retiring(slot):
                 return F.ERR_RETIRING
-            if shadow.admin in (F.UP, F.DRAIN):
+            if shadow.admin in (F.UP, F.DRAIN) or self.active_state(slot) in (F.UP, F.DRAIN):
                 return F.ERR_EXISTS
             return F.ERR_NONE
 
@@ -408,6 +412,12 @@ class StlModel:
         if self.slots[slot].admin in (F.ABSENT, F.DOWN):
             return F.ERR_NOT_MEMBER
         return F.ERR_NONE
+
+    def active_state(self, slot):
+        for history in self.epochs.values():
+            if history and history[-1].desc.contains(slot):
+                return history[-1].state(slot)
+        return F.ABSENT
 
     def retiring(self, slot):
         if not self.build.has_ftab:
@@ -484,6 +494,7 @@ class StlModel:
         dynamics.seeded = False
         dynamics.ewma_known = True
         dynamics.stamps.append((cycle, None))
+        dynamics.add_starts.add(cycle)
         if dynamics.load != (0, 0):
             dynamics.set_load(cycle, 0, 0)
         dynamics.reset_pend(cycle)
@@ -510,6 +521,14 @@ class StlModel:
                     shadow.admin = F.ABSENT
                     shadow.pool = None
                     self.unmap_slot(slot)
+        # A slot of the new range that another pool holds only in its
+        # shadow state is taken over as absent
+        for slot in desc.slots():
+            shadow = self.slots[slot]
+            if shadow.pool is not None and shadow.pool != pool:
+                shadow.admin = F.ABSENT
+                shadow.pool = None
+                self.unmap_slot(slot)
         admin = {}
         weight = {}
         for slot in desc.slots():
@@ -594,7 +613,10 @@ class StlModel:
 
         possible = cycle >= start + limit - 64
         sure = cycle - window >= end + limit + 128 + sweep + STALE_VISIBLE and start <= cycle - window - TEL_VISIBLE
-        if start > cycle - window - TEL_VISIBLE and len(stamps) > 1:
+        # A MEMBER_ADD clears the mark in the order of the telemetry unit,
+        # so a record after it never finds a mark from the previous stamp
+        settled = window == 0 and start in dynamics.add_starts
+        if start > cycle - window - TEL_VISIBLE and len(stamps) > 1 and not settled:
             previous_start = stamps[-2][0]
             if start >= previous_start + limit - 64:
                 possible = True
