@@ -15,8 +15,8 @@ specification and the RTL.
 The two-generation pending count was reviewed in the same way before its RTL,
 against the requirements, the specification and the model. R15 to R22 hold
 its cases, and those where the rule holds are rated none. The fixes of R16,
-R17 and R20 are part of the specification, the model and the RTL, R18 has no
-fix in the block, and R19 is still open. Section numbers in these rows refer
+R17, R19 and R20 are part of the specification, the model and the RTL, and
+R18 has no fix in the block. Section numbers in these rows refer
 to Stilton-LB Interface Specification.
 
 2 Findings
@@ -216,12 +216,11 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        and section 9.1 no bound for its clear, so which selections in flight
        survive is not specified.
      - low
-     - Refuse MEMBER_ADD with EXISTS when the slot is up or draining in the
-       active state as well as in the shadow state. With the flow table the
-       case cannot arise, because RETIRING covers it and OVERLAP keeps the
-       slot out of other pools.
-     - ``test_commands.test_readd_without_commit`` (to be written, minimal
-       build)
+     - MEMBER_ADD is refused with EXISTS when the slot is up or draining in
+       the active state as well as in the shadow state (section 5.3), so a
+       MEMBER_ADD never clears a slot that can still be selected. With the
+       flow table RETIRING is checked first and refuses the same case.
+     - ``test_csr_rules.test_add_of_live_slot`` in both builds
    * - R20
      - A P2C pool of eight members (one per bank, d = 2, unweighted,
        PEND_SHIFT 8) is wholly stale at one new flow per clock. Ring

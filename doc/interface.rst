@@ -325,7 +325,9 @@ Code  Name          Condition
 9     NOT_MEMBER    MEMBER_DRAIN or MEMBER_DOWN of a slot that is absent or
                     already down in the shadow state
 10    RETIRING      MEMBER_ADD of a slot that is down and still retiring (6.9)
-11    EXISTS        MEMBER_ADD of a slot that is up or draining
+11    EXISTS        MEMBER_ADD of a slot that is up or draining in the
+                    shadow state, or in the active state of the pool whose
+                    range holds it
 ====  ============  ===========================================================
 
 5.4 Execution time
@@ -364,7 +366,11 @@ that commit's epoch or a later one.
 
 A commit that changes the pool's range leaves every slot that has left the
 range absent and removes its source mapping (8.1), and the slots of the new
-range take part in the pool as their shadow state says. After a commit, the pool's tree root is brought up to date
+range take part in the pool as their shadow state says. A slot of the new
+range that another pool holds only in its shadow state, because that pool's
+range moved before it committed, is taken over as absent, and its source
+mapping is removed as well. A later commit of the other pool does not bring
+it back. After a commit, the pool's tree root is brought up to date
 for every slot of its range within the bound of 9.1, whether or not a slot's
 load changed.
 
@@ -526,6 +532,13 @@ selection and telemetry record of one slot    a selection by a lookup accepted b
                                               generation (7.2)
 telemetry record and configuration write of   applied in arrival order
 one slot
+stale sweep step and MEMBER_ADD of one slot   applied in the order the telemetry unit
+                                              takes them. A sweep step taken before
+                                              the slot reset of MEMBER_ADD is undone
+                                              by it, and one taken after it sees the
+                                              new stamp, so the slot is not stale
+                                              after MEMBER_ADD and its first record
+                                              retires one generation (7.2)
 candidate reads of one lookup                 never meet (one bank each)
 two tree updates on one node                  the later one sees the earlier one's value
 ============================================  ==========================================
@@ -712,7 +725,8 @@ before its update has been sent is updated once.
 
 A source maps to up to four slots (MEMBER_ADD with a source). The mapping of
 a slot is removed by MEMBER_DOWN and by every EPOCH_COMMIT that leaves the slot
-absent, which happens when the slot leaves the pool's range. The source can
+absent, which happens when the slot leaves the pool's range or is taken over
+from the shadow state of another pool (5.5). The source can
 then serve a new slot, so a server can be moved to new slots under the same
 source once the commit that moves its pool has ended. A removal takes effect
 before DONE_COUNT counts its command. A record accepted after that never
@@ -746,7 +760,8 @@ command can hold the next record off for a few clocks.
 8.2 Stale marks
 ---------------
 
-Time is counted in units of 64 clocks from reset. MEMBER_ADD stamps the slot.
+Time is counted in units of 64 clocks from reset. MEMBER_ADD stamps the slot
+and clears its stale mark.
 A sweep visits one slot every STALE_RATE clocks, in slot order, and marks the
 slot stale when its pool's stale limit is not zero and more than that many
 units have passed since its stamp. A stale limit must stay below 32,768 units,

@@ -1,0 +1,182 @@
+# ============================================================================
+# test_csr_rules.py : member add, stale mark and range ownership rules
+# ============================================================================
+
+import cocotb
+
+from env import Bench
+from model import fields as F
+from model.hashes import pack_lookup
+
+SWEEP_SLOT = 5
+SWEEP_SOURCE = 0x50
+SWEEP_PERIOD = 4096
+
+
+def flow(pool, number, flags=0):
+    return pack_lookup(pool, 0x0C000000 + number, 0x0A000007, 4000 + number, 443, 6, flags)
+
+
+async def expect_error(bench, command, code):
+    """Run one command and compare the code the block records with the model's."""
+    await bench.write(F.REG_ERR_CLEAR, 1)
+    await bench.command(command, expect=code)
+    await bench.check_errors()
+
+
+# ----------------------------------------------------------------------------
+# MEMBER_ADD of a slot still up or draining in the active state
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_add_of_live_slot(dut):
+    bench = Bench(dut, seed=61)
+    build = await bench.start()
+    await bench.pool(1, 0, 3, [4, 5], sources=[0x40, 0x41])
+    bench.send_telemetry(0x41, 60000)
+    await bench.settle(extra=64)
+    await bench.run_lookups([flow(1, number) for number in range(40)])
+
+    # Down in the shadow state only, so slot 5 keeps its load and takes flows
+    refused = F.ERR_RETIRING if build.has_ftab else F.ERR_EXISTS
+    await bench.command(F.cmd_member_down(5))
+    await expect_error(bench, F.cmd_member_add(5, 1), refused)
+    await bench.run_lookups([flow(1, 100 + number) for number in range(40)])
+
+    # Draining in the active state and down in the shadow state
+    await bench.command(F.cmd_member_drain(4))
+    await bench.command(F.cmd_member_add(5, 1), expect=refused)
+    await bench.command(F.cmd_epoch_commit(1))
+    await bench.command(F.cmd_member_down(4))
+    await expect_error(bench, F.cmd_member_add(4, 1), refused)
+    await bench.run_lookups([flow(1, 200 + number) for number in range(20)])
+
+    # Once the commit has taken both down, the adds pass
+    await bench.command(F.cmd_epoch_commit(1))
+    if build.has_ftab:
+        await bench.run_scanner(2)
+    await expect_error(bench, F.cmd_member_add(5, 1, source=0x41), F.ERR_NONE)
+    await expect_error(bench, F.cmd_member_add(4, 1), F.ERR_NONE)
+    await bench.command(F.cmd_epoch_commit(1))
+    await bench.run_lookups([flow(1, 300 + number) for number in range(40)])
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Stale mark set by a sweep step just before a MEMBER_ADD
+# ----------------------------------------------------------------------------
+
+class SlotWatch:
+    """Clocks of the slot reset at the load unit and of stale pushes in the telemetry unit."""
+
+    def __init__(self, dut, slot):
+        self.dut = dut
+        self.slot = slot
+        self.resets = []
+        self.pushes = []
+
+    def __call__(self, cycle):
+        load = self.dut.u_load
+        if int(load.c1_reset.value) and int(load.c1_slot.value) == self.slot:
+            self.resets.append(cycle)
+        pipe = self.dut.u_tel.u_slot
+        if (int(pipe.u5_valid_reg.value) and int(pipe.u5_kind_reg.value) == 1 and
+                int(pipe.u5_push_reg.value) and int(pipe.u5_slot_reg.value) == self.slot):
+            self.pushes.append(cycle)
+
+
+async def timed_push(bench, command, target):
+    """Push a command with its CMD_HI write started at the target cycle."""
+    await bench.write(F.REG_CMD_LO, command & 0xFFFFFFFF)
+    if bench.cycle >= target:
+        raise AssertionError(f"cycle {bench.cycle} is past the push target {target}")
+    await bench.until(target)
+    issue = bench.cycle
+    await bench.axil.write(F.REG_CMD_HI, (command >> 32).to_bytes(4, "little"))
+    bench.pushed += 1
+    bench.scoreboard.command(issue, command)
+    await bench.wait_done()
+    await bench.settle()
+    return issue
+
+
+@cocotb.test()
+async def test_stale_mark_after_add(dut):
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    await bench.write(F.REG_STALE_RATE, 1)
+    watch = SlotWatch(dut, SWEEP_SLOT)
+    bench.monitor.on_cycle.append(watch)
+
+    # Stamp the slot and measure the clocks from CMD_HI to its reset
+    await bench.command(F.cmd_pool_set(1, 0, 3, stale=32767))
+    add = F.cmd_member_add(SWEEP_SLOT, 1, source=SWEEP_SOURCE)
+    issue = await timed_push(bench, add, bench.cycle + 64)
+    stamp_cycle = watch.resets[-1]
+    reset_delay = stamp_cycle - issue
+    await bench.command(F.cmd_epoch_commit(1))
+
+    # Move the pool away and back, so the slot is absent without retiring
+    await bench.command(F.cmd_pool_set(1, 8, 3, stale=32767))
+    await bench.command(F.cmd_epoch_commit(1))
+
+    # The first sweep visit at least 7,000 clocks after the stamp marks the
+    # slot. The limit puts that visit half a sweep period past the threshold.
+    await bench.clocks(16)
+    position = int(dut.u_tel.sweep_slot_reg.value)
+    visit = bench.cycle + (SWEEP_SLOT - position) % SWEEP_PERIOD
+    while visit < max(stamp_cycle + 7000, bench.cycle + 2000):
+        visit += SWEEP_PERIOD
+    limit = (visit - stamp_cycle) // 64 - 32
+    await bench.command(F.cmd_pool_set(1, 0, 3, stale=limit))
+    await bench.command(F.cmd_epoch_commit(1))
+
+    # The slot reset reaches the load unit two clocks after the sweep step
+    await timed_push(bench, add, visit + 2 - reset_delay)
+    reset_cycle = watch.resets[-1]
+    marks = [cycle for cycle in watch.pushes if cycle >= visit - 64]
+    assert marks, f"no sweep step marked slot {SWEEP_SLOT} near cycle {visit}"
+    assert marks[0] >= reset_cycle, (f"the stale write left the telemetry unit at {marks[0]}, before the "
+                                     f"slot reset reached the load unit at {reset_cycle}")
+    bench.monitor.on_cycle.remove(watch)
+
+    # Up in the next epoch and not stale, so the sampler takes it
+    await bench.command(F.cmd_epoch_commit(1))
+    await bench.run_lookups([flow(1, number) for number in range(32)])
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# OVERLAP against active ranges and commit takeover of shadow members
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_range_ownership(dut):
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    await bench.pool(1, 0, 3, [1, 2])
+
+    # Pool 1 still holds 0 to 7 in its active state until it commits
+    await bench.command(F.cmd_pool_set(1, 8, 3))
+    await expect_error(bench, F.cmd_pool_set(2, 0, 3), F.ERR_OVERLAP)
+    await bench.run_lookups([flow(1, number) for number in range(16)])
+    await bench.command(F.cmd_epoch_commit(1))
+    await expect_error(bench, F.cmd_pool_set(2, 0, 3), F.ERR_NONE)
+
+    # Slot 17 joins pool 3 only in the shadow state, then pool 3 moves away
+    await bench.command(F.cmd_pool_set(3, 16, 3))
+    await bench.command(F.cmd_member_add(17, 3, source=0x70))
+    await bench.command(F.cmd_pool_set(3, 24, 3))
+    await bench.command(F.cmd_pool_set(4, 16, 3))
+    await bench.command(F.cmd_member_add(18, 4))
+
+    # The commit of pool 4 takes slot 17 over as absent and unmaps source 0x70
+    await bench.command(F.cmd_epoch_commit(4))
+    bench.send_telemetry(0x70, 1000)
+    await bench.settle(extra=64)
+    await bench.check_counters(names=["TEL_ACCEPT", "TEL_UNMAPPED"])
+    await expect_error(bench, F.cmd_member_add(17, 4, source=0x70), F.ERR_NONE)
+    await bench.command(F.cmd_epoch_commit(4))
+    await bench.command(F.cmd_epoch_commit(3))
+    await bench.run_lookups([flow(4, number) for number in range(32)] + [flow(3, 1)])
+    await bench.finish()
