@@ -532,6 +532,10 @@ record and selection at -50 to 50 clocks  test_pending_around_record
 AGED, CLOSED and PURGED                   test_refresh_burst_and_scan,
                                           test_fin_until_close_timeout, test_flow_invariant
 frozen bank cut inside a stream           test_snapshot_counters
+MEMBER_ADD of a slot live in its epoch    test_add_of_live_slot
+sweep step just before MEMBER_ADD         test_stale_mark_after_add
+OVERLAP with an active range              test_range_ownership
+commit takeover of a shadow member        test_range_ownership
 ========================================  ==============================================
 
 5 Status
@@ -551,6 +555,8 @@ test_corners                default  7       0
 test_review                 default  12      0
 test_commands               default  4       0
 test_commands               minimal  4       0
+test_csr_rules              default  3       0
+test_csr_rules              minimal  3       0
 test_telemetry              default  7       0
 test_telemetry              minimal  7       0
 test_tel_limits             minimal  2       0

@@ -55,6 +55,7 @@ class Model:
         self.sources = {}
         self.slot_source = {}
         self.down_done = {}
+        self.live = {}
         self.unmapped = 0
 
     def in_range(self, slot, rng):
@@ -105,7 +106,7 @@ class Model:
                 done = self.down_done.get(slot)
                 if done is None or passes - done < 2:
                     return 10
-            if state in (UP, DRAIN):
+            if state in (UP, DRAIN) or self.live.get(slot):
                 return 11
             return 0
         if slot >= 1 << self.slot_w:
@@ -144,6 +145,7 @@ class Model:
                 for slot in range(old[0], old[0] + (1 << old[1])):
                     if not self.in_range(slot, new) and self.slot_pool.get(slot) == pool:
                         self.admin[slot] = ABSENT
+                        self.live[slot] = False
                         self.unmap(slot)
 
             # A slot of the new range owned by another pool is taken over as absent
@@ -152,6 +154,7 @@ class Model:
                     self.admin[slot] = ABSENT
                     self.slot_pool[slot] = pool
                     self.unmap(slot)
+                self.live[slot] = self.admin.get(slot) in (UP, DRAIN)
             self.active[pool] = new
             epoch = self.epoch.get(pool, 0) + 1
             self.epoch[pool] = epoch % 256
@@ -438,6 +441,11 @@ async def test_commands(dut):
         note("failed", await bench.run_error(member_add(25, 1), 10))
         bench.passes += 1
         await Timer(20, "ns")
+    else:
+        # Still up in the active state until the commit
+        note("failed", await bench.run_error(member_add(25, 1), 11))
+        await bench.run(commit(1))
+        bench.check_pool(1)
     await bench.run(member_add(25, 1), 0)
     await bench.run(commit(1))
     bench.check_pool(1)
