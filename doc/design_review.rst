@@ -46,7 +46,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        every live record.
      - ``test_review.test_write_then_same_flow``,
        ``test_review.test_age_delete_then_same_flow``, ``make formal``
-       (hazard window04 to window15)
+       (hazard window04 to window16)
    * - R2
      - Two packets of a new flow one clock apart. The second merges while the
        first decides, misses the insert and inserts the flow again. Two new
@@ -67,7 +67,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - ``test_review.test_refresh_burst_and_scan``,
        ``test_review.test_refresh_burst_with_scan``, and the checker
        ``stl_hazard_chk`` (writes against a sequential reference) in every
-       top-level run
+       top-level run of a build with the flow table
    * - R4
      - A pool of 64 slots with five members. Sampling slots instead of
        members reports an empty pool on about 44% of lookups.
@@ -97,7 +97,9 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - medium
      - Sibling reads issued two stages ahead of the compare, with forwarding
        of the node written one clock ahead.
-     - ``test_corners.test_tree_paths_meet``,
+     - ``test_stl_ttree.test_root_latency``,
+       ``test_stl_ttree.test_shared_ancestors``,
+       ``test_corners.test_tree_paths_meet``,
        ``test_review.test_root_convergence``, ``make formal`` (ttree bmc)
    * - R8
      - Pending increments and telemetry mark 11% of clocks dirty in the power
@@ -172,7 +174,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        generation and the model gives pend 1, so the probe must go to SECOND,
        and the previous trial's selection and probe are still pending when
        the next trial starts. The test plan (sections 1, 3.1 and 6) and the
-       known-issue reason in the README still describe a single clear.
+       known-issue reason in the README described a single clear.
      - medium
      - Take the expected member from the model, rest with two records per
        member, and restate the pending bounds and readings of the test plan
@@ -216,12 +218,12 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        and section 9.1 no bound for its clear, so which selections in flight
        survive is not specified.
      - low
-     - Refuse MEMBER_ADD with EXISTS when the slot is up or draining in the
-       active state as well as in the shadow state. With the flow table the
+     - Not made yet. The proposed fix refuses MEMBER_ADD with EXISTS when
+       the slot is up or draining in the active state as well as in the
+       shadow state. With the flow table the
        case cannot arise, because RETIRING covers it and OVERLAP keeps the
        slot out of other pools.
-     - ``test_commands.test_readd_without_commit`` (to be written, minimal
-       build)
+     - none
    * - R20
      - A P2C pool of eight members (one per bank, d = 2, unweighted,
        PEND_SHIFT 8) is wholly stale at one new flow per clock. Ring
@@ -261,6 +263,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        until the sweep ends, so no selection or record meets them.
      - none
      - None needed.
-     - ``test_model.test_pending_sum_saturates`` (model only),
+     - ``test_model.test_pending_sum_saturates`` (pytest on the model,
+       outside ``make test``),
        ``test_counters.test_reset_mid_traffic``,
        ``test_pending.test_pending_saturates``
