@@ -13,16 +13,16 @@ to cover, so a pass is not vacuous.
 
 The tasks that ``make formal`` runs are listed below.
 
-==============================  ==================  =====  =====  ===============
-Task                            Size                Mode   Depth  Engine
-==============================  ==================  =====  =====  ===============
-``stl_ttree`` bmc               8 slots, 2 pools    bmc    22     abc bmc3
-``stl_ttree`` cover             8 slots, 2 pools    cover  24     smtbmc yices
-``stl_hazard`` bmc              2.1                 bmc    28     smtbmc bitwuzla
-``stl_hazard`` window04 to 16   2.1, 3 operations   bmc    30-42  smtbmc bitwuzla
-``stl_hazard`` cover            2.1                 cover  33     smtbmc yices
-``stl_hazard`` window_cover     2.1, 3 operations   cover  39     smtbmc yices
-==============================  ==================  =====  =====  ===============
+==============================  ==================  =====  ========  ===============
+Task                            Size                Mode   Depth     Engine
+==============================  ==================  =====  ========  ===============
+``stl_ttree`` bmc               8 slots, 2 pools    bmc    22        abc bmc3
+``stl_ttree`` cover             8 slots, 2 pools    cover  24        smtbmc yices
+``stl_hazard`` bmc              2.1                 bmc    28        smtbmc bitwuzla
+``stl_hazard`` window04 to 16   2.1, 3 operations   bmc    30 to 42  smtbmc bitwuzla
+``stl_hazard`` cover            2.1                 cover  33        smtbmc yices
+``stl_hazard`` window_cover     2.1, 3 operations   cover  39        smtbmc yices
+==============================  ==================  =====  ========  ===============
 
 The target fails when any task ends in anything but PASS, including a failed
 or undecided task, a time-out (``FORMAL_TIMEOUT``, 900 s a task) and a
@@ -157,7 +157,9 @@ Witness                    Step  Case
 The tree proof (``formal/ttree``) drives leaf updates of 8 slots in 2 pools
 with aligned, disjoint ranges chosen in reset, and checks that each pool root
 equals the lowest ``{class, key, slot}`` of its range once the pipeline has
-settled. Depth 22 spans reset, the 8-clock sweep, five clocks of updates and
+settled. Keys are limited to their two low bits, because the tree only moves
+and compares values, and two key bits with the two class bits already give
+every order of eight leaves. Depth 22 spans reset, the 8-clock sweep, five clocks of updates and
 the 8 clocks that settle the last one.
 
 4 Not proved
