@@ -13,7 +13,9 @@ exact placement, stash and eviction, SECDED error injection, the decision
 rules, the sampler's candidates, the tree root as an argmin, telemetry
 with EWMA, hysteresis and stale marks, events and all counters. Its own unit
 checks (``dv/model/test_model.py``, run with pytest) compare the hashes with
-the published check values of CRC-64/ECMA-182 and CRC-32/POSIX.
+the published check values of CRC-64/ECMA-182 and CRC-32/POSIX, and try the
+command errors, placement, the sampler, EWMA and hysteresis and the pending
+generations on small cases.
 
 The environment (``dv/env``) drives AXI4-Lite with the cocotbext-axi
 ``AxiLiteMaster`` and the four streams with ``AxiStreamSource`` and
@@ -113,7 +115,8 @@ lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
 
 The top-level tests are listed below with what each checks and what it
 covers. Requirement items are named as in the requirements (corner cases C1
-to C6 in their order there, invariants I1 to I3), review findings as R1 to R8.
+to C6 in their order there, invariants I1 to I3), and review findings as R1
+to R22 as in the Stilton-LB Design Review Findings.
 
 ==============================  =======  ==============================================  ==============
 Test                            Builds   Checks                                          Covers
@@ -122,10 +125,19 @@ test_smoke                      both     two pools over commands, 1,800 lookups 
                                          per clock with hits, misses and NOPOOL, random
                                          backpressure, also from an X start
 test_sparse_pool                both     5 members in 64 slots never report EMPTY        R4
+test_first_run                  both     64 new flows of one pool under a cycle          hang
+                                         watchdog, so a hang fails the test
+test_second_run                 both     the same after a second reset, with its own     hang
+                                         seed
+test_closing_flags              both     new flows each followed at once by a FIN or     hang, closing
+                                         RST packet and then a plain packet, under the
+                                         watchdog
 test_same_new_key               default  same new key on consecutive clocks, keys that   C1, R2
                                          share both buckets, FIN and RST right behind
-test_tree_paths_meet            default  a record moves two slots of sibling subtrees    C2, R7
-                                         of one root child, exact root after the bound
+test_tree_paths_meet            default  a record moves two slots in the two halves of   C2, R7
+                                         a 32-slot pool, so the second update reads the
+                                         root child that the first writes, exact root
+                                         after the bound
 test_no_eligible_member         default  all draining, all down, re-added members,       C3, I3
                                          whole pool stale (FALLBACK), one member fresh
                                          again
@@ -141,8 +153,17 @@ test_ecc_syndromes              default  syndromes of ten single-bit and five   
 test_syndrome_near_write        default  a new flow written with an injected single-bit  C6, 6.4
                                          or double-bit error and read again 1 to 16
                                          clocks later, event syndrome from the model
-test_write_then_same_flow       default  FIN, RST, rehome and eviction followed by the   R1
-                                         same flow at distances 1 to 16
+test_lost_count_needs_valid     default  a double-bit error that inverts the valid bit   6.4
+                                         leaves ECC_LOST unchanged, one on two
+                                         fingerprint bits counts once
+test_ecc_before_rehome          default  single-bit errors on flows of a member taken    events
+                                         down, ECC_CORR leaves ahead of REHOMED for
+                                         each lookup
+test_write_then_same_flow       default  FIN and RST followed by the same flow at        R1
+                                         distances 1 to 16, the same for each flow that
+                                         rehomes off a downed member, and each evicted
+                                         flow looked up again after its eviction has
+                                         ended
 test_age_delete_then_same_flow  default  scan op deleting an aged flow, then the same    R1
                                          flow at measured distances 1 to 16
 test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes     R3
@@ -152,16 +173,17 @@ test_refresh_burst_with_scan    default  the same burst with seven scan ops betw
 test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
                                          takes a member down
 test_root_convergence           default  measured clocks from a record to the root       R7
-test_fin_until_close_timeout    default  closing flows stay on their member until        FIN review
+test_fin_until_close_timeout    default  closing flows stay on their member until        R9
                                          CLOSE_TMO, then CLOSED
-test_readd_after_down           default  RETIRING until two scan passes, no old flow     retiring review
-                                         returns to the slot
-test_stash_hit_scan_delete      default  stash hits of a down member while scan ops      scan review
+test_readd_after_down           default  MEMBER_ADD refused with RETIRING after the      R10
+                                         commit and taken after three scanner passes,
+                                         no old flow returns to the slot
+test_stash_hit_scan_delete      default  stash hits of a down member while scan ops      R12
                                          purge, every reselection eligible
 test_stash_purge_before_hit     default  scan op purging a stash entry exactly one       R12
                                          clock before the entry's lookup
-test_descriptor_only_commit     default  range shrink and weighted change move the root  commit review
-test_busy_flows_sampler         default  eight flows at 95% hits, sampler enable < 10%   sampler review
+test_descriptor_only_commit     default  range shrink and weighted change move the root  R13
+test_busy_flows_sampler         default  eight flows at 95% hits, sampler enable < 10%   R14
 test_error_codes                both     every error code of 5.3, no effect, ERR_INFO,   commands
                                          ERR_CMD, ERR_COUNT and ERR_CLEAR
 test_queue_full                 both     SLVERR on a full queue, QUEUE_FULL and          commands
@@ -175,9 +197,15 @@ test_fan_out                    both     one source on four slots, SOURCE_FULL  
 test_source_moves               both     a server moved to new slots under its source,   8.1
                                          records reach only its current slots
 test_stale_sweep                both     silent member turns stale, a record clears it   telemetry
+test_sample_saturates           minimal  depths past 16 bits after the scale shift lose  telemetry
+                                         to any load below 65,535, winners from the
+                                         test's own telemetry reference
+test_falling_hysteresis         minimal  a falling load is published only once it is     telemetry
+                                         2^hyst below the last published value, winners
+                                         from the same reference
 test_stale_pool_fallback        both     whole pool stale, removing one member moves     R4
                                          only its flows
-test_one_bank_pool              both     one bank at one selection per clock still       bank review
+test_one_bank_pool              both     one bank at one selection per clock still       R11
                                          accepts telemetry and commands
 test_pending_around_record      both     one record, or eight in a row, and one          9.1, R16
                                          selection at every distance from -50 to 50,
@@ -196,7 +224,7 @@ test_member_add_clears          both     both generations hold selections, DOWN 
                                          MEMBER_ADD again, pending sum 0
 test_stale_member_reports       both     a silent member with both generations set       7.2, R20
                                          reports again, pending sum 0
-test_tree_pending_term          default  two selections in each generation of a         7.4, R21
+test_tree_pending_term          default  two selections in each generation of a          7.4, R21
                                          least-loaded pool move the root at
                                          TPEND_SHIFT 2
 test_pending_saturates          both     300 selections, a record and ten more keep      7.2, R22
@@ -212,7 +240,7 @@ test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, s
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
                                          four clocks, no stall, rate printed             latency
-test_replay                     both     one random stream of commands, records and  replay
+test_replay                     both     one random stream of commands, records and      replay
                                          lookups run twice, each after a reset, with
                                          identical decisions and events cycle for
                                          cycle, both runs checked by the model
@@ -524,7 +552,7 @@ status EMPTY and POOL_EMPTY               test_no_eligible_member
 four or more epochs within one stream     test_commit_in_flight
 epoch wrap past 255                       test_many_commits
 SLVERR on CMD_HI                          test_queue_full
-REHOMED at distances 1 to 16              test_write_then_same_flow
+REHOMED, same flow within 16 clocks       test_write_then_same_flow
 age deletion at distances 1 to 16         test_age_delete_then_same_flow
 scan ops between refreshing hits          test_refresh_burst_with_scan
 stash purge one clock before its lookup   test_stash_purge_before_hit
