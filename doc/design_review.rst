@@ -220,9 +220,8 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - low
      - Not made yet. The proposed fix refuses MEMBER_ADD with EXISTS when
        the slot is up or draining in the active state as well as in the
-       shadow state. With the flow table the
-       case cannot arise, because RETIRING covers it and OVERLAP keeps the
-       slot out of other pools.
+       shadow state. With the flow table the case cannot arise, because
+       RETIRING covers it and OVERLAP keeps the slot out of other pools.
      - none
    * - R20
      - A P2C pool of eight members (one per bank, d = 2, unweighted,
