@@ -565,8 +565,11 @@ frozen bank cut inside a stream           test_snapshot_counters
 5 Status
 ========
 
-The model's unit checks pass. Every line of the test list has run in the
-simulator with ``make test``, and the top-level results are listed below.
+The model's unit checks (11) pass with ``python3 -m pytest
+dv/model/test_model.py``. The top-level results of ``make test`` are listed
+below. The closed-loop and soak rows come from the runs described in 3.1 to
+3.3. Every other row was run at commit 421d047, where
+``test_sample_saturates`` fails.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason
@@ -581,16 +584,20 @@ test_commands               default  4       0
 test_commands               minimal  4       0
 test_telemetry              default  7       0
 test_telemetry              minimal  7       0
-test_tel_limits             minimal  2       0
+test_tel_limits             minimal  1       1       test_sample_saturates, its reference
+                                                     leaves out pending counts
+test_guarded                default  3       0
+test_guarded                minimal  3       0
+test_event_order            default  1       0
 test_counters               default  4       0
 test_counters               minimal  4       0
 test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
-test_throughput             minimal  1       0
+test_throughput             minimal  1       0       575 M lookups/s, no stall, latency 15
 test_visibility             default  3       0
 test_visibility             minimal  3       0
 test_pending                default  6       0
 test_pending                minimal  6       0
-test_replay                 default  1       0       12,000 decisions and 240 events equal in
+test_replay                 default  1       0       12,000 decisions and 243 events equal in
                                                      both runs
 test_replay                 minimal  1       0       12,000 decisions and 1 event equal in
                                                      both runs
@@ -598,10 +605,12 @@ test_closed_loop            default  0       1       deepest queue 2.52 x the me
                                                      decision outside the possible winners
 test_closed_loop_conn       default  0       1       deepest queue 3.97 x the mean (3.2), no
                                                      decision outside the possible winners
-test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.8%, table 4.9%
+test_power                  default  1       0       sampler 4.8 to 4.9%, tree 6.2 to 7.8%,
+                                                     table 4.8 to 4.9%
 test_smoke                  layout   2       0
-test_throughput             layout   1       0
-test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.7%, table 4.8 to 4.9%
+test_throughput             layout   1       0       575 M lookups/s, no stall, latency 19
+test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.8%,
+                                                     table 4.8 to 4.9%
 test_ecc_valid              default  2       0
 test_soak, seed 11          default  1       0       157 s
 test_soak, seed 12          default  0       1       RETIRING never provoked, scoreboard
@@ -634,9 +643,25 @@ entry of each bank list, on a copy that was not kept. ``test_smoke``,
 ``test_throughput`` and ``test_replay`` of the minimal build then failed on P2C
 members outside the candidates, while ``test_commands`` and
 ``test_visibility``, whose pools hold at most one member per bank, still
-passed. In ``test_replay`` about 60% of the selections (default build) and 67%
-(minimal build) have exactly one possible outcome, and the rest are open only
-through loads and pending counts inside their windows.
+passed.
+
+In the run at 421d047, 2,768 of the 4,498 selections of ``test_replay`` in the
+default build and 7,551 of 10,537 in the minimal build had exactly one
+possible outcome. The rest are open only through loads and pending counts
+inside their windows.
+
+``test_sample_saturates`` fails in its third case. It expects member 25 (load
+65,534) to win over member 24 (load 65,535), but at PEND_SHIFT 0 member 25
+still holds one pending selection from the previous case, so both keys are
+65,535 and the tie goes to member 24. A copy of the test that ran the
+scoreboard ahead of its own check showed that the model gives the same
+winner, on a copy that was not kept. The test's own telemetry reference
+predates the two-generation pending count and leaves pending counts out.
+``test_falling_hysteresis`` passes with the same reference, but its margins
+also depend on pending counts that the reference does not model.
+
+In the minimal build ``test_tree_pending_term`` has no tree to test. It logs
+that and ends without a check, so its pass in that build means nothing.
 
 6 Readings of the specification
 ===============================
