@@ -653,9 +653,9 @@ inside their windows.
 ``test_sample_saturates`` fails in its third case. It expects member 25 (load
 65,534) to win over member 24 (load 65,535), but at PEND_SHIFT 0 member 25
 still holds one pending selection from the previous case, so both keys are
-65,535 and the tie goes to member 24. A copy of the test that ran the
-scoreboard ahead of its own check showed that the model gives the same
-winner, on a copy that was not kept. The test's own telemetry reference
+65,535 and the tie goes to member 24. A copy of the test (not kept) that ran
+the scoreboard ahead of its own check showed that the model gives the same
+winner. The test's own telemetry reference
 predates the two-generation pending count and leaves pending counts out.
 ``test_falling_hysteresis`` passes with the same reference, but its margins
 also depend on pending counts that the reference does not model.
