@@ -28,6 +28,10 @@ The target fails when any task ends in anything but PASS, including a failed
 or undecided task, a time-out (``FORMAL_TIMEOUT``, 900 s a task) and a
 crash. The tasks run in parallel, one a core.
 
+On the RTL of commit 421d047 every task of ``make formal`` passed. The
+longest was the ``stl_hazard`` cover task at 207 s, with six tasks at a time
+on a shared machine.
+
 2 Flow table ordering
 =====================
 
@@ -159,8 +163,13 @@ with aligned, disjoint ranges chosen in reset, and checks that each pool root
 equals the lowest ``{class, key, slot}`` of its range once the pipeline has
 settled. Keys are limited to their two low bits, because the tree only moves
 and compares values, and two key bits with the two class bits already give
-every order of eight leaves. Depth 22 spans reset, the 8-clock sweep, five clocks of updates and
-the 8 clocks that settle the last one.
+every order of eight leaves. Depth 22 spans reset, the 8-clock sweep, five
+clocks of updates and the 8 clocks that settle the last one.
+
+The cover task reaches two updates on consecutive clocks whose paths meet
+one level below a root (``meet_below_root``) or at the root
+(``meet_at_root``) in step 11, and a quiet pipeline after updates in both
+pools (``settled_after_pair``) in step 20.
 
 4 Not proved
 ============
