@@ -13,20 +13,24 @@ to cover, so a pass is not vacuous.
 
 The tasks that ``make formal`` runs are listed below.
 
-==============================  ==================  =====  =====  ===============
-Task                            Size                Mode   Depth  Engine
-==============================  ==================  =====  =====  ===============
-``stl_ttree`` bmc               8 slots, 2 pools    bmc    22     abc bmc3
-``stl_ttree`` cover             8 slots, 2 pools    cover  24     smtbmc yices
-``stl_hazard`` bmc              2.1                 bmc    28     smtbmc bitwuzla
-``stl_hazard`` window04 to 16   2.1, 3 operations   bmc    30-42  smtbmc bitwuzla
-``stl_hazard`` cover            2.1                 cover  33     smtbmc yices
-``stl_hazard`` window_cover     2.1, 3 operations   cover  39     smtbmc yices
-==============================  ==================  =====  =====  ===============
+==============================  ==================  =====  ========  ===============
+Task                            Size                Mode   Depth     Engine
+==============================  ==================  =====  ========  ===============
+``stl_ttree`` bmc               8 slots, 2 pools    bmc    22        abc bmc3
+``stl_ttree`` cover             8 slots, 2 pools    cover  24        smtbmc yices
+``stl_hazard`` bmc              2.1                 bmc    28        smtbmc bitwuzla
+``stl_hazard`` window04 to 16   2.1, 3 operations   bmc    30 to 42  smtbmc bitwuzla
+``stl_hazard`` cover            2.1                 cover  33        smtbmc yices
+``stl_hazard`` window_cover     2.1, 3 operations   cover  39        smtbmc yices
+==============================  ==================  =====  ========  ===============
 
 The target fails when any task ends in anything but PASS, including a failed
 or undecided task, a time-out (``FORMAL_TIMEOUT``, 900 s a task) and a
 crash. The tasks run in parallel, one a core.
+
+On the RTL of commit 421d047 every task of ``make formal`` passed. The
+longest was the ``stl_hazard`` cover task at 207 s, with six tasks at a time
+on a shared machine.
 
 2 Flow table ordering
 =====================
@@ -157,8 +161,15 @@ Witness                    Step  Case
 The tree proof (``formal/ttree``) drives leaf updates of 8 slots in 2 pools
 with aligned, disjoint ranges chosen in reset, and checks that each pool root
 equals the lowest ``{class, key, slot}`` of its range once the pipeline has
-settled. Depth 22 spans reset, the 8-clock sweep, five clocks of updates and
-the 8 clocks that settle the last one.
+settled. Keys are limited to their two low bits, because the tree only moves
+and compares values, and two key bits with the two class bits already give
+every order of eight leaves. Depth 22 spans reset, the 8-clock sweep, five
+clocks of updates and the 8 clocks that settle the last one.
+
+The cover task reaches two updates on consecutive clocks whose paths meet
+one level below a root (``meet_below_root``) or at the root
+(``meet_at_root``) in step 11, and a quiet pipeline after updates in both
+pools (``settled_after_pair``) in step 20.
 
 4 Not proved
 ============
