@@ -24,6 +24,8 @@ BUILD_TIMEOUT = 1800
 
 MODEL_LOCKS = {}
 MODEL_LOCKS_GUARD = threading.Lock()
+BUILD_SLOTS = threading.Semaphore(1)
+PYTEST = "pytest"
 
 
 # ----------------------------------------------------------------------------
@@ -135,6 +137,7 @@ class Outcome:
         self.skipped = 0
         self.problems = []
         self.seconds = 0.0
+        self.build_seconds = 0.0
         self.log = None
 
     @property
@@ -204,6 +207,18 @@ def expand(template, fields):
     return words
 
 
+def pytest_steps(entry, workdir, results_file):
+    environment = dict(os.environ)
+    python_path = [str(REPO / "dv"), str(REPO)]
+    if environment.get("PYTHONPATH"):
+        python_path.append(environment["PYTHONPATH"])
+    environment["PYTHONPATH"] = os.pathsep.join(python_path)
+    environment["PYTHONDONTWRITEBYTECODE"] = "1"
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               f"--junitxml={results_file}", str(REPO / entry.module)]
+    return environment, [("run", command)]
+
+
 def run_entry(entry, arguments):
     outcome = Outcome(entry)
     workdir = Path(arguments.out).resolve() / entry.name
@@ -217,11 +232,20 @@ def run_entry(entry, arguments):
     try:
         if not (REPO / entry.module).is_file():
             raise FileNotFoundError(f"test module {entry.module} is missing")
-        file_list = build_file_list(entry, workdir, not arguments.no_checkers)
-        environment = cocotb_environment(entry, workdir, results_file, {})
-    except (FileNotFoundError, RuntimeError) as error:
+        if entry.toplevel == PYTEST:
+            environment, steps = pytest_steps(entry, workdir, results_file)
+        else:
+            file_list = build_file_list(entry, workdir, not arguments.no_checkers)
+            environment = cocotb_environment(entry, workdir, results_file, {})
+    except (FileNotFoundError, RuntimeError, ImportError) as error:
         outcome.problems.append(str(error))
         outcome.log.write_text(str(error) + "\n")
+        return outcome
+
+    if entry.toplevel == PYTEST:
+        run_steps(entry, steps, environment, workdir, outcome, None, None)
+        read_results(outcome, results_file)
+        outcome.seconds = time.monotonic() - started
         return outcome
 
     parameters = []
@@ -250,6 +274,14 @@ def run_entry(entry, arguments):
         steps.append(("build", expand(arguments.build, fields)))
     steps.append(("run", expand(arguments.run, fields)))
 
+    step = run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
+    if step == "run" or not outcome.problems:
+        read_results(outcome, results_file)
+    outcome.seconds = time.monotonic() - started
+    return outcome
+
+
+def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir):
     step = None
     with open(outcome.log, "w") as log:
         for step, command in steps:
@@ -263,9 +295,14 @@ def run_entry(entry, arguments):
                     lock.release()
                     continue
                 model_dir.mkdir(parents=True, exist_ok=True)
+
+                # Model builds run one at a time, because each compiles on every core
+                BUILD_SLOTS.acquire()
             log.write(f"$ {shlex.join(command)}\n")
             log.flush()
             limit = BUILD_TIMEOUT if step == "build" else entry.timeout
+            step_started = time.monotonic()
+            returncode = None
             try:
                 process = subprocess.Popen(
                     command,
@@ -278,31 +315,26 @@ def run_entry(entry, arguments):
                 )
             except OSError as error:
                 outcome.problems.append(f"{step} could not start ({error})")
-                if step == "build":
-                    lock.release()
-                break
-            try:
-                returncode = process.wait(timeout=limit)
-            except subprocess.TimeoutExpired:
-                # The simulator may have children of its own, so end the group
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                outcome.problems.append(f"{step} timed out after {limit} s")
-                if step == "build":
-                    lock.release()
-                break
+            else:
+                try:
+                    returncode = process.wait(timeout=limit)
+                except subprocess.TimeoutExpired:
+                    # The simulator may have children of its own, so end the group
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    outcome.problems.append(f"{step} timed out after {limit} s")
             if step == "build":
+                outcome.build_seconds = time.monotonic() - step_started
                 if returncode == 0:
                     done_marker.write_text(f"{shlex.join(command)}\n")
+                BUILD_SLOTS.release()
                 lock.release()
+            if returncode is None:
+                break
             if returncode != 0:
                 outcome.problems.append(f"{step} exited with {returncode}")
                 break
-
-    if step == "run" or not outcome.problems:
-        read_results(outcome, results_file)
-    outcome.seconds = time.monotonic() - started
-    return outcome
+    return step
 
 
 # ----------------------------------------------------------------------------
@@ -337,12 +369,15 @@ def main():
     # list order.
     order = sorted(entries, key=lambda entry: (entry.toplevel != "stl_top", entry.build != "default"))
     outcomes = []
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
         futures = {id(entry): pool.submit(run_entry, entry, arguments) for entry in order}
         for entry in entries:
             outcome = futures[id(entry)].result()
             status = "ok" if outcome.ok else ("KNOWN" if entry.known else "FAIL")
             detail = "; ".join(outcome.problems)
+            if outcome.build_seconds:
+                detail = f"(model build {outcome.build_seconds:.1f} s) " + detail
             print(
                 f"{status:4} {outcome.entry.name:60} {outcome.passed:3} passed {outcome.failed:3} failed"
                 f" {outcome.seconds:7.1f} s {detail}",
@@ -375,6 +410,8 @@ def main():
 
     if not outcomes:
         print("no test modules selected")
+    print(f"{len(outcomes)} runs in {time.monotonic() - started:.1f} s of wall time, "
+          f"{sum(outcome.seconds for outcome in outcomes):.1f} s summed over the runs")
     summary = f"{passed} passed, {failed} failed"
     if skipped:
         summary += f", {skipped} skipped"
