@@ -285,9 +285,12 @@ queues keep growing through the run.
 4 Cover points
 ==============
 
-The cover points below are reached by the tests that name them, and each test
-asserts that its point was reached, except the eviction by age, which is
-checked through the victim of the EVICTED event.
+The cover points below are reached by the tests that name them. A test
+records its point (``env.cover.reached``) only after it has checked that the
+point was reached and its scoreboard has passed, and ``make coverage`` fails
+when a point has no record from any run. The eviction by age is checked
+through the victim of the EVICTED event, and the other points by an
+assertion of the test.
 
 ========================================  ==============================================
 Cover point                               Test
@@ -301,13 +304,14 @@ status EMPTY and POOL_EMPTY               test_no_eligible_member
 four or more epochs within one stream     test_commit_in_flight
 epoch wrap past 255                       test_many_commits
 SLVERR on CMD_HI                          test_queue_full
-REHOMED at distances 1 to 16              test_write_then_same_flow
+REHOMED at distances 1 to 16              test_rehome_every_distance
 age deletion at distances 1 to 16         test_age_delete_then_same_flow
 scan ops between refreshing hits          test_refresh_burst_with_scan
 stash purge one clock before its lookup   test_stash_purge_before_hit
 record and selection at -50 to 50 clocks  test_pending_around_record
-AGED, CLOSED and PURGED                   test_refresh_burst_and_scan,
-                                          test_fin_until_close_timeout, test_flow_invariant
+AGED removal                              test_refresh_burst_and_scan, test_flow_invariant
+CLOSED removal                            test_fin_until_close_timeout
+PURGED removal                            test_flow_invariant
 frozen bank cut inside a stream           test_snapshot_counters
 ========================================  ==============================================
 

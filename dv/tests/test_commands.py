@@ -6,6 +6,8 @@ import cocotb
 from cocotbext.axi.constants import AxiResp
 
 from env import Bench
+from env.cover import reached
+
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -112,6 +114,7 @@ async def test_queue_full(dut):
     status = await bench.read(F.REG_STATUS)
     assert status & 0x1F06 == 0, f"STATUS {status:#x} with an empty queue"
     await bench.finish()
+    reached("SLVERR on CMD_HI")
 
 
 # ----------------------------------------------------------------------------
@@ -140,7 +143,9 @@ async def test_many_commits(dut):
                 assert 64 in {decision.member for _, _, decision in records}, "member 64 no longer chosen"
     epochs = bench.model.epochs[pool]
     assert epochs[-1].value == 301 % 256
+    assert records[-1][2].epoch == 301 % 256, f"last decision under epoch {records[-1][2].epoch}"
     await bench.finish()
+    reached("epoch wrap past 255")
 
 
 # ----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.hashes import flow_hash, keys_for_buckets, pack_lookup, with_flags
 
@@ -32,6 +33,8 @@ async def test_same_new_key(dut):
         for decision in decisions[1:]:
             assert decision.status == F.HIT and decision.hit == 1
             assert decision.member == decisions[0].member
+        assert records[1][0] == records[0][0] + 1, "the second packet did not follow in the next clock"
+        hit_behind_insert = True
 
     # New flows that share both buckets, each sent twice in a row
     keys = keys_for_buckets(flow(1, 2), build.bkt_w, 300, 301, count=6)
@@ -50,6 +53,8 @@ async def test_same_new_key(dut):
     rst = flow(1, 4)
     await bench.run_lookups([fin, with_flags(fin, F.FIN), fin, rst, with_flags(rst, F.RST), rst])
     await bench.finish()
+    if build.has_ftab and hit_behind_insert:
+        reached("HIT directly behind an insert (1 clock)")
 
 
 # ----------------------------------------------------------------------------
@@ -103,6 +108,7 @@ async def test_tree_paths_meet(dut):
     bench.send_telemetry(0x100 + 3, 10)
     await root_after_bound(TREE_BASE + 12)
     await bench.finish()
+    reached("status ROOT with an exact root")
 
 
 # ----------------------------------------------------------------------------
@@ -168,6 +174,10 @@ async def test_no_eligible_member(dut):
     await bench.clocks(200)
     await bench.run_lookups([flow(stale_pool, 300 + number) for number in range(12)])
     await bench.finish()
+    received = {raw & 0xF for _, raw in bench.scoreboard.received_events}
+    assert F.EV_POOL_EMPTY in received, "no POOL_EMPTY event left the block"
+    reached("status EMPTY and POOL_EMPTY")
+    reached("status FALLBACK")
 
 
 # ----------------------------------------------------------------------------
@@ -199,6 +209,7 @@ async def test_commit_in_flight(dut):
     assert epochs == sorted(epochs), "epochs went backwards"
     assert len(set(epochs)) >= 4, f"only epochs {sorted(set(epochs))} were seen during the stream"
     await bench.finish()
+    reached("four or more epochs within one stream")
 
 
 # ----------------------------------------------------------------------------
@@ -234,13 +245,17 @@ async def test_buckets_and_stash_full(dut):
     # Ages differ after the tick moves and some flows are refreshed
     await bench.advance_tick(3)
     await bench.run_lookups([keys[number] for number in (1, 2, 3, 4, 9)])
+    evictions = sum(1 for event in bench.model.events if event[1] & 0xF == F.EV_EVICTED)
     await bench.run_lookups(keys[17:19])
+    aged_evictions = sum(1 for event in bench.model.events if event[1] & 0xF == F.EV_EVICTED) - evictions
+    assert aged_evictions > 0, "no eviction while the ages differ"
 
     # A RST frees an entry, the next new flow takes it without an eviction
     await bench.run_lookups([with_flags(keys[2], F.RST)])
     await bench.run_lookups(keys[19:21])
     await bench.check_counters(["INSERTED", "LIVE", "EVICTED", "RESET"])
     await bench.finish()
+    reached("eviction with ages that differ")
 
 
 # ----------------------------------------------------------------------------
@@ -284,6 +299,9 @@ async def test_ecc_errors(dut):
     assert bench.model.gcnt[F.GC_ECC_CORR] == 3
     await bench.check_counters(["ECC_CORR", "ECC_LOST"])
     await bench.finish()
+    received = {raw & 0xF for _, raw in bench.scoreboard.received_events}
+    assert {F.EV_ECC_LOST, F.EV_ECC_CORR} <= received, "an ECC event type never left the block"
+    reached("ECC_LOST and ECC_CORR events")
 
 
 # ----------------------------------------------------------------------------

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from env import Bench, BenchError, random_pause
+from env.cover import reached
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -103,6 +104,8 @@ async def test_snapshot_counters(dut):
                                           value, prefix_counts(records[:total], group, index))
     await bench.finish(counters=False)
     await bench.check_counters([name for name in F.GCNT_NAMES if name != "EVENT_DROP"])
+    bench.scoreboard.report()
+    reached("frozen bank cut inside a stream")
 
 
 # ----------------------------------------------------------------------------
@@ -124,6 +127,9 @@ async def test_flow_invariant(dut):
         await bench.run_scanner(2)
         assert bench.model.gcnt[F.GC_PURGED] > 0 and bench.model.gcnt[F.GC_AGED] > 0
     await bench.finish()
+    if bench.build.has_ftab:
+        reached("AGED removal")
+        reached("PURGED removal")
 
 
 # ----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.hashes import flow_hash, keys_for_buckets, pack_lookup, with_flags
 
@@ -97,6 +98,7 @@ async def test_refresh_burst_and_scan(dut):
     for number, (_, _, decision) in enumerate(records):
         assert decision.hit == (1 if number < 2 else 0), f"key {number}: {decision}"
     await bench.finish()
+    reached("AGED removal")
 
 
 # ----------------------------------------------------------------------------
@@ -195,6 +197,7 @@ async def test_fin_until_close_timeout(dut):
     records = await bench.run_lookups(flows)
     assert all(record[2].insert == 1 for record in records)
     await bench.finish()
+    reached("CLOSED removal")
 
 
 # ----------------------------------------------------------------------------
@@ -301,6 +304,7 @@ async def test_descriptor_only_commit(dut):
     records = await bench.run_lookups([flow(pool, 9002)])
     assert records[0][2].status == F.ROOT and records[0][2].member == 1216
     await bench.finish()
+    reached("status ROOT with an exact root")
 
 
 # ----------------------------------------------------------------------------
@@ -378,6 +382,7 @@ async def test_age_delete_then_same_flow(dut):
     assert bench.model.gcnt[F.GC_AGED] >= 16
     await bench.check_counters(exact_scan_ops=True)
     await bench.finish()
+    reached("age deletion at distances 1 to 16")
 
 
 # ----------------------------------------------------------------------------
@@ -413,6 +418,7 @@ async def test_refresh_burst_with_scan(dut):
     for number, (_, _, decision) in enumerate(records):
         assert decision.hit == (0 if 2 <= number < 8 else 1), f"flow {number}: {decision}"
     await bench.finish()
+    reached("scan ops between refreshing hits")
 
 
 # ----------------------------------------------------------------------------
@@ -459,3 +465,4 @@ async def test_stash_purge_before_hit(dut):
     assert purged, "no stash entry held a flow of the downed member"
     assert bench.model.gcnt[F.GC_PURGED] >= purged
     await bench.finish()
+    reached("stash purge one clock before its lookup")

@@ -5,6 +5,7 @@
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -166,6 +167,7 @@ async def test_stale_pool_fallback(dut):
         else:
             assert decision.member == before[lookup], f"flow moved off {before[lookup]}: {decision}"
     await bench.finish()
+    reached("status FALLBACK")
 
 
 # ----------------------------------------------------------------------------

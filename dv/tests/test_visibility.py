@@ -5,6 +5,7 @@
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -118,6 +119,7 @@ async def test_pending_around_record(dut):
         dut._log.error(line)
     await bench.finish()
     assert not wrong, f"{len(wrong)} distances pick the wrong member, first: {wrong[0]}"
+    reached("record and selection at -50 to 50 clocks")
 
 
 # ----------------------------------------------------------------------------
