@@ -90,21 +90,34 @@ elab:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-COV_DIR := $(BUILD_DIR)/coverage
+COV_DIR  := $(BUILD_DIR)/coverage
+COV_GOAL := 90
 
+# A failed run, a figure under the goal, a misplaced exclusion or a cover
+# point of the plan that no run reached fails the target. A filtered run
+# only reports its figures.
 coverage:
 	rm -rf $(COV_DIR)
-	-$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
+	@status=0; \
+	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
 	  --jobs $(TEST_JOBS) --top-only $(TOP) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
 	  --random-start='$(COV_RANDOM)' \
-	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
-	@data=$$(ls $(COV_DIR)/runs/*/coverage.dat 2>/dev/null); \
+	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') || status=1; \
+	data=$$(ls $(COV_DIR)/runs/*/coverage.dat 2>/dev/null); \
 	if [ -z "$$data" ]; then echo "coverage FAILED: no coverage data"; exit 1; fi; \
-	$(call cov_merge,$(COV_DIR)/merged.dat,$$data) && \
-	$(call cov_report,$(COV_DIR)/merged.dat,$(COV_DIR)/annotate) > $(COV_DIR)/summary.txt && \
-	echo "coverage of $(TOP) over $$(echo $$data | wc -w) runs (goal 90%, not enforced)" && \
-	grep -E '^ +(line|branch) +:' $(COV_DIR)/summary.txt
+	$(call cov_merge,$(COV_DIR)/merged.dat,$$data) > $(COV_DIR)/merge.log && \
+	$(call cov_report,$(COV_DIR)/merged.dat,$(COV_DIR)/annotate) > $(COV_DIR)/summary.txt || \
+	  { echo "coverage FAILED: the report could not be made"; exit 1; }; \
+	echo "coverage of $(TOP) over $$(echo $$data | wc -w) runs, annotated in $(COV_DIR)/annotate"; \
+	if [ -n "$(TEST_FILTER)" ]; then \
+	  grep -E '^ +(line|branch) +:' $(COV_DIR)/summary.txt; \
+	  echo "filtered run, goal and cover points not checked"; exit $$status; \
+	fi; \
+	$(PYTHON) dv/coverage_check.py --summary $(COV_DIR)/summary.txt --goal $(COV_GOAL) \
+	  --exclusions dv/coverage.vlt --plan doc/verification.rst --runs $(COV_DIR)/runs || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage FAILED"; fi; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout
