@@ -117,5 +117,6 @@ no routed figures are given.
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
+| ecc-forwarded-syndrome: an ECC_LOST event of a way read 1 to 12 clocks after the write that injected its double-bit error carries syndrome 0 (`make test`, test_ecc_forwarded, marked `known` in the test list) | The specification asks for the SECDED syndrome in every ECC event. The way is still treated as lost and counted, and from 13 clocks on the syndrome is exact. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 | A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
