@@ -32,7 +32,51 @@ help:
 	@echo "make formal    SymbiYosys proofs of the tree and the flow-table merge"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
-ci: lint elab formal mutants coverage test
+# ----------------------------------------------------------------------------
+# CI
+# ----------------------------------------------------------------------------
+# The targets run in lanes side by side, each lane in its order, so the long
+# simulation targets start at once instead of after the short ones. A target
+# writes its output to its own log, and the logs are printed in the summary
+# order once every lane has ended. The test summary line goes last.
+CI_DIR     := $(BUILD_DIR)/ci
+CI_LANES   ?= test mutants coverage,formal,elab,lint
+CI_SUMMARY := lint elab formal mutants coverage test
+comma      := ,
+
+ci:
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(words $(CI_LANES)) $(addprefix ci-lane-,$(CI_LANES)); \
+	seconds=$$(( $$(date +%s) - begin )); \
+	for target in $(CI_SUMMARY); do \
+	  echo "== ci $$target"; cat $(CI_DIR)/$$target.log 2>/dev/null; \
+	done; \
+	echo "== ci summary"; \
+	failed=0; \
+	for target in $(CI_SUMMARY); do \
+	  read status took < $(CI_DIR)/$$target.result 2>/dev/null || { status=none; took=-; }; \
+	  if [ "$$status" = 0 ]; then result=passed; else result=FAILED; failed=1; fi; \
+	  printf '%-10s %-7s %6s s\n' $$target $$result $$took; \
+	done; \
+	echo "make ci took $$seconds s on $(NPROC) cores"; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CI_DIR)/test.log | tail -1); \
+	echo "$${summary:-the test runner printed no summary}"; \
+	[ -n "$$summary" ] || failed=1; \
+	exit $$failed
+
+ci-lane-%:
+	@for target in $(subst $(comma), ,$*); do \
+	  $(MAKE) --no-print-directory ci-run-$$target || true; \
+	done
+
+ci-run-%:
+	@echo "ci: $* started"; \
+	begin=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; status=$$?; \
+	took=$$(( $$(date +%s) - begin )); \
+	echo "$$status $$took" > $(CI_DIR)/$*.result; \
+	echo "ci: $* ended with status $$status after $$took s"
 
 # ----------------------------------------------------------------------------
 # Lint

@@ -62,6 +62,12 @@ class Entry:
                 self.parameters[name] = value
 
     @property
+    def model_key(self):
+        """Lines that differ only in their test module share one compiled model."""
+        return ".".join([self.build, self.toplevel] + [f"{k}{v}" for k, v in sorted(self.parameters.items())]
+                        + [Path(s).stem for s in self.sources])
+
+    @property
     def name(self):
         label = f"{self.build}.{Path(self.module).stem}.{self.toplevel}"
         if self.parameters:
@@ -262,11 +268,8 @@ def run_entry(entry, arguments):
     if entry.random_start and arguments.random_start:
         fields["start"] = expand(arguments.random_start, fields)
 
-    # Lines that differ only in their test module share one compiled model
-    model_key = f"{entry.build}." + ".".join(
-        [f"{k}{v}" for k, v in sorted(entry.parameters.items())] + [Path(s).stem for s in entry.sources]
-    )
-    model_dir = Path(arguments.out).resolve() / "_models" / model_key.rstrip(".")
+    model_key = entry.model_key
+    model_dir = Path(arguments.out).resolve() / "_models" / model_key
     fields["objdir"] = str(model_dir)
 
     steps = []
@@ -365,9 +368,17 @@ def main():
     if duplicates:
         raise SystemExit(f"duplicate list lines: {', '.join(sorted(duplicates))}")
 
-    # Top-level runs take longest, so they start first. Results are printed in
-    # list order.
-    order = sorted(entries, key=lambda entry: (entry.toplevel != "stl_top", entry.build != "default"))
+    # Top-level runs take longest, so they start first, and among them the
+    # lines with a longer time limit. The first line of each model comes
+    # early, so a model can be built while runs of another model go on.
+    # Results are printed in list order.
+    rank = {}
+    keys = {}
+    for position, entry in enumerate(entries):
+        rank[entry.model_key] = rank.get(entry.model_key, -1) + 1
+        keys[id(entry)] = (entry.toplevel != "stl_top", -entry.timeout, rank[entry.model_key] > 0,
+                           entry.build != "default", position)
+    order = sorted(entries, key=lambda entry: keys[id(entry)])
     outcomes = []
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
