@@ -94,6 +94,8 @@ four-state start with every register at X (``start=x``) in both builds.
 Modules that need the tree, the flow table or SECDED run in the default build
 only. ``TEST_FILTER`` selects
 lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
+The model's own checks run under pytest from a list line whose toplevel is
+``pytest``, and their results count in the closing line like any other run.
 
 3 Tests
 =======
@@ -186,6 +188,23 @@ test_closed_loop                default  32 queues with rates up to 4:1, telemet
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
+test_register_readback          both     reset value, every field of every RW register   registers
+                                         and the command words read back, unlisted
+                                         addresses read zero
+test_counter_window_limits      both     CNT_DATA of groups above 7 and of indices past  counters
+                                         the pool group reads zero
+test_commit_to_disjoint_range   both     commit to a range that does not meet the old    5.5
+                                         one with lookups in flight, and back again
+test_source_remaps              both     MEMBER_DOWN unmaps a source, a slot that left   telemetry
+                                         its range is added again with its own source
+test_wide_ring                  both     FALLBACK over 1,024 slots with six members,     6.5
+                                         including a wrap to the base
+test_saturated_keys             both     sampler and tree keys saturated at 16 bits,     7.2
+                                         ties to the lower slot
+test_rehome_every_distance      default  rehome, then the same flow at distances 1 to    R1
+                                         16, each one a hit on the new member
+test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
+                                         1 to 16 clocks later (known issue)
 ==============================  =======  ==============================================  ==============
 
 3.1 Closed-loop balance
@@ -315,6 +334,68 @@ PURGED removal                            test_flow_invariant
 frozen bank cut inside a stream           test_snapshot_counters
 ========================================  ==============================================
 
+4.1 Line and branch coverage
+----------------------------
+
+``make coverage`` runs every top-level line of the test list under Verilator
+and merges the line and branch points of both builds. A point counts as
+covered when any run reaches it. The target fails when either figure is
+below 90%, when a run fails that is not a known issue, when an exclusion no
+longer spans its function, or when a cover point of the table above has no
+record.
+
+The exclusions of ``dv/coverage.vlt`` are listed below with their reasons.
+
+========================================  =======  ==============================================
+Exclusion                                 Build    Reason
+========================================  =======  ==============================================
+bound checkers (``dv/checkers``)          both     verification code, not design
+constant functions                        both     ``crc_row``, ``lane_bits``, ``data_position``
+                                                   and ``check_mask`` are called only to set
+                                                   localparams, so they run during elaboration
+                                                   and never in simulation
+``stl_ftab_merge``                        minimal  the build has no flow table, so no table write
+                                                   ever reaches the merge
+========================================  =======  ==============================================
+
+Verilator takes an exclusion by file and line range only, so each function
+is named in a comment beside its range, and ``make coverage`` checks that the
+range still starts at that function and ends at its ``endfunction``.
+
+The figures of ``make coverage`` over the 29 top-level runs of both builds are
+listed below, before and after the exclusions above and the tests
+test_register_readback to test_lost_way_behind_write of section 3.
+
+======  ========================  ========================
+Figure  Before                    After
+======  ========================  ========================
+line    83.5% (598 of 716)        99.0% (625 of 631)
+branch  96.1% (1,188 of 1,236)    98.0% (1,197 of 1,222)
+======  ========================  ========================
+
+The points that no run reaches are listed below. None of them is excluded.
+
+==================================================  ==============================================
+Point                                               Reason not reached
+==================================================  ==============================================
+ERR_COUNT set to one by an ERR_CLEAR write in the   needs a bus write in one exact clock, and the
+clock a failing command ends (line)                 order of the two in that clock is not specified
+last ``else`` of the command decision (line)        every opcode that passes the check has a state
+                                                    of its own
+``default`` arm of the pool counter field (line)    the pool groups 2 to 7 give fields 0 to 5 only
+EMPTY when the ring finds no slot (line)            the ring finds an up slot whenever the up count
+                                                    of the pool is above zero
+32-bit saturation of the global counters and LIVE   needs 2^32 counted operations
+held at zero (branches)
+scanner and stale sweep timers held at 65,535       needs 65,535 clocks without a scan op or a
+(branches)                                          sweep step
+SNAPSHOT request while a snapshot runs (branch)     the engine takes no command before the running
+                                                    SNAPSHOT has ended
+same-source bypasses of the telemetry pipeline, a   need two operations on one entry in adjacent
+forward of the load feeder, read during write of    clocks, which no test places on purpose
+nine RAM instances (branches)
+==================================================  ==============================================
+
 5 Status
 ========
 
@@ -344,6 +425,13 @@ test_visibility             minimal  3       0
 test_closed_loop            default  0       1       deepest queue 2.52 x the mean (3.1), no
                                                      decision outside the possible winners
 test_power                  default  1       0       sampler 4.8%, tree 6.2 to 7.6%, table 4.9%
+test_registers              default  2       0
+test_registers              minimal  2       0
+test_ranges                 default  4       0
+test_ranges                 minimal  4       0
+test_rehome_distances       default  1       0
+test_ecc_forwarded          default  0       1       ECC_LOST syndrome reads 0 when the way is
+                                                     read 1 to 12 clocks after its write
 ==========================  =======  ======  ======  ============================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read

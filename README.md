@@ -102,7 +102,7 @@ full-size default build unless the row says otherwise.
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.6%, table 4.9% | `make test` (test_power) |
 | Setup slack at 575 MHz, slow corner | 0 ps or more | +48 ps by the synthesis layout estimate; -3,427 ps before buffering, on high-fanout nets | `make synth` |
 | Size at full scale | | 773,784 cells, 1,416 register-file macros | `make synth` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches | line 83.5% (598 of 716 points), branch 96.1% (1,188 of 1,236) | `make coverage` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 99.0% (625 of 631 points), branch 98.0% (1,197 of 1,222), 18 of 18 cover points | `make coverage` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) from the same configuration. It has not been run to completion, so
@@ -116,7 +116,6 @@ no routed figures are given.
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
-| Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | ecc-forwarded-syndrome: an ECC_LOST event of a way read 1 to 12 clocks after the write that injected its double-bit error carries syndrome 0 (`make test`, test_ecc_forwarded, marked `known` in the test list) | The specification asks for the SECDED syndrome in every ECC event. The way is still treated as lost and counted, and from 13 clocks on the syndrome is exact. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 | A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
