@@ -40,7 +40,7 @@ help:
 # writes its output to its own log, and the logs are printed in the summary
 # order once every lane has ended. The test summary line goes last.
 CI_DIR     := $(BUILD_DIR)/ci
-CI_LANES   ?= test mutants coverage,formal,elab,lint
+CI_LANES   ?= test mutants coverage formal,elab,lint
 CI_SUMMARY := lint elab formal mutants coverage test
 comma      := ,
 

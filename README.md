@@ -68,11 +68,15 @@ make synth       # synthesis of the full-size default build and its timing
 make pnr         # layout of the layout build (not part of CI)
 ```
 
-CI runs `.ci/run`, which installs the Python packages and calls `make ci`. A
-full run took 32 minutes on 8 cores. A test-list line marked `known=KEY` is a
-known issue listed below: it still runs, and its failure is reported on a line
-of its own instead of in the failure count. The tools, their versions and the
-step each one runs are listed in [tools/README.rst](tools/README.rst).
+CI runs `.ci/run`, which installs the Python packages and calls `make ci`.
+`make ci` runs its targets in four lanes side by side (`test`, `mutants`,
+`coverage`, and `formal` followed by `elab` and `lint`), so the long
+simulations start at once. Each target writes its own log in `build/ci`, and the run ends
+with a table of results and times and the test summary line. A test-list
+line marked `known=KEY` is a known issue listed below: it still runs, and its
+failure is reported on a line of its own instead of in the failure count. The
+tools, their versions and the step each one runs are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Repository
 
