@@ -119,7 +119,7 @@ no routed figures are given.
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant, and records 1,000 clocks old clear pending counts of newer selections. |
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
-| The time of `make ci` on 8 cores has not been measured since its targets run in lanes | On a shared machine with other work running, `make test` took 873 s with 3 jobs (2,595 s summed over its runs), `make coverage` 1,769 s with 3 jobs (model builds of 860 s and 285 s), `make formal` 1,726 s with 2 jobs, `make elab` 75 s and `make lint` 44 s. `make mutants` was not timed. A machine with 2 cores will take several times longer. |
+| The time of `make ci` on 8 cores has not been measured since its targets run in lanes | On a shared machine with other work running, `make test` took 873 s with 3 jobs (2,595 s summed over its runs), `make coverage` 1,769 s with 3 jobs (model builds of 860 s and 285 s), `make formal` 1,726 s with 2 jobs, `make mutants` 432 s with 3 jobs, `make elab` 75 s and `make lint` 44 s. A machine with 2 cores will take several times longer. |
 | ecc-forwarded-syndrome: an ECC_LOST event of a way read 1 to 12 clocks after the write that injected its double-bit error carries syndrome 0 (`make test`, test_ecc_forwarded, marked `known` in the test list) | The specification asks for the SECDED syndrome in every ECC event. The way is still treated as lost and counted, and from 13 clocks on the syndrome is exact. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 | A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
