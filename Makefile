@@ -32,7 +32,51 @@ help:
 	@echo "make formal    SymbiYosys proofs of the tree and the flow-table merge"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
-ci: lint elab formal mutants coverage test
+# ----------------------------------------------------------------------------
+# CI
+# ----------------------------------------------------------------------------
+# The targets run in lanes side by side, each lane in its order, so the long
+# simulation targets start at once instead of after the short ones. A target
+# writes its output to its own log, and the logs are printed in the summary
+# order once every lane has ended. The test summary line goes last.
+CI_DIR     := $(BUILD_DIR)/ci
+CI_LANES   ?= test mutants coverage formal,elab,lint
+CI_SUMMARY := lint elab formal mutants coverage test
+comma      := ,
+
+ci:
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@begin=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(words $(CI_LANES)) $(addprefix ci-lane-,$(CI_LANES)); \
+	seconds=$$(( $$(date +%s) - begin )); \
+	for target in $(CI_SUMMARY); do \
+	  echo "== ci $$target"; cat $(CI_DIR)/$$target.log 2>/dev/null; \
+	done; \
+	echo "== ci summary"; \
+	failed=0; \
+	for target in $(CI_SUMMARY); do \
+	  read status took < $(CI_DIR)/$$target.result 2>/dev/null || { status=none; took=-; }; \
+	  if [ "$$status" = 0 ]; then result=passed; else result=FAILED; failed=1; fi; \
+	  printf '%-10s %-7s %6s s\n' $$target $$result $$took; \
+	done; \
+	echo "make ci took $$seconds s on $(NPROC) cores"; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CI_DIR)/test.log | tail -1); \
+	echo "$${summary:-the test runner printed no summary}"; \
+	[ -n "$$summary" ] || failed=1; \
+	exit $$failed
+
+ci-lane-%:
+	@for target in $(subst $(comma), ,$*); do \
+	  $(MAKE) --no-print-directory ci-run-$$target || true; \
+	done
+
+ci-run-%:
+	@echo "ci: $* started"; \
+	begin=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; status=$$?; \
+	took=$$(( $$(date +%s) - begin )); \
+	echo "$$status $$took" > $(CI_DIR)/$*.result; \
+	echo "ci: $* ended with status $$status after $$took s"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -90,21 +134,34 @@ elab:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-COV_DIR := $(BUILD_DIR)/coverage
+COV_DIR  := $(BUILD_DIR)/coverage
+COV_GOAL := 90
 
+# A failed run, a figure under the goal, a misplaced exclusion or a cover
+# point of the plan that no run reached fails the target. A filtered run
+# only reports its figures.
 coverage:
 	rm -rf $(COV_DIR)
-	-$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
+	@status=0; \
+	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
 	  --jobs $(TEST_JOBS) --top-only $(TOP) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
 	  --random-start='$(COV_RANDOM)' \
-	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
-	@data=$$(ls $(COV_DIR)/runs/*/coverage.dat 2>/dev/null); \
+	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') || status=1; \
+	data=$$(ls $(COV_DIR)/runs/*/coverage.dat 2>/dev/null); \
 	if [ -z "$$data" ]; then echo "coverage FAILED: no coverage data"; exit 1; fi; \
-	$(call cov_merge,$(COV_DIR)/merged.dat,$$data) && \
-	$(call cov_report,$(COV_DIR)/merged.dat,$(COV_DIR)/annotate) > $(COV_DIR)/summary.txt && \
-	echo "coverage of $(TOP) over $$(echo $$data | wc -w) runs (goal 90%, not enforced)" && \
-	grep -E '^ +(line|branch) +:' $(COV_DIR)/summary.txt
+	$(call cov_merge,$(COV_DIR)/merged.dat,$$data) > $(COV_DIR)/merge.log && \
+	$(call cov_report,$(COV_DIR)/merged.dat,$(COV_DIR)/annotate) > $(COV_DIR)/summary.txt || \
+	  { echo "coverage FAILED: the report could not be made"; exit 1; }; \
+	echo "coverage of $(TOP) over $$(echo $$data | wc -w) runs, annotated in $(COV_DIR)/annotate"; \
+	if [ -n "$(TEST_FILTER)" ]; then \
+	  grep -E '^ +(line|branch) +:' $(COV_DIR)/summary.txt; \
+	  echo "filtered run, goal and cover points not checked"; exit $$status; \
+	fi; \
+	$(PYTHON) dv/coverage_check.py --summary $(COV_DIR)/summary.txt --goal $(COV_GOAL) \
+	  --exclusions dv/coverage.vlt --plan doc/verification.rst --runs $(COV_DIR)/runs || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage FAILED"; fi; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout
