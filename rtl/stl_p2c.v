@@ -36,6 +36,7 @@ module stl_p2c #(
     input  wire [`STL_NODE_W-1:0]              root_value,
 
     output wire                                out_valid,
+    output wire [`STL_VIEW_COPIES-1:0]         out_valid_copy,
     output wire [`STL_CTX_W-1:0]               out_ctx,
     output wire                                out_need_sel,
     output reg  [2:0]                          out_sel_status,
@@ -556,5 +557,29 @@ module stl_p2c #(
     assign out_valid    = stage_valid[STAGES];
     assign out_need_sel = stage_need[STAGES];
     assign out_ctx      = stage_ctx[STAGES];
+
+    // ------------------------------------------------------------------------
+    // Copies of the output valid
+    // ------------------------------------------------------------------------
+    // The selector's L15 register takes its enables from these copies, a
+    // hundred flops each. They are kept apart from stage_valid[STAGES] and
+    // from each other, or synthesis would merge them into one net of about
+    // two thousand loads.
+    genvar c;
+    generate
+        for (c = 0; c < `STL_VIEW_COPIES; c = c + 1) begin : g_valid_copy
+            (* keep *) reg copy_reg;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    copy_reg <= 1'b0;
+                end else begin
+                    copy_reg <= stage_valid[STAGES-1];
+                end
+            end
+
+            assign out_valid_copy[c] = copy_reg;
+        end
+    endgenerate
 
 endmodule

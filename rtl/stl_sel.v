@@ -19,6 +19,7 @@ module stl_sel #(
     input  wire                                      rst,
 
     input  wire                                      in_valid,
+    input  wire [`STL_VIEW_COPIES-1:0]               in_valid_copy,
     input  wire [`STL_CTX_W-1:0]                     in_ctx,
     input  wire                                      in_need_sel,
     input  wire [2:0]                                in_sel_status,
@@ -126,6 +127,7 @@ module stl_sel #(
         .clk               (clk),
         .rst               (rst),
         .in_valid          (in_valid),
+        .in_valid_copy     (in_valid_copy),
         .in_ctx            (in_ctx),
         .in_need_sel       (in_need_sel),
         .in_sel_status     (in_sel_status),

@@ -10,6 +10,7 @@ module stl_sel_view #(
     input  wire                                      rst,
 
     input  wire                                      in_valid,
+    input  wire [`STL_VIEW_COPIES-1:0]               in_valid_copy,
     input  wire [`STL_CTX_W-1:0]                     in_ctx,
     input  wire                                      in_need_sel,
     input  wire [2:0]                                in_sel_status,
@@ -39,26 +40,26 @@ module stl_sel_view #(
     input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
 
     output reg                                       out_valid,
-    output reg  [`STL_CTX_W-1:0]                     out_ctx,
-    output reg                                       out_need_sel,
-    output reg  [2:0]                                out_sel_status,
-    output reg  [SLOT_W-1:0]                         out_sel_slot,
-    output reg  [1:0]                                out_sel_keep,
-    output reg  [`STL_TICK_W-1:0]                    out_tick,
-    output reg  [`STL_LOC_N*`STL_ENT_W-1:0]          out_entry,
-    output reg  [`STL_LOC_N-1:0]                     out_hit,
-    output reg  [`STL_LOC_WAYS-1:0]                  out_corr,
-    output reg  [`STL_LOC_WAYS-1:0]                  out_lost,
-    output reg  [`STL_LOC_WAYS-1:0]                  out_stored,
-    output reg  [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] out_syndrome,
-    output reg                                       out_hit_closing,
-    output reg  [`STL_SLOT_MAX_W-1:0]                out_hit_member,
-    output reg  [`STL_TICK_W-1:0]                    out_hit_tick,
-    output reg  [`STL_LOC_N*`STL_TICK_W-1:0]         out_age,
-    output reg  [`STL_TICK_W-1:0]                    out_age_new,
-    output reg                                       out_key_eq,
-    output reg                                       out_bkt_a_eq,
-    output reg                                       out_bkt_b_eq
+    output wire [`STL_CTX_W-1:0]                     out_ctx,
+    output wire                                      out_need_sel,
+    output wire [2:0]                                out_sel_status,
+    output wire [SLOT_W-1:0]                         out_sel_slot,
+    output wire [1:0]                                out_sel_keep,
+    output wire [`STL_TICK_W-1:0]                    out_tick,
+    output wire [`STL_LOC_N*`STL_ENT_W-1:0]          out_entry,
+    output wire [`STL_LOC_N-1:0]                     out_hit,
+    output wire [`STL_LOC_WAYS-1:0]                  out_corr,
+    output wire [`STL_LOC_WAYS-1:0]                  out_lost,
+    output wire [`STL_LOC_WAYS-1:0]                  out_stored,
+    output wire [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] out_syndrome,
+    output wire                                      out_hit_closing,
+    output wire [`STL_SLOT_MAX_W-1:0]                out_hit_member,
+    output wire [`STL_TICK_W-1:0]                    out_hit_tick,
+    output wire [`STL_LOC_N*`STL_TICK_W-1:0]         out_age,
+    output wire [`STL_TICK_W-1:0]                    out_age_new,
+    output wire                                      out_key_eq,
+    output wire                                      out_bkt_a_eq,
+    output wire                                      out_bkt_b_eq
 );
 
     localparam WAYS   = `STL_LOC_WAYS;
@@ -156,6 +157,37 @@ module stl_sel_view #(
     // ------------------------------------------------------------------------
     // L15 register
     // ------------------------------------------------------------------------
+    localparam L15_W   = `STL_CTX_W + 1 + 3 + SLOT_W + 2 + TICK_W + LOCS*ENT_W + LOCS +
+                         3*WAYS + WAYS*CHK_W + 1 + `STL_SLOT_MAX_W + TICK_W +
+                         LOCS*TICK_W + TICK_W + 3;
+    localparam COPIES  = `STL_VIEW_COPIES;
+    localparam GROUP_W = (L15_W + COPIES - 1) / COPIES;
+
+    wire [L15_W-1:0] l15_next;
+    wire [L15_W-1:0] l15_reg;
+
+    assign l15_next = {in_ctx,
+                       in_need_sel,
+                       in_sel_status,
+                       in_sel_slot,
+                       keep_map1[in_sel_slot],
+                       keep_map0[in_sel_slot],
+                       tick,
+                       loc_entry,
+                       loc_hit,
+                       way_corr,
+                       way_lost,
+                       way_stored,
+                       way_syndrome,
+                       hit_entry[`STL_ENT_CLOSING],
+                       hit_entry[`STL_ENT_SLOT],
+                       hit_entry[`STL_ENT_TICK],
+                       age,
+                       tick - out_tick,
+                       view_key_eq[0],
+                       view_bkt_a_eq[0],
+                       view_bkt_b_eq[0]};
+
     always @(posedge clk) begin
         if (rst) begin
             out_valid <= 1'b0;
@@ -164,29 +196,45 @@ module stl_sel_view #(
         end
     end
 
-    always @(posedge clk) begin
-        if (in_valid) begin
-            out_ctx        <= in_ctx;
-            out_need_sel   <= in_need_sel;
-            out_sel_status <= in_sel_status;
-            out_sel_slot   <= in_sel_slot;
-            out_sel_keep   <= {keep_map1[in_sel_slot], keep_map0[in_sel_slot]};
-            out_tick       <= tick;
-            out_entry      <= loc_entry;
-            out_hit        <= loc_hit;
-            out_corr       <= way_corr;
-            out_lost       <= way_lost;
-            out_stored     <= way_stored;
-            out_syndrome   <= way_syndrome;
-            out_hit_closing <= hit_entry[`STL_ENT_CLOSING];
-            out_hit_member  <= hit_entry[`STL_ENT_SLOT];
-            out_hit_tick    <= hit_entry[`STL_ENT_TICK];
-            out_age        <= age;
-            out_age_new    <= tick - out_tick;
-            out_key_eq     <= view_key_eq[0];
-            out_bkt_a_eq   <= view_bkt_a_eq[0];
-            out_bkt_b_eq   <= view_bkt_b_eq[0];
+    // Each group of about a hundred flops loads under its own copy of the
+    // valid bit, so no enable net reaches the whole register.
+    genvar group;
+    generate
+        for (group = 0; group < COPIES; group = group + 1) begin : g_group
+            localparam LSB   = group * GROUP_W;
+            localparam WIDTH = (LSB + GROUP_W > L15_W) ? L15_W - LSB : GROUP_W;
+
+            reg [WIDTH-1:0] group_reg;
+
+            always @(posedge clk) begin
+                if (in_valid_copy[group]) begin
+                    group_reg <= l15_next[LSB +: WIDTH];
+                end
+            end
+
+            assign l15_reg[LSB +: WIDTH] = group_reg;
         end
-    end
+    endgenerate
+
+    assign {out_ctx,
+            out_need_sel,
+            out_sel_status,
+            out_sel_slot,
+            out_sel_keep,
+            out_tick,
+            out_entry,
+            out_hit,
+            out_corr,
+            out_lost,
+            out_stored,
+            out_syndrome,
+            out_hit_closing,
+            out_hit_member,
+            out_hit_tick,
+            out_age,
+            out_age_new,
+            out_key_eq,
+            out_bkt_a_eq,
+            out_bkt_b_eq} = l15_reg;
 
 endmodule

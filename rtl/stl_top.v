@@ -137,6 +137,7 @@ module stl_top #(
     wire                          p2c_in_need_sel;
 
     wire                          p2c_valid;
+    wire [`STL_VIEW_COPIES-1:0]   p2c_valid_copy;
     wire [`STL_CTX_W-1:0]         p2c_ctx;
     wire                          p2c_need_sel;
     wire [2:0]                    p2c_sel_status;
@@ -476,6 +477,7 @@ module stl_top #(
         .root_pool       (root_pool),
         .root_value      (root_value),
         .out_valid       (p2c_valid),
+        .out_valid_copy  (p2c_valid_copy),
         .out_ctx         (p2c_ctx),
         .out_need_sel    (p2c_need_sel),
         .out_sel_status  (p2c_sel_status),
@@ -497,6 +499,7 @@ module stl_top #(
         .clk            (clk),
         .rst            (rst),
         .in_valid       (p2c_valid),
+        .in_valid_copy  (p2c_valid_copy),
         .in_ctx         (p2c_ctx),
         .in_need_sel    (p2c_need_sel),
         .in_sel_status  (p2c_sel_status),

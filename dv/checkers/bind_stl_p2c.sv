@@ -17,6 +17,7 @@ bind stl_p2c stl_p2c_chk #(
     .up_map0        (up_map0),
     .up_map1        (up_map1),
     .out_valid      (out_valid),
+    .out_valid_copy (out_valid_copy),
     .out_ctx        (out_ctx),
     .out_need_sel   (out_need_sel),
     .out_sel_status (out_sel_status),

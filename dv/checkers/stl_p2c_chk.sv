@@ -7,21 +7,22 @@ module stl_p2c_chk #(
     parameter HAS_TREE = `STL_DEF_HAS_TREE,
     parameter SLOT_W   = `STL_DEF_SLOT_W
 ) (
-    input  logic                     clk,
-    input  logic                     rst,
-    input  logic                     in_valid,
-    input  logic [`STL_CTX_W-1:0]    in_ctx,
-    input  logic                     in_need_sel,
-    input  logic                     sample_start,
-    input  logic [`STL_BANKS-1:0]    list_rd_en,
-    input  logic [`STL_BANKS-1:0]    state_rd_en,
-    input  logic [(1<<SLOT_W)-1:0]   up_map0,
-    input  logic [(1<<SLOT_W)-1:0]   up_map1,
-    input  logic                     out_valid,
-    input  logic [`STL_CTX_W-1:0]    out_ctx,
-    input  logic                     out_need_sel,
-    input  logic [2:0]               out_sel_status,
-    input  logic [SLOT_W-1:0]        out_sel_slot
+    input  logic                        clk,
+    input  logic                        rst,
+    input  logic                        in_valid,
+    input  logic [`STL_CTX_W-1:0]       in_ctx,
+    input  logic                        in_need_sel,
+    input  logic                        sample_start,
+    input  logic [`STL_BANKS-1:0]       list_rd_en,
+    input  logic [`STL_BANKS-1:0]       state_rd_en,
+    input  logic [(1<<SLOT_W)-1:0]      up_map0,
+    input  logic [(1<<SLOT_W)-1:0]      up_map1,
+    input  logic                        out_valid,
+    input  logic [`STL_VIEW_COPIES-1:0] out_valid_copy,
+    input  logic [`STL_CTX_W-1:0]       out_ctx,
+    input  logic                        out_need_sel,
+    input  logic [2:0]                  out_sel_status,
+    input  logic [SLOT_W-1:0]           out_sel_slot
 );
 
     localparam int STAGES = 8;
@@ -121,6 +122,9 @@ module stl_p2c_chk #(
 
     no_root_without_tree: assert property (@(posedge clk) disable iff (rst)
         HAS_TREE == 0 && out_valid && out_need_sel |-> out_sel_status != `STL_STS_ROOT);
+
+    valid_copies_agree: assert property (@(posedge clk) disable iff (rst)
+        out_valid_copy == {`STL_VIEW_COPIES{out_valid}});
 
     // ------------------------------------------------------------------------
     // Coverage

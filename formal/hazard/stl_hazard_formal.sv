@@ -307,6 +307,7 @@ module stl_hazard_formal (
         .clk               (clk),
         .rst               (rst),
         .in_valid          (sel_valid),
+        .in_valid_copy     ({`STL_VIEW_COPIES{sel_valid}}),
         .in_ctx            (sel_ctx),
         .in_need_sel       (sel_need),
         .in_sel_status     (sel_status),
