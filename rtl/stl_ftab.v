@@ -17,6 +17,7 @@ module stl_ftab #(
     output wire                                      ftab_init_done,
 
     input  wire                                      in_valid,
+    input  wire [`STL_LOC_WAYS-1:0]                  in_ram_valid,
     input  wire [`STL_CTX_W-1:0]                     in_ctx,
 
     input  wire [(1<<SLOT_W)-1:0]                    keep_map0,
@@ -373,7 +374,7 @@ module stl_ftab #(
                 .wr_en   (write_en_reg[way]),
                 .wr_addr (write_addr_reg[way*BKT_W +: BKT_W]),
                 .wr_data (write_code_reg[way*CODE_W +: CODE_W]),
-                .rd_en   (in_valid),
+                .rd_en   (in_ram_valid[way]),
                 .rd_addr ((way < `STL_LOC_B_LSB) ? in_bkt_a : in_bkt_b),
                 .rd_data (way_rd_data[way*CODE_W +: CODE_W])
             );

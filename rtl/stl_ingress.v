@@ -35,6 +35,7 @@ module stl_ingress #(
 
     output wire                       lookup_accept,
     output wire                       out_valid,
+    output wire [`STL_LOC_WAYS-1:0]   out_ram_valid,
     output wire [`STL_CTX_W-1:0]      out_ctx
 );
 
@@ -314,6 +315,33 @@ module stl_ingress #(
 
     assign out_valid = l2_valid_reg;
     assign out_ctx   = l2_ctx_reg;
+
+    // ------------------------------------------------------------------------
+    // Way RAM read enables
+    // ------------------------------------------------------------------------
+    // Each way of the flow table reads under its own copy of l2_valid_reg,
+    // which loads the macro enables and row selects of that way alone. The
+    // copies are kept so that synthesis does not merge them back.
+    genvar way;
+    generate
+        if (HAS_FTAB != 0) begin : g_ram_valid
+            for (way = 0; way < `STL_LOC_WAYS; way = way + 1) begin : g_way
+                (* keep *) reg copy_reg;
+
+                always @(posedge clk) begin
+                    if (rst) begin
+                        copy_reg <= 1'b0;
+                    end else begin
+                        copy_reg <= l1_valid_reg;
+                    end
+                end
+
+                assign out_ram_valid[way] = copy_reg;
+            end
+        end else begin : g_no_ram_valid
+            assign out_ram_valid = {`STL_LOC_WAYS{1'b0}};
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Unused inputs

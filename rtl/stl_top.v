@@ -126,6 +126,7 @@ module stl_top #(
     wire                          scan_grant;
 
     wire                          ing_valid;
+    wire [`STL_LOC_WAYS-1:0]      ing_ram_valid;
     wire [`STL_CTX_W-1:0]         ing_ctx;
 
     wire                          ftab_valid;
@@ -335,6 +336,7 @@ module stl_top #(
         .scan_grant        (scan_grant),
         .lookup_accept     (lookup_accept),
         .out_valid         (ing_valid),
+        .out_ram_valid     (ing_ram_valid),
         .out_ctx           (ing_ctx)
     );
 
@@ -368,6 +370,7 @@ module stl_top #(
                 .rst               (rst),
                 .ftab_init_done    (ftab_init_done),
                 .in_valid          (ing_valid),
+                .in_ram_valid      (ing_ram_valid),
                 .in_ctx            (ing_ctx),
                 .keep_map0         (keep_map0),
                 .keep_map1         (keep_map1),
@@ -443,6 +446,8 @@ module stl_top #(
             assign view_inject_corr  = 1'b0;
             assign view_inject_lost  = 1'b0;
             assign view_inject_syndrome = {`STL_ENT_CHECK_W{1'b0}};
+
+            wire unused_ram_valid = &{1'b0, ing_ram_valid};
         end
     endgenerate
 

@@ -3,7 +3,8 @@
 // ============================================================================
 
 bind stl_ingress stl_ingress_chk #(
-    .BKT_W (BKT_W)
+    .HAS_FTAB (HAS_FTAB),
+    .BKT_W    (BKT_W)
 ) u_ingress_chk (
     .clk               (clk),
     .rst               (rst),
@@ -17,5 +18,6 @@ bind stl_ingress stl_ingress_chk #(
     .scan_grant        (scan_grant),
     .lookup_accept     (lookup_accept),
     .out_valid         (out_valid),
+    .out_ram_valid     (out_ram_valid),
     .out_ctx           (out_ctx)
 );

@@ -4,21 +4,23 @@
 `include "stl_defs.vh"
 
 module stl_ingress_chk #(
-    parameter BKT_W = `STL_DEF_BKT_W
+    parameter HAS_FTAB = `STL_DEF_HAS_FTAB,
+    parameter BKT_W    = `STL_DEF_BKT_W
 ) (
-    input  logic                   clk,
-    input  logic                   rst,
-    input  logic                   s_lookup_tvalid,
-    input  logic                   s_lookup_tready,
-    input  logic                   init_done,
-    input  logic                   ingress_init_done,
-    input  logic                   credit_ok,
-    input  logic                   scan_req_valid,
-    input  logic [BKT_W-1:0]       scan_req_index,
-    input  logic                   scan_grant,
-    input  logic                   lookup_accept,
-    input  logic                   out_valid,
-    input  logic [`STL_CTX_W-1:0]  out_ctx
+    input  logic                     clk,
+    input  logic                     rst,
+    input  logic                     s_lookup_tvalid,
+    input  logic                     s_lookup_tready,
+    input  logic                     init_done,
+    input  logic                     ingress_init_done,
+    input  logic                     credit_ok,
+    input  logic                     scan_req_valid,
+    input  logic [BKT_W-1:0]         scan_req_index,
+    input  logic                     scan_grant,
+    input  logic                     lookup_accept,
+    input  logic                     out_valid,
+    input  logic [`STL_LOC_WAYS-1:0] out_ram_valid,
+    input  logic [`STL_CTX_W-1:0]    out_ctx
 );
 
     // ------------------------------------------------------------------------
@@ -78,6 +80,9 @@ module stl_ingress_chk #(
 
     sequence_in_order: assert property (@(posedge clk) disable iff (rst)
         out_valid && !out_ctx[`STL_CTX_SCAN] |-> out_ctx[`STL_CTX_SEQ] == next_seq);
+
+    ram_valid_copies_agree: assert property (@(posedge clk) disable iff (rst)
+        out_ram_valid == (HAS_FTAB != 0 ? {`STL_LOC_WAYS{out_valid}} : '0));
 
     // ------------------------------------------------------------------------
     // Coverage

@@ -189,6 +189,7 @@ module stl_hazard_formal (
         .rst               (rst),
         .ftab_init_done    (ftab_init_done),
         .in_valid          (accept),
+        .in_ram_valid      ({`STL_LOC_WAYS{accept}}),
         .in_ctx            (op_ctx),
         .keep_map0         (keep_map0),
         .keep_map1         (keep_map1),

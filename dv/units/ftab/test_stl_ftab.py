@@ -193,6 +193,7 @@ class Bench:
     def idle_inputs(self):
         dut = self.dut
         dut.in_valid.value = 0
+        dut.in_ram_valid.value = 0
         dut.in_ctx.value = 0
         dut.keep_map0.value = self.keep[0]
         dut.keep_map1.value = self.keep[1]
@@ -564,9 +565,11 @@ class Bench:
                 op = self.random_op(keys, cycle, scan_chance)
                 self.ops[cycle] = op
                 dut.in_valid.value = 1
+                dut.in_ram_valid.value = (1 << WAYS) - 1
                 dut.in_ctx.value = op.ctx(cycle)
             else:
                 dut.in_valid.value = 0
+                dut.in_ram_valid.value = 0
 
             if tick_every and cycle % tick_every == 0:
                 self.tick = (self.tick + 1) % 256
