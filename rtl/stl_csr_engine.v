@@ -162,13 +162,45 @@ module stl_csr_engine #(
     wire [7:0]        pool_field  = op_add ? cmd_reg[`STL_MA_POOL] : cmd_reg[`STL_PS_POOL];
     wire [POOL_W-1:0] cmd_pool    = pool_field[POOL_W-1:0];
     wire [SLOT_W-1:0] cmd_slot    = cmd_reg[SLOT_W-1:0];
-    wire [SLOT_W-1:0] ps_base     = cmd_reg[8 +: SLOT_W];
-    wire [3:0]        ps_size     = cmd_reg[`STL_PS_SIZE_LOG];
     wire [PP_W-1:0]   ps_params   = cmd_reg[51:24];
 
     wire [7:0]        ma_weight   = cmd_reg[`STL_MA_WEIGHT];
     wire [11:0]       ma_src      = cmd_reg[`STL_MA_SRC];
     wire              ma_src_valid = cmd_reg[`STL_MA_SRC_VALID];
+
+    // ------------------------------------------------------------------------
+    // Range field copies
+    // ------------------------------------------------------------------------
+    // The pool, base and size fields reach the range registers and overlap
+    // compares of all 256 pools. They are loaded with cmd_reg into one copy
+    // per group of pools, kept so that synthesis does not merge the copies.
+    wire [3:0]        pop_op         = cmd_data[`STL_CMD_OP];
+    wire [7:0]        pop_pool_field = (pop_op == `STL_OP_MEMBER_ADD) ? cmd_data[`STL_MA_POOL] :
+                                                                         cmd_data[`STL_PS_POOL];
+    wire [`STL_POOL_COPIES*POOL_W-1:0] pool_copy;
+    wire [`STL_POOL_COPIES*SLOT_W-1:0] base_copy;
+    wire [`STL_POOL_COPIES*4-1:0]      size_copy;
+
+    genvar c;
+    generate
+        for (c = 0; c < `STL_POOL_COPIES; c = c + 1) begin : g_field_copy
+            (* keep *) reg [POOL_W-1:0] pool_reg;
+            (* keep *) reg [SLOT_W-1:0] base_reg;
+            (* keep *) reg [3:0]        size_reg;
+
+            always @(posedge clk) begin
+                if (cmd_pop) begin
+                    pool_reg <= pop_pool_field[POOL_W-1:0];
+                    base_reg <= cmd_data[8 +: SLOT_W];
+                    size_reg <= cmd_data[`STL_PS_SIZE_LOG];
+                end
+            end
+
+            assign pool_copy[c*POOL_W +: POOL_W] = pool_reg;
+            assign base_copy[c*SLOT_W +: SLOT_W] = base_reg;
+            assign size_copy[c*4 +: 4]           = size_reg;
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Shadow stores
@@ -245,15 +277,11 @@ module stl_csr_engine #(
     ) u_pools (
         .clk               (clk),
         .rst               (rst),
+        .pool_copy         (pool_copy),
+        .base_copy         (base_copy),
+        .size_copy         (size_copy),
         .set_en            (state_reg == S_POOL_SET),
-        .set_pool          (cmd_pool),
-        .set_base          (ps_base),
-        .set_size          (ps_size),
         .commit_en         (state_reg == S_CM_END),
-        .commit_pool       (cmd_pool),
-        .query_pool        (cmd_pool),
-        .query_base        (ps_base),
-        .query_size        (ps_size),
         .query_set         (range_set),
         .query_shadow_base (range_base),
         .query_shadow_size (range_size),

@@ -7,27 +7,25 @@ module stl_csr_pools #(
     parameter SLOT_W = 12,
     parameter POOL_W = 8
 ) (
-    input  wire              clk,
-    input  wire              rst,
+    input  wire                               clk,
+    input  wire                               rst,
 
-    input  wire              set_en,
-    input  wire [POOL_W-1:0] set_pool,
-    input  wire [SLOT_W-1:0] set_base,
-    input  wire [3:0]        set_size,
+    // Pool, base and size fields of the command, one copy per group of pools
+    input  wire [`STL_POOL_COPIES*POOL_W-1:0] pool_copy,
+    input  wire [`STL_POOL_COPIES*SLOT_W-1:0] base_copy,
+    input  wire [`STL_POOL_COPIES*4-1:0]      size_copy,
 
-    input  wire              commit_en,
-    input  wire [POOL_W-1:0] commit_pool,
+    input  wire                               set_en,
+    input  wire                               commit_en,
 
-    input  wire [POOL_W-1:0] query_pool,
-    input  wire [SLOT_W-1:0] query_base,
-    input  wire [3:0]        query_size,
-    output reg               query_set,
-    output reg  [SLOT_W-1:0] query_shadow_base,
-    output reg  [3:0]        query_shadow_size,
-    output reg               query_overlap
+    output reg                                query_set,
+    output reg  [SLOT_W-1:0]                  query_shadow_base,
+    output reg  [3:0]                         query_shadow_size,
+    output reg                                query_overlap
 );
 
     localparam N_POOLS = (1 << POOL_W);
+    localparam COPIES  = `STL_POOL_COPIES;
 
     // ------------------------------------------------------------------------
     // Shadow ranges
@@ -48,6 +46,29 @@ module stl_csr_pools #(
     integer p;
 
     // ------------------------------------------------------------------------
+    // Command fields seen by each pool
+    // ------------------------------------------------------------------------
+    // POOL_SET, EPOCH_COMMIT and the range query all name the command's own
+    // pool and range, so one set of fields serves them. Pool q reads the
+    // copy of its group.
+    wire [N_POOLS*POOL_W-1:0] pool_of;
+    wire [N_POOLS*SLOT_W-1:0] base_of;
+    wire [N_POOLS*SLOT_W-1:0] mask_of;
+    wire [N_POOLS*4-1:0]      size_of;
+
+    genvar q;
+    generate
+        for (q = 0; q < N_POOLS; q = q + 1) begin : g_field
+            localparam GROUP = q * COPIES / N_POOLS;
+
+            assign pool_of[q*POOL_W +: POOL_W] = pool_copy[GROUP*POOL_W +: POOL_W];
+            assign base_of[q*SLOT_W +: SLOT_W] = base_copy[GROUP*SLOT_W +: SLOT_W];
+            assign size_of[q*4 +: 4]           = size_copy[GROUP*4 +: 4];
+            assign mask_of[q*SLOT_W +: SLOT_W] = size_mask(size_copy[GROUP*4 +: 4]);
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
     // Pool strobes
     // ------------------------------------------------------------------------
     // POOL_SET and EPOCH_COMMIT are written one clock after the engine asks,
@@ -56,7 +77,6 @@ module stl_csr_pools #(
     reg  [N_POOLS-1:0] set_hit_reg;
     reg  [N_POOLS-1:0] commit_hit_reg;
 
-    genvar q;
     generate
         for (q = 0; q < N_POOLS; q = q + 1) begin : g_strobe
             localparam [POOL_W-1:0] POOL_ID = q;
@@ -66,14 +86,12 @@ module stl_csr_pools #(
                     set_hit_reg[q]    <= 1'b0;
                     commit_hit_reg[q] <= 1'b0;
                 end else begin
-                    set_hit_reg[q]    <= set_en && (set_pool == POOL_ID);
-                    commit_hit_reg[q] <= commit_en && (commit_pool == POOL_ID);
+                    set_hit_reg[q]    <= set_en && (pool_of[q*POOL_W +: POOL_W] == POOL_ID);
+                    commit_hit_reg[q] <= commit_en && (pool_of[q*POOL_W +: POOL_W] == POOL_ID);
                 end
             end
         end
     endgenerate
-
-    wire [SLOT_W-1:0] set_mask = size_mask(set_size);
 
     always @(posedge clk) begin
         if (rst) begin
@@ -92,9 +110,9 @@ module stl_csr_pools #(
     always @(posedge clk) begin
         for (p = 0; p < N_POOLS; p = p + 1) begin
             if (set_hit_reg[p]) begin
-                base_reg[p] <= set_base;
-                mask_reg[p] <= set_mask;
-                size_reg[p] <= set_size;
+                base_reg[p] <= base_of[p*SLOT_W +: SLOT_W];
+                mask_reg[p] <= mask_of[p*SLOT_W +: SLOT_W];
+                size_reg[p] <= size_of[p*4 +: 4];
             end
         end
     end
@@ -138,13 +156,16 @@ module stl_csr_pools #(
     // other, so the bits above the larger size must match.
     reg [N_POOLS-1:0] shadow_hit_reg;
     reg [N_POOLS-1:0] active_hit_reg;
-    wire [SLOT_W-1:0] query_mask = size_mask(query_size);
 
     // The query registers take no enable, to keep the engine state off
     // their 512 flops. Their inputs hold still while a command runs.
     generate
         for (q = 0; q < N_POOLS; q = q + 1) begin : g_hit
             localparam [POOL_W-1:0] POOL_ID = q;
+
+            wire [POOL_W-1:0] query_pool = pool_of[q*POOL_W +: POOL_W];
+            wire [SLOT_W-1:0] query_base = base_of[q*SLOT_W +: SLOT_W];
+            wire [SLOT_W-1:0] query_mask = mask_of[q*SLOT_W +: SLOT_W];
 
             always @(posedge clk) begin
                 shadow_hit_reg[q] <= set_reg[q] && (query_pool != POOL_ID) &&
@@ -169,7 +190,7 @@ module stl_csr_pools #(
         pick_base = {SLOT_W{1'b0}};
         pick_size = 4'd0;
         for (p = 0; p < N_POOLS; p = p + 1) begin
-            if (query_pool == p[POOL_W-1:0]) begin
+            if (pool_of[p*POOL_W +: POOL_W] == p[POOL_W-1:0]) begin
                 pick_set  = pick_set | set_reg[p];
                 pick_base = pick_base | base_reg[p];
                 pick_size = pick_size | size_reg[p];

@@ -387,6 +387,7 @@
 // Copies of high-fanout registers
 // ----------------------------------------------------------------------------
 `define STL_VIEW_COPIES     20
+`define STL_POOL_COPIES     16
 
 // ----------------------------------------------------------------------------
 // Pending count row, two generations {C1, C0}
