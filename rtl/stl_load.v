@@ -132,9 +132,6 @@ module stl_load #(
     wire                       c1_is_tslot  = c1_valid_reg && (c1_kind_reg == `STL_CFG_TSLOT);
     wire                       c1_is_dirty  = c1_valid_reg && (c1_kind_reg == `STL_CFG_DIRTY);
     wire                       c1_reset     = c1_is_slot && c1_data_reg[`STL_CFGS_RESET];
-    wire [1:0]                 c1_admin     = c1_data_reg[`STL_CFGS_ADMIN];
-    wire                       c1_up        = (c1_admin == `STL_ADMIN_UP);
-    wire                       c1_keep      = c1_up || (c1_admin == `STL_ADMIN_DRAIN);
     wire [`STL_BANK_W-1:0]     c1_list_bank = c1_addr_reg[`STL_CFGL_BANK];
     wire [ROW_W-1:0]           c1_list_row  = c1_addr_reg[ROW_W-1:0];
 
@@ -370,8 +367,53 @@ module stl_load #(
     // ========================================================================
     wire [N_SLOTS-1:0] c1_vec     = slot_one << c1_slot;
     wire [N_SLOTS-1:0] tel_vec    = slot_one << tel_wr_slot;
-    wire [N_SLOTS-1:0] slot_copy0 = (c1_is_slot && !c1_copy_reg) ? c1_vec : {N_SLOTS{1'b0}};
-    wire [N_SLOTS-1:0] slot_copy1 = (c1_is_slot &&  c1_copy_reg) ? c1_vec : {N_SLOTS{1'b0}};
+
+    // Up and keep map writes, built a group of MAP_GROUP slots at a time from
+    // copies of the slot strobe and the admin flags taken beside the c1
+    // registers. The copies are kept so that synthesis does not merge them
+    // back into one net that loads all 8,192 flops of a map pair.
+    localparam MAP_GROUP  = 64;
+    localparam MAP_GROUPS = N_SLOTS / MAP_GROUP;
+
+    wire               cfg_is_slot = cfg_valid && (cfg_kind == `STL_CFG_SLOT);
+    wire [1:0]         cfg_admin   = cfg_data[`STL_CFGS_ADMIN];
+    wire [N_SLOTS-1:0] slot_copy0;
+    wire [N_SLOTS-1:0] slot_copy1;
+    wire [N_SLOTS-1:0] slot_up;
+    wire [N_SLOTS-1:0] slot_keep;
+
+    genvar m;
+    generate
+        for (m = 0; m < MAP_GROUPS; m = m + 1) begin : g_map_group
+            (* keep *) reg write0_reg;
+            (* keep *) reg write1_reg;
+            (* keep *) reg up_reg;
+            (* keep *) reg keep_reg;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    write0_reg <= 1'b0;
+                    write1_reg <= 1'b0;
+                end else begin
+                    write0_reg <= cfg_is_slot && !cfg_copy;
+                    write1_reg <= cfg_is_slot && cfg_copy;
+                end
+            end
+
+            // No enable, because the flags are read only under a slot strobe
+            always @(posedge clk) begin
+                up_reg   <= (cfg_admin == `STL_ADMIN_UP);
+                keep_reg <= (cfg_admin == `STL_ADMIN_UP) || (cfg_admin == `STL_ADMIN_DRAIN);
+            end
+
+            wire [MAP_GROUP-1:0] group_vec = c1_vec[m*MAP_GROUP +: MAP_GROUP];
+
+            assign slot_copy0[m*MAP_GROUP +: MAP_GROUP] = write0_reg ? group_vec : {MAP_GROUP{1'b0}};
+            assign slot_copy1[m*MAP_GROUP +: MAP_GROUP] = write1_reg ? group_vec : {MAP_GROUP{1'b0}};
+            assign slot_up[m*MAP_GROUP +: MAP_GROUP]    = {MAP_GROUP{up_reg}};
+            assign slot_keep[m*MAP_GROUP +: MAP_GROUP]  = {MAP_GROUP{keep_reg}};
+        end
+    endgenerate
 
     // Configuration reached the bus a clock before a record accepted now,
     // so the record is applied last.
@@ -394,10 +436,10 @@ module stl_load #(
             stale_map <= {N_SLOTS{1'b0}};
             load_zero_reg <= {N_SLOTS{1'b0}};
         end else begin
-            up_map0   <= (up_map0   & ~slot_copy0) | (c1_up   ? slot_copy0 : {N_SLOTS{1'b0}});
-            up_map1   <= (up_map1   & ~slot_copy1) | (c1_up   ? slot_copy1 : {N_SLOTS{1'b0}});
-            keep_map0 <= (keep_map0 & ~slot_copy0) | (c1_keep ? slot_copy0 : {N_SLOTS{1'b0}});
-            keep_map1 <= (keep_map1 & ~slot_copy1) | (c1_keep ? slot_copy1 : {N_SLOTS{1'b0}});
+            up_map0   <= (up_map0   & ~slot_copy0) | (slot_up   & slot_copy0);
+            up_map1   <= (up_map1   & ~slot_copy1) | (slot_up   & slot_copy1);
+            keep_map0 <= (keep_map0 & ~slot_copy0) | (slot_keep & slot_copy0);
+            keep_map1 <= (keep_map1 & ~slot_copy1) | (slot_keep & slot_copy1);
             stale_map <= stale_next;
             load_zero_reg <= load_zero_next;
         end
