@@ -180,28 +180,39 @@ module stl_csr_pools #(
     endgenerate
 
     // Range of the named pool, read through its decoded strobe rather than
-    // a mux tree whose low select bit would load thousands of cells
-    reg              pick_set;
-    reg [SLOT_W-1:0] pick_base;
-    reg [3:0]        pick_size;
+    // a mux tree whose low select bit would load thousands of cells. Each
+    // strobe decodes the pool field copy of its group, so the masked ranges
+    // are ORed bit by bit in reduction trees.
+    localparam PICK_W = 1 + SLOT_W + 4;
 
-    always @(*) begin
-        pick_set  = 1'b0;
-        pick_base = {SLOT_W{1'b0}};
-        pick_size = 4'd0;
-        for (p = 0; p < N_POOLS; p = p + 1) begin
-            if (pool_of[p*POOL_W +: POOL_W] == p[POOL_W-1:0]) begin
-                pick_set  = pick_set | set_reg[p];
-                pick_base = pick_base | base_reg[p];
-                pick_size = pick_size | size_reg[p];
-            end
+    wire [N_POOLS*PICK_W-1:0] pick_word;
+    wire [PICK_W-1:0]         pick;
+
+    genvar b;
+    genvar r;
+    generate
+        for (q = 0; q < N_POOLS; q = q + 1) begin : g_pick
+            localparam [POOL_W-1:0] POOL_ID = q;
+
+            wire strobe = (pool_of[q*POOL_W +: POOL_W] == POOL_ID);
+
+            assign pick_word[q*PICK_W +: PICK_W] = {set_reg[q], base_reg[q], size_reg[q]} &
+                                                   {PICK_W{strobe}};
         end
-    end
+
+        for (b = 0; b < PICK_W; b = b + 1) begin : g_pick_bit
+            wire [N_POOLS-1:0] column;
+
+            for (r = 0; r < N_POOLS; r = r + 1) begin : g_row
+                assign column[r] = pick_word[r*PICK_W + b];
+            end
+
+            assign pick[b] = |column;
+        end
+    endgenerate
 
     always @(posedge clk) begin
-        query_set         <= pick_set;
-        query_shadow_base <= pick_base;
-        query_shadow_size <= pick_size;
+        {query_set, query_shadow_base, query_shadow_size} <= pick;
     end
 
     always @(posedge clk) begin
