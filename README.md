@@ -102,8 +102,8 @@ full-size default build unless the row says otherwise.
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Setup slack at 575 MHz, slow corner | 0 ps or more | +78 ps by the synthesis layout estimate; -3,662 ps before buffering, on high-fanout nets | `make synth` |
-| Size at full scale | | 791,476 cells, 1,416 register-file macros | `make synth` |
+| Setup slack at 575 MHz, slow corner | 0 ps or more | +46 ps by the synthesis layout estimate; -3,657 ps before buffering, on high-fanout nets | `make synth` |
+| Size at full scale | | 735,670 cells, 1,432 register-file macros | `make synth` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches | line 83.5% (598 of 716 points), branch 96.1% (1,188 of 1,236) | `make coverage` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
@@ -117,7 +117,7 @@ no routed figures are given.
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant. The figure predates the two-generation pending count and has not been measured again. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.97x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
-| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The sampler's last valid bit (about 2,100 loads, the selector's L15 enable), the ingress valid bit at L2 (about 1,000 loads, the way RAMs' read enables) and the engine's command register (about 1,300 loads a bit) remain, and the keep maps were not changed. The engine state and the telemetry sequence valid bits were replicated. |
+| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The engine state, the telemetry sequence valid bits, the sampler's last valid bit, the ingress valid bit at L2, the command's range fields and the up and keep map writes were replicated, so none of these drives more than about 500 loads. Other nets still drive about 1,500 to 5,900 loads each, most of them in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
