@@ -126,6 +126,7 @@ module stl_top #(
     wire                          scan_grant;
 
     wire                          ing_valid;
+    wire [`STL_LOC_WAYS-1:0]      ing_ram_valid;
     wire [`STL_CTX_W-1:0]         ing_ctx;
 
     wire                          ftab_valid;
@@ -137,6 +138,7 @@ module stl_top #(
     wire                          p2c_in_need_sel;
 
     wire                          p2c_valid;
+    wire [`STL_VIEW_COPIES-1:0]   p2c_valid_copy;
     wire [`STL_CTX_W-1:0]         p2c_ctx;
     wire                          p2c_need_sel;
     wire [2:0]                    p2c_sel_status;
@@ -334,6 +336,7 @@ module stl_top #(
         .scan_grant        (scan_grant),
         .lookup_accept     (lookup_accept),
         .out_valid         (ing_valid),
+        .out_ram_valid     (ing_ram_valid),
         .out_ctx           (ing_ctx)
     );
 
@@ -367,6 +370,7 @@ module stl_top #(
                 .rst               (rst),
                 .ftab_init_done    (ftab_init_done),
                 .in_valid          (ing_valid),
+                .in_ram_valid      (ing_ram_valid),
                 .in_ctx            (ing_ctx),
                 .keep_map0         (keep_map0),
                 .keep_map1         (keep_map1),
@@ -442,6 +446,8 @@ module stl_top #(
             assign view_inject_corr  = 1'b0;
             assign view_inject_lost  = 1'b0;
             assign view_inject_syndrome = {`STL_ENT_CHECK_W{1'b0}};
+
+            wire unused_ram_valid = &{1'b0, ing_ram_valid};
         end
     endgenerate
 
@@ -476,6 +482,7 @@ module stl_top #(
         .root_pool       (root_pool),
         .root_value      (root_value),
         .out_valid       (p2c_valid),
+        .out_valid_copy  (p2c_valid_copy),
         .out_ctx         (p2c_ctx),
         .out_need_sel    (p2c_need_sel),
         .out_sel_status  (p2c_sel_status),
@@ -497,6 +504,7 @@ module stl_top #(
         .clk            (clk),
         .rst            (rst),
         .in_valid       (p2c_valid),
+        .in_valid_copy  (p2c_valid_copy),
         .in_ctx         (p2c_ctx),
         .in_need_sel    (p2c_need_sel),
         .in_sel_status  (p2c_sel_status),

@@ -106,8 +106,8 @@ full-size default build unless the row says otherwise.
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Setup slack at 575 MHz, slow corner | 0 ps or more | +78 ps by the synthesis layout estimate; -3,662 ps before buffering, on high-fanout nets | `make synth` |
-| Size at full scale | | 791,476 cells, 1,416 register-file macros | `make synth` |
+| Setup slack at 575 MHz, slow corner | 0 ps or more | +46 ps by the synthesis layout estimate; -3,657 ps before buffering, on high-fanout nets | `make synth` |
+| Size at full scale | | 735,670 cells, 1,432 register-file macros | `make synth` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 99.0% (625 of 631 points), branch 98.0% (1,197 of 1,222), 18 of 18 cover points | `make coverage` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
@@ -121,8 +121,7 @@ no routed figures are given.
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
-| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The sampler's last valid bit (about 2,100 loads, the selector's L15 enable), the ingress valid bit at L2 (about 1,000 loads, the way RAMs' read enables) and the engine's command register (about 1,300 loads a bit) remain, and the keep maps were not changed. The engine state and the telemetry sequence valid bits were replicated. |
+| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The engine state, the telemetry sequence valid bits, the sampler's last valid bit, the ingress valid bit at L2, the command's range fields and the up and keep map writes were replicated, so none of these drives more than about 500 loads. Other nets still drive about 1,500 to 5,900 loads each, most of them in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay. |
 | The time of `make ci` on 8 cores has not been measured since its targets run in lanes | On a shared machine with other work running, `make test` took 873 s with 3 jobs (2,595 s summed over its runs), `make coverage` 1,769 s with 3 jobs (model builds of 860 s and 285 s), `make formal` 1,726 s with 2 jobs, `make mutants` 432 s with 3 jobs, `make elab` 75 s and `make lint` 44 s. A machine with 2 cores will take several times longer. |
-| ecc-forwarded-syndrome: an ECC_LOST event of a way read 1 to 12 clocks after the write that injected its double-bit error carries syndrome 0 (`make test`, test_ecc_forwarded, marked `known` in the test list) | The specification asks for the SECDED syndrome in every ECC event. The way is still treated as lost and counted, and from 13 clocks on the syndrome is exact. |
 | Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 
