@@ -214,3 +214,111 @@ async def test_selection_seen(dut):
         bench.send_telemetry(SOURCE + number % 2, LOAD_FIRST + LOAD_GAP * (number % 2))
     await bench.finish()
     assert not wrong, f"{len(wrong)} probes pick the wrong member, first: {wrong[0]}"
+
+
+# ----------------------------------------------------------------------------
+# Tree root: a change at the top slots under records at the bottom
+# ----------------------------------------------------------------------------
+
+TOP_POOL     = 22
+BUSY_POOL    = 23
+TOP_SOURCE   = 0x710
+BUSY_SOURCE  = 0x720
+BUSY_MEMBERS = 4
+BUSY_GAP     = 8
+LOW          = 100
+HIGH         = 300
+RAISED_TOP   = 1000
+
+
+def top_flow(number):
+    return pack_lookup(TOP_POOL, 0x0E000000 + number, 0x0A000009, 9000 + number, 443, 6)
+
+
+class BusyPool:
+    def __init__(self, bench):
+        self.bench = bench
+        self.running = False
+        self.sent = 0
+
+    async def run(self):
+        self.running = True
+        while self.running:
+            member = self.sent % BUSY_MEMBERS
+            depth = LOW + 50 * ((self.sent // BUSY_MEMBERS) % 2)
+            self.bench.send_telemetry(BUSY_SOURCE + member, depth)
+            self.sent += 1
+            await self.bench.clocks(BUSY_GAP)
+
+
+@cocotb.test()
+async def test_tree_root_under_busy_pool(dut):
+    bench = Bench(dut, seed=94)
+    build = await bench.start()
+    if not build.has_tree:
+        dut._log.info("no tree in the %s build, a least-loaded pool must be refused", build.name)
+        await bench.command(F.cmd_pool_set(TOP_POOL, 0, 3, policy=1), expect=F.ERR_UNSUPPORTED)
+        await bench.finish()
+        return
+
+    # Pools at both ends of the slot range
+    top_base = build.slots - 8
+    first = top_base + 5
+    second = top_base + 7
+    busy = list(range(BUSY_MEMBERS))
+    window = bench.model.tree_window
+    await bench.write(F.REG_TPEND_SHIFT, 15)
+    await bench.pool(TOP_POOL, top_base, 3, [first, second], policy=1,
+                     sources=[TOP_SOURCE, TOP_SOURCE + 1])
+    await bench.pool(BUSY_POOL, 0, 3, busy, sources=[BUSY_SOURCE + slot for slot in busy])
+    bench.send_telemetry(TOP_SOURCE, LOW)
+    bench.send_telemetry(TOP_SOURCE + 1, HIGH)
+    await bench.settle()
+    await bench.clocks(window)
+
+    # Every busy record changes its member's load, so its slot is marked dirty
+    traffic = BusyPool(bench)
+    cocotb.start_soon(traffic.run())
+    await bench.clocks(window)
+
+    # Each record moves the least-loaded member, probes follow one window later
+    roots = {}
+
+    def note_roots(probe, cycle):
+        roots[probe] = bench.model.possible_roots(TOP_POOL, cycle)
+
+    number = 0
+    wrong = []
+    for source, depth, expected in ((TOP_SOURCE, RAISED_TOP, second), (TOP_SOURCE + 1, 2 * RAISED_TOP, first)):
+        bench.send_telemetry(source, depth)
+        recorded = None
+        while recorded is None:
+            await bench.clocks(1)
+            recorded = next((cycle for cycle, record in bench.monitor.tel_accepted[-4:]
+                             if record & 0xFFF == source and record >> 32 == depth), None)
+        await bench.until(recorded + window)
+        probes = []
+        for _ in range(4):
+            number += 1
+            probe = top_flow(number)
+            bench.scoreboard.call(bench.cycle, note_roots, probe, bench.cycle)
+            bench.send_lookup(probe)
+            probes.append((probe, expected))
+            await bench.clocks(4)
+        await bench.settle()
+        accepted = {data: (cycle, decision) for cycle, data, decision in bench.scoreboard.outcomes[-16:]}
+        for probe, expected in probes:
+            cycle, decision = accepted[probe]
+            if roots[probe] != {expected}:
+                wrong.append(f"the model gives roots {sorted(roots[probe])} at {cycle}, expected only {expected}")
+            if decision.member != expected:
+                wrong.append(f"probe accepted {cycle - recorded} clocks after the record went to "
+                             f"{decision.member}, expected {expected}")
+
+    traffic.running = False
+    dut._log.info("%d busy records, tree window %d clocks", traffic.sent, window)
+    for line in wrong[:20]:
+        dut._log.error(line)
+    await bench.finish()
+    assert traffic.sent > 2 * window // BUSY_GAP - 16, "the busy records did not keep up"
+    assert not wrong, f"{len(wrong)} probes pick the wrong member, first: {wrong[0]}"
