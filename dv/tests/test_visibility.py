@@ -8,7 +8,7 @@ from env import Bench
 from env.cover import reached
 from model import fields as F
 from model.hashes import pack_lookup
-from model.stl_model import SELECT_VISIBLE, TEL_VISIBLE
+from model.stl_model import SELECT_VISIBLE, SINGLE_TREE_CHANGE, TEL_VISIBLE
 
 POOL       = 21
 BASE       = 1344
@@ -322,3 +322,95 @@ async def test_tree_root_under_busy_pool(dut):
     await bench.finish()
     assert traffic.sent > 2 * window // BUSY_GAP - 16, "the busy records did not keep up"
     assert not wrong, f"{len(wrong)} probes pick the wrong member, first: {wrong[0]}"
+
+
+# ----------------------------------------------------------------------------
+# Tree root: a single change at a low slot
+# ----------------------------------------------------------------------------
+
+LOW_POOL     = 24
+MOVER_POOL   = 25
+LOW_BASE     = 8
+LOW_FIRST    = 13
+LOW_SECOND   = 15
+LOW_SOURCE   = 0x730
+MOVER_SLOT   = 1024
+MOVER_SOURCE = 0x740
+MOVER_REST   = 200
+
+
+def low_flow(number):
+    return pack_lookup(LOW_POOL, 0x0C000000 + number, 0x0A000009, 9000 + number, 443, 6)
+
+
+@cocotb.test()
+async def test_root_after_single_change(dut):
+    bench = Bench(dut, seed=95)
+    build = await bench.start()
+    if not build.has_tree:
+        dut._log.info("no tree in the %s build, a least-loaded pool must be refused", build.name)
+        await bench.command(F.cmd_pool_set(LOW_POOL, LOW_BASE, 3, policy=1), expect=F.ERR_UNSUPPORTED)
+        await bench.finish()
+        return
+
+    window = bench.model.tree_window
+    bound = TEL_VISIBLE + SINGLE_TREE_CHANGE
+    await bench.write(F.REG_TPEND_SHIFT, 15)
+    await bench.pool(LOW_POOL, LOW_BASE, 3, [LOW_FIRST, LOW_SECOND], policy=1,
+                     sources=[LOW_SOURCE, LOW_SOURCE + 1])
+    await bench.pool(MOVER_POOL, MOVER_SLOT, 0, [MOVER_SLOT], policy=1, sources=[MOVER_SOURCE])
+    bench.send_telemetry(LOW_SOURCE, LOW)
+    bench.send_telemetry(LOW_SOURCE + 1, HIGH)
+    bench.send_telemetry(MOVER_SOURCE, LOW)
+    await bench.settle()
+    await bench.clocks(window)
+
+    roots = {}
+
+    def note_roots(probe, cycle):
+        roots[probe] = bench.model.possible_roots(LOW_POOL, cycle)
+
+    async def record(source, depth):
+        bench.send_telemetry(source, depth)
+        while True:
+            await bench.clocks(1)
+            for cycle, value in bench.monitor.tel_accepted[-4:]:
+                if value & 0xFFF == source and value >> 32 == depth:
+                    return cycle
+
+    async def probe_at(cycle, number, exact):
+        await bench.until(cycle)
+        probe = low_flow(number)
+        if exact:
+            bench.scoreboard.call(bench.cycle, note_roots, probe, bench.cycle)
+        bench.send_lookup(probe)
+        await bench.settle()
+        accepted, data, decision = bench.scoreboard.outcomes[-1]
+        assert data == probe, "the last decision is not the probe's"
+        return accepted, decision.member
+
+    # A change at a higher slot has reached its root, then a low slot moves.
+    # The early probe waits exactly the single-change bound from the record,
+    # and the late probe one tree window, where the model's root is exact.
+    wrong = []
+    number = 0
+    steps = ((LOW_SOURCE, RAISED_TOP, 2 * LOW), (LOW_SOURCE + 1, 2 * RAISED_TOP, LOW))
+    for source, depth, mover_depth in steps:
+        moved = await record(MOVER_SOURCE, mover_depth)
+        await bench.until(moved + MOVER_REST)
+        recorded = await record(source, depth)
+        number += 2
+        early_at, early = await probe_at(recorded + bound, number, exact=False)
+        late_at, late = await probe_at(recorded + window, number + 1, exact=True)
+        expected = sorted(roots[low_flow(number + 1)])
+        if expected != [late]:
+            wrong.append(f"the model gives roots {expected} {late_at - recorded} clocks after the record, "
+                         f"the late probe went to {late}")
+        elif early != late:
+            wrong.append(f"the probe {early_at - recorded} clocks after the record went to {early}, "
+                         f"expected {late} as one window later")
+
+    for line in wrong:
+        dut._log.error(line)
+    await bench.finish()
+    assert not wrong, f"{len(wrong)} of {len(steps)} changes missed, first: {wrong[0]}"
