@@ -218,6 +218,18 @@ test_load_around_record         both     a raised load seen by every lookup from
 test_selection_seen             both     a selection seen by probes 1 to 24 clocks       9.1
                                          later, then two members at one lookup per
                                          clock
+test_tree_root_under_busy_pool  both     records every 8 clocks move the loads of slots  9.1
+                                         0 to 3, while two records at the top slots
+                                         change the least-loaded member of a pool
+                                         there, and probes one tree window later go
+                                         to the new root (in the minimal build the
+                                         least-loaded pool is refused)
+test_root_after_single_change   both     a record at slot 1024, and 200 clocks later     9.1
+                                         one that changes the least-loaded member of
+                                         a pool at slots 8 to 15, probe exactly 136
+                                         clocks after it against the model's root one
+                                         tree window later, twice (in the minimal
+                                         build the least-loaded pool is refused)
 test_records_in_succession      both     three selections, two records 4 clocks apart,   7.2, R17
                                          one selection, pending sum 1
 test_record_meets_selection     both     selections at -1, 0 and 1 clocks from a         7.2, R15
@@ -677,7 +689,8 @@ The model's unit checks (11) pass with ``python3 -m pytest
 dv/model/test_model.py``. The top-level results of ``make test`` are listed
 below. The closed-loop and soak rows come from the runs described in 3.1 to
 3.3. Every other row was run at commit 421d047, where
-``test_sample_saturates`` fails.
+``test_sample_saturates`` fails, except the ``test_visibility`` rows, which
+were run at commit b5c4758.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason
@@ -703,8 +716,8 @@ test_counters               default  4       0
 test_counters               minimal  4       0
 test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
 test_throughput             minimal  1       0       575 M lookups/s, no stall, latency 15
-test_visibility             default  3       0
-test_visibility             minimal  3       0
+test_visibility             default  5       0
+test_visibility             minimal  5       0
 test_pending                default  6       0
 test_pending                minimal  6       0
 test_replay                 default  1       0       12,000 decisions and 243 events equal in
@@ -802,6 +815,11 @@ The model takes the readings below where the specification leaves a choice.
   none after it. The
   bounds of 9.1 say when each change is seen, and a count that mixed the
   order would break one of them once both were past their bounds.
+* A change of one slot's tree key reaches its pool's root within the tree
+  window of 1.2 even while other slots keep changing. The bound of 9.1 is
+  stated from the last change of any slot, but a root that lags behind
+  unrelated records of other pools would make that bound useless under
+  traffic.
 * A scan op covers index SCAN_OPS mod 2^BKT_W, because the scanner starts at
   index 0 after reset and takes one index per scan op.
 * A double-bit injection with both positions equal inverts that one bit.
