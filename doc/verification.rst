@@ -288,7 +288,7 @@ test_saturated_keys             both     sampler and tree keys saturated at 16 b
 test_rehome_every_distance      default  rehome, then the same flow at distances 1 to    R1
                                          16, each one a hit on the new member
 test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
-                                         1 to 16 clocks later (known issue)
+                                         1 to 16 clocks later, syndrome of the event
 ==============================  =======  ==============================================  ==============
 
 3.1 Closed-loop balance
@@ -745,8 +745,7 @@ test_registers              minimal  2       0
 test_ranges                 default  4       0
 test_ranges                 minimal  4       0
 test_rehome_distances       default  1       0
-test_ecc_forwarded          default  0       1       ECC_LOST syndrome reads 0 when the way is
-                                                     read 1 to 12 clocks after its write
+test_ecc_forwarded          default  1       0
 ==========================  =======  ======  ======  ============================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read
