@@ -30,17 +30,17 @@ module fakeregfile_128x64 (
     // ------------------------------------------------------------------------
     // Registered read
     // ------------------------------------------------------------------------
-    // The output holds while ren_in is low. A read of the word written at the
-    // same edge returns X in the bits under the write mask, because the macro
-    // gives no order between the two ports. Bits outside the mask are not
-    // written and read their stored value.
+    // The Liberty file promises read data only in the clock after a read, so
+    // the output turns X after a clock without one. A read of the word written
+    // at the same edge returns X in the bits under the write mask, because the
+    // macro gives no order between the two ports.
     always @(posedge rclk) begin
-        if (ren_in) begin
-            if (wen_in && (waddr_in == raddr_in)) begin
-                rdata_out <= (mem[raddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in);
-            end else begin
-                rdata_out <= mem[raddr_in];
-            end
+        if (!ren_in) begin
+            rdata_out <= {64{1'bx}};
+        end else if (wen_in && (waddr_in == raddr_in)) begin
+            rdata_out <= (mem[raddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in);
+        end else begin
+            rdata_out <= mem[raddr_in];
         end
     end
 

@@ -33,13 +33,10 @@ class RamModel:
 
 
 def expected_tiling(width, depth):
-    """Lanes, columns and rows of 128x64 macros for one array."""
-    lanes = 1
-    while width * lanes * 2 <= MACRO_BITS and MACRO_WORDS * lanes * 2 <= depth:
-        lanes *= 2
-    columns = -(-width * lanes // MACRO_BITS)
-    rows = -(-depth // (MACRO_WORDS * lanes))
-    return lanes, columns, rows
+    """Columns and rows of 128x64 macros for one array, one word a macro word."""
+    columns = -(-width // MACRO_BITS)
+    rows = -(-depth // MACRO_WORDS)
+    return columns, rows
 
 
 # ----------------------------------------------------------------------------
@@ -111,17 +108,19 @@ class Bench:
 async def test_macro_array(dut):
     width = len(dut.wr_data)
     depth = 1 << len(dut.wr_addr)
-    lanes, columns, rows = expected_tiling(width, depth)
-    dut._log.info(f"{width} x {depth}: {lanes} lanes, {columns} columns, {rows} rows")
+    columns, rows = expected_tiling(width, depth)
+    dut._log.info(f"{width} x {depth}: {columns} columns, {rows} rows")
 
     wrapper = dut.u_macro
-    for name, value in (("LANES", lanes), ("COLUMNS", columns), ("ROWS", rows)):
+    for name, value in (("COLUMNS", columns), ("ROWS", rows)):
         seen = int(getattr(wrapper, name).value)
         assert seen == value, f"{name} {seen}, expected {value}"
     for row in range(rows):
         for column in range(columns):
             regfile = wrapper.g_macro.g_macro_row[row].g_macro_column[column].u_regfile
             assert len(regfile.rdata_out) == MACRO_BITS
+            mask = regfile.wmask_in.value
+            assert mask.is_resolvable and int(mask) == (1 << MACRO_BITS) - 1, f"write mask {mask}"
     assert len(dut.u_model.g_model.rd_data_reg) == width
 
 
