@@ -45,7 +45,9 @@ read_rtl -top $top {*}$includes {*}$defines {*}$sources
 # Registers keep the polarity of the source for the equivalence check
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize
+
+# The stages guide the equivalence check of the netlist
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # ----------------------------------------------------------------------------

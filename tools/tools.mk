@@ -109,3 +109,49 @@ pnr_flow    = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
               OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(1) \
               WORK_HOME=$(2) FLOW_VARIANT=layout NUM_CORES=$(NPROC) $(3)
+
+# ----------------------------------------------------------------------------
+# Sign-off reports, gate-level simulation and equivalence
+# ----------------------------------------------------------------------------
+# $(call pnr_script,WORKDIR,SCRIPT) runs an OpenROAD script of syn/ in the
+# flow's environment, after the layout is done
+pnr_script  = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              OPENROAD_EXE=$(LAYPNR) WORK_HOME=$(1) FLOW_VARIANT=layout \
+              NUM_CORES=$(NPROC) run RUN_SCRIPT=$(CURDIR)/$(2) RUN_LOG_NAME_STEM=$(basename $(notdir $(2)))
+
+# The kit's RVT cell models and the macro model. The cells run without their
+# specify blocks, so the netlist simulates with zero delay from X.
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+                    $(ASAP7)/verilog/stdcell/empty.v
+GATES_MODELS      = $(ASAP7_CELL_MODELS) dv/macros/fakeregfile_128x64.v
+GATES_RUN         = $(POPPY) sim -f {files} --top {top} --seed {seed} --timescale 1ns/1ps \
+                    -nospecify -vpi $(COCOTB_VPI)
+GATES_ACTIVITY    = --activity {file} --activity-scope {top}
+
+# $(call eq_reference,BUILD,OUT_FILE) writes the flat reference of a build
+eq_reference = $(GATESYN) ref --top $(TOP) $(RAM_MACROS) --threads $(NPROC) \
+               $(foreach lib,$(MACRO_LIBS),--lib $(lib)) -f rtl/stl_$(1).f \
+               --findings $(2).findings -o $(2)
+
+EQCHECK ?= eqcheck
+
+# $(call eq_job,REFERENCE,NETLIST,STAGES_DIR) prints the job file. The paths
+# are relative to the folder that eqcheck runs in, one level above them.
+eq_job = printf '%s\n' \
+         "input_paths:" \
+         "  - ['$(1)', '$(1).boxes']" \
+         "  - ['$(2)', '$(1).boxes']" \
+         "verilog_design1_top: '$(TOP)'" \
+         "verilog_design2_top: '$(TOP)'" \
+         "liberty_files:" \
+         $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),"  - '$(lib)'") \
+         "mode: replace" \
+         "golden_x: free" \
+         "coarse_cells: true" \
+         "clock: ['clk']" \
+         "hints: ['$(3)']" \
+         "budget_wall_s: 5400"
+
+# $(call eq_run,DIR,JOB) runs the check in DIR, whose inputs lie in a folder below
+eq_run = cd $(1) && $(EQCHECK) --config $(2)
