@@ -16,7 +16,8 @@ include tools/tools.mk
 include mutants/mutants.mk
 include formal/formal.mk
 
-.PHONY: all ci lint lint-lists test elab coverage synth pnr clean help
+.PHONY: all ci lint lint-lists test elab coverage synth pnr pnr-synth pnr-flow pnr-activity \
+        pnr-report pnr-check equiv gates clean help
 
 all: ci
 
@@ -27,7 +28,9 @@ help:
 	@echo "make elab      synthesis reader checks on every shipped build"
 	@echo "make coverage  top-level tests under Verilator with line and branch coverage"
 	@echo "make synth     synthesis of the full-size default build and its timing report"
-	@echo "make pnr       layout of the layout build (not part of CI)"
+	@echo "make pnr       layout of the layout build and its sign-off (not part of CI)"
+	@echo "make equiv     equivalence of the routed netlist and the RTL"
+	@echo "make gates     smoke and reset tests on the synthesized layout netlist"
 	@echo "make mutants   planted one-line faults against their tests"
 	@echo "make formal    SymbiYosys proofs of the tree and the flow-table merge"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
@@ -118,18 +121,75 @@ synth:
 	$(PYTHON) syn/report.py --netlist $(SYN_DIR)/$(TOP).v \
 	  --results $(SYN_DIR)/results.txt --estimate $(SYN_DIR)/estimate.txt
 
-PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
+PNR_DIR     := $(abspath $(BUILD_DIR)/pnr)
+PNR_FLOW    ?= $(PNR_DIR)/flow
+PNR_RESULTS  = $(PNR_FLOW)/results/asap7/$(TOP)/layout
+PNR_REPORTS  = $(PNR_FLOW)/reports/asap7/$(TOP)/layout
+PNR_LOGS     = $(PNR_FLOW)/logs/asap7/$(TOP)/layout
+SIGNOFF_DIR := $(PNR_DIR)/signoff
+POWER_DIR   := $(PNR_DIR)/power
+EQ_DIR      := $(PNR_DIR)/eq
 
+# Each step can be rerun alone on the results of the steps before it
 pnr:
+	$(MAKE) pnr-synth pnr-flow pnr-activity pnr-report
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	$(MAKE) --no-print-directory equiv || status=1; \
+	exit $$status
+
+pnr-synth:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(PNR_DIR)
 	$(call synth_run,layout,$(PNR_DIR)) 2>&1 | tee $(PNR_DIR)/synth.log
-	$(call pnr_flow,$(PNR_DIR)/$(TOP).v,$(PNR_DIR)/flow,finish)
-	@report=$(PNR_DIR)/flow/reports/asap7/$(TOP)/layout; \
-	grep -A2 -E '^finish (report_tns|report_wns|report_worst_slack)' $$report/6_finish.rpt | grep -E '^(tns|wns|worst)'; \
-	count=$$(grep -c violation $$report/5_route_drc.rpt 2>/dev/null); \
-	echo "router DRC violations: $${count:-no report}"; \
-	echo "reports in $$report"
+
+pnr-flow:
+	$(call pnr_flow,$(PNR_DIR)/$(TOP).v,$(PNR_FLOW),finish)
+
+# Switching activity of the power test on the routed netlist
+pnr-activity:
+	mkdir -p $(POWER_DIR)
+	$(PYTHON) syn/gates.py --netlist $(PNR_RESULTS)/6_final.v --models $(GATES_MODELS) \
+	  --out $(POWER_DIR) --run='$(GATES_RUN)' --activity='$(GATES_ACTIVITY)' \
+	  --record dv/tests/test_power.py=$(POWER_DIR)/nets.saif
+	$(PYTHON) syn/activity.py --saif $(POWER_DIR)/nets.saif --scope $(TOP) \
+	  --netlist $(PNR_RESULTS)/6_final.v --top $(TOP) --output $(POWER_DIR)/pins.saif
+
+pnr-report:
+	mkdir -p $(SIGNOFF_DIR)
+	SIGNOFF_DIR=$(SIGNOFF_DIR) SIGNOFF_SAIF=$(POWER_DIR)/pins.saif \
+	  $(call pnr_script,$(PNR_FLOW),syn/signoff.tcl) LOG_DIR=$(SIGNOFF_DIR)
+
+pnr-check:
+	$(PYTHON) syn/signoff.py --logs $(PNR_LOGS) --reports $(PNR_REPORTS) \
+	  --signoff $(SIGNOFF_DIR) --power
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist and gate-level tests
+# ----------------------------------------------------------------------------
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+
+# The checker refuses inputs in its own folder, so they are copied one below
+equiv:
+	@[ -f $(EQ_NETLIST) ] || { echo "equivalence FAILED: no netlist $(EQ_NETLIST)"; exit 1; }
+	@[ -d $(PNR_DIR)/stages ] || { echo "equivalence FAILED: no synthesis stages in $(PNR_DIR)"; exit 1; }
+	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/netlist.v
+	cp -r $(PNR_DIR)/stages $(EQ_DIR)/in/stages
+	$(call eq_reference,layout,$(EQ_DIR)/in/reference.v) > $(EQ_DIR)/reference.log 2>&1
+	$(call eq_job,in/reference.v,in/netlist.v,in/stages) > $(EQ_DIR)/job.yaml
+	$(call eq_run,$(EQ_DIR),job.yaml) 2>&1 | tee $(EQ_DIR)/equiv.log; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then echo "equivalence passed: $(EQ_NETLIST)"; \
+	else echo "equivalence FAILED with exit $$status: $(EQ_NETLIST)"; fi; \
+	exit $$status
+
+GATES_NETLIST ?= $(PNR_DIR)/$(TOP).v
+
+gates:
+	$(PYTHON) syn/gates.py --netlist $(GATES_NETLIST) --models $(GATES_MODELS) \
+	  --out $(BUILD_DIR)/gates --run='$(GATES_RUN)' \
+	  --test dv/tests/test_reset_x.py --test dv/tests/test_smoke.py
 
 clean:
 	rm -rf $(BUILD_DIR)
