@@ -3,6 +3,7 @@
 # ============================================================================
 
 import itertools
+import os
 
 import cocotb
 
@@ -31,12 +32,16 @@ async def power_run(bench, pool, policy, base, clocks=6000):
     await bench.run_lookups(known)
     await bench.clocks(bench.model.tree_window)
 
+    # A netlist has no internal enables to count, so its run gives only the
+    # switching activity of the same traffic
     dut = bench.dut
-    names = {
-        "sampler": dut.u_p2c.sample_start,
-        "tree": dut.g_tree.u_ttree.update_accept,
-        "table": dut.g_ftab.u_ftab.way_write_any,
-    }
+    names = {}
+    if not os.environ.get("STL_NETLIST"):
+        names = {
+            "sampler": dut.u_p2c.sample_start,
+            "tree": dut.g_tree.u_ttree.update_accept,
+            "table": dut.g_ftab.u_ftab.way_write_any,
+        }
     for name, handle in names.items():
         bench.monitor.watch_signal(name, handle)
     bench.tel.set_pause_generator(every(64))
@@ -62,7 +67,8 @@ async def test_power(dut):
     failures = []
     for label, pool, policy, base in (("P2C", 1, 0, 0), ("least-loaded", 2, 1, 64)):
         rates = await power_run(bench, pool, policy, base)
-        dut._log.info("%s pool: %s", label, ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
+        if rates:
+            dut._log.info("%s pool: %s", label, ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
         failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items() if rate > 0.10]
     assert not failures, "enables above 10%: " + ", ".join(failures)
     await bench.finish()

@@ -12,6 +12,11 @@ BASE = 256
 MEMBERS = [256, 257, 259, 262, 263, 268, 270, 277, 281, 290, 300, 301]
 
 
+def slot_shift(build):
+    """Offset that keeps the test pools inside a build of 256 slots."""
+    return 0 if build.slots > BASE + 64 else 128
+
+
 @cocotb.test()
 async def test_smoke(dut):
     bench = Bench(dut, seed=11)
@@ -28,7 +33,8 @@ async def test_smoke(dut):
     await bench.send_lookups(flows[:4])
     await bench.settle()
 
-    await bench.pool(POOL, BASE, 6, MEMBERS, d_code=0)
+    shift = slot_shift(build)
+    await bench.pool(POOL, BASE - shift, 6, [slot - shift for slot in MEMBERS], d_code=0)
 
     # Back-to-back stream of new and known flows
     known = []
@@ -64,10 +70,11 @@ async def test_smoke(dut):
 @cocotb.test()
 async def test_sparse_pool(dut):
     bench = Bench(dut, seed=34)
-    await bench.start()
+    build = await bench.start()
     pool = 12
-    members = [256 + 3, 256 + 17, 256 + 30, 256 + 41, 256 + 60]
-    await bench.pool(pool, 256, 6, members)
+    base = BASE - slot_shift(build)
+    members = [base + 3, base + 17, base + 30, base + 41, base + 60]
+    await bench.pool(pool, base, 6, members)
     records = await bench.run_lookups([bench.random_flow(pool) for _ in range(400)])
     for _, _, decision in records:
         assert decision.status in (F.P2C, F.HIT), str(decision)
