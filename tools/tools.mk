@@ -126,8 +126,9 @@ ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT
                     $(ASAP7)/verilog/stdcell/empty.v
 GATES_MODELS      = $(ASAP7_CELL_MODELS) dv/macros/fakeregfile_128x64.v
 GATES_RUN         = $(POPPY) sim -f {files} --top {top} --seed {seed} --timescale 1ns/1ps \
-                    -nospecify -vpi $(COCOTB_VPI)
-GATES_ACTIVITY    = --activity {file} --activity-scope {top}
+                    -nospecify --public-depth 1 -vpi $(COCOTB_VPI)
+REPLAY_RUN        = $(POPPY) sim -f {files} --top {top} --timescale 1ns/1ps -nospecify +trace={trace}
+GATES_ACTIVITY    = --activity {file} --activity-scope {scope}
 
 # $(call eq_reference,BUILD,OUT_FILE) writes the flat reference of a build
 eq_reference = $(GATESYN) ref --top $(TOP) $(RAM_MACROS) --threads $(NPROC) \
