@@ -146,13 +146,14 @@ pnr-synth:
 pnr-flow:
 	$(call pnr_flow,$(PNR_DIR)/$(TOP).v,$(PNR_FLOW),finish)
 
-# Switching activity of the power test on the routed netlist
+# Switching activity of the power test, replayed on the routed netlist
 pnr-activity:
 	mkdir -p $(POWER_DIR)
 	$(PYTHON) syn/gates.py --netlist $(PNR_RESULTS)/6_final.v --models $(GATES_MODELS) \
-	  --out $(POWER_DIR) --run='$(GATES_RUN)' --activity='$(GATES_ACTIVITY)' \
+	  --out $(POWER_DIR) --rtl-run='$(SIM_RUN)' --param-format='$(SIM_PARAM)' \
+	  --replay-run='$(REPLAY_RUN)' --activity='$(GATES_ACTIVITY)' \
 	  --record dv/tests/test_power.py=$(POWER_DIR)/nets.saif
-	$(PYTHON) syn/activity.py --saif $(POWER_DIR)/nets.saif --scope $(TOP) \
+	$(PYTHON) syn/activity.py --saif $(POWER_DIR)/nets.saif --scope stl_replay_tb.dut \
 	  --netlist $(PNR_RESULTS)/6_final.v --top $(TOP) --output $(POWER_DIR)/pins.saif
 
 pnr-report:
@@ -188,8 +189,9 @@ GATES_NETLIST ?= $(PNR_DIR)/$(TOP).v
 
 gates:
 	$(PYTHON) syn/gates.py --netlist $(GATES_NETLIST) --models $(GATES_MODELS) \
-	  --out $(BUILD_DIR)/gates --run='$(GATES_RUN)' \
-	  --test dv/tests/test_reset_x.py --test dv/tests/test_smoke.py
+	  --out $(BUILD_DIR)/gates --run='$(GATES_RUN)' --rtl-run='$(SIM_RUN)' \
+	  --param-format='$(SIM_PARAM)' --replay-run='$(REPLAY_RUN)' \
+	  --cocotb dv/tests/test_reset_x.py --replay dv/tests/test_smoke.py
 
 clean:
 	rm -rf $(BUILD_DIR)

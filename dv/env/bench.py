@@ -23,6 +23,15 @@ CLOCK_NS = 2
 INIT_LIMIT = 8192 + 64 + 200
 FILLER_POOL = 255
 
+# Port order of the trace that the gate-level replay reads
+TRACE_INPUTS = ("rst", "s_axil_awvalid", "s_axil_awaddr", "s_axil_awprot", "s_axil_wvalid", "s_axil_wdata",
+                "s_axil_wstrb", "s_axil_bready", "s_axil_arvalid", "s_axil_araddr", "s_axil_arprot",
+                "s_axil_rready", "s_lookup_tvalid", "s_lookup_tdata", "m_decision_tready", "s_tel_tvalid",
+                "s_tel_tdata", "m_event_tready")
+TRACE_OUTPUTS = ("s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_bresp", "s_axil_arready",
+                 "s_axil_rvalid", "s_axil_rdata", "s_axil_rresp", "s_lookup_tready", "m_decision_tvalid",
+                 "m_decision_tdata", "s_tel_tready", "m_event_tvalid", "m_event_tdata")
+
 
 class BenchError(AssertionError):
     pass
@@ -66,6 +75,12 @@ class Monitor:
         self.progress_cycle = 0
         self.on_cycle = []
 
+        # STL_PORT_TRACE names a file that gets every port at every clock
+        # edge, for a replay on a netlist
+        self.trace = None
+        if os.environ.get("STL_PORT_TRACE"):
+            self.trace = open(os.environ["STL_PORT_TRACE"], "a")
+
     def watch_signal(self, name, handle):
         self.watch[name] = handle
         self.watch_counts[name] = 0
@@ -85,6 +100,10 @@ class Monitor:
             await RisingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
+            if self.trace is not None:
+                words = [str(getattr(dut, name).value) for name in TRACE_INPUTS + TRACE_OUTPUTS]
+                self.trace.write(" ".join(words) + "\n")
+                self.trace.flush()
             if int(dut.rst.value):
                 self.decision_ready.append(0)
                 continue
