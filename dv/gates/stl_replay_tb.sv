@@ -120,6 +120,8 @@ module stl_replay_tb;
     // ------------------------------------------------------------------------
     // Each trace line holds the ports just before one rising edge: inputs are
     // applied with the clock low, outputs are compared, then the edge comes.
+    // The clock runs at the 1,739 ps of the constraints, so the recorded
+    // activity is the activity at 575 MHz.
     string  path;
     integer file;
     integer fields;
@@ -156,7 +158,7 @@ module stl_replay_tb;
             end
             clock_count = clock_count + 1;
 
-            #0.5;
+            #0.435;
             compare("s_axil_awready", s_axil_awready, exp_awready, 1'b1);
             compare("s_axil_wready", s_axil_wready, exp_wready, 1'b1);
             compare("s_axil_bvalid", s_axil_bvalid, exp_bvalid, 1'b1);
@@ -172,8 +174,8 @@ module stl_replay_tb;
             compare("m_event_tvalid", m_event_tvalid, exp_event_tvalid, 1'b1);
             compare("m_event_tdata", m_event_tdata, exp_event_tdata, exp_event_tvalid === 1'b1);
 
-            #0.5 clk = 1'b1;
-            #1.0 clk = 1'b0;
+            #0.434 clk = 1'b1;
+            #0.870 clk = 1'b0;
         end
 
         $display("replay: %0d clocks, %0d mismatches", clock_count, mismatches);
