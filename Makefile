@@ -132,7 +132,10 @@ EQ_DIR      := $(PNR_DIR)/eq
 
 # Each step can be rerun alone on the results of the steps before it
 pnr:
-	$(MAKE) pnr-synth pnr-flow pnr-activity pnr-report
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-flow
+	$(MAKE) pnr-activity
+	$(MAKE) pnr-report
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-check || status=1; \
 	$(MAKE) --no-print-directory equiv || status=1; \
