@@ -43,7 +43,6 @@ def verilog_name(text):
 
 def read_saif(path, scope):
     """Activity of each net directly under scope, keyed by plain name."""
-    depth = 0
     path_names = []
     in_net = False
     nets = {}
@@ -57,7 +56,6 @@ def read_saif(path, scope):
             continue
         if line.startswith("(INSTANCE"):
             path_names.append(saif_unescape(line.split(None, 1)[1]))
-            depth += 1
             continue
         if line == "(NET":
             in_net = True
