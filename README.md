@@ -65,7 +65,9 @@ make coverage    # the top-level tests under Verilator with line and branch cove
 make formal      # SymbiYosys proofs of the tree and the flow-table merge
 make mutants     # planted one-line faults against their tests
 make synth       # synthesis of the full-size default build and its timing
-make pnr         # layout of the layout build (not part of CI)
+make pnr         # layout of the layout build with its sign-off checks (not part of CI)
+make equiv       # equivalence of the routed netlist and the RTL
+make gates       # reset and smoke tests on the synthesized layout netlist
 ```
 
 CI runs `.ci/run`, which installs the Python packages and calls `make ci`. A
@@ -83,7 +85,7 @@ step each one runs are listed in [tools/README.rst](tools/README.rst).
 | doc/ | interface specification, design review, verification plan |
 | formal/ | SymbiYosys proofs |
 | mutants/ | planted faults and their runner |
-| syn/ | constraints, layout settings and the timing report script |
+| syn/ | constraints, layout settings, sign-off and gate-level scripts |
 | sw/ | register header |
 | tools/ | tool commands and their notes |
 
@@ -101,21 +103,26 @@ full-size default build unless the row says otherwise.
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.6%, table 4.9% | `make test` (test_power) |
 | Setup slack at 575 MHz, slow corner | 0 ps or more | +48 ps by the synthesis layout estimate; -3,427 ps before buffering, on high-fanout nets | `make synth` |
-| Size at full scale | | 773,784 cells, 1,416 register-file macros | `make synth` |
+| Size at full scale | | 773,784 cells, 1,416 register-file macros, measured before the RAM wrapper wrote whole macro words (1,776 macros by elaboration since) | `make synth` |
+| Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
+| Routed layout build | every net routed, no DRC violation, no negative slack at WC and BC | not reached (see known issues) | `make pnr` |
+| Equivalence with the RTL, layout build | proved | synthesized netlist proved; no routed netlist yet | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay 6,025 clocks, no mismatch) | `make gates` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches | line 83.5% (598 of 716 points), branch 96.1% (1,188 of 1,236) | `make coverage` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
-features) from the same configuration. It has not been run to completion, so
-no routed figures are given.
+features) whole, from the same configuration, and then checks it: timing at
+both corners, routed nets, router DRC, power with the activity of the power
+test, and equivalence with the RTL. The flow, its results so far and the RAM
+macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant, and records 1,000 clocks old clear pending counts of newer selections. |
-| `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
+| `make pnr` has not been run to the end | The whole layout build was still in detailed routing after about 90 minutes on 8 shared cores, with 14,771 violations after six router iterations. Nearly all of them are M4 spacing faults at the pins of the register-file macros, and a layout of `stl_tel` alone met the same fault, so splitting the layout unit by unit was not done. No routed timing, DRC, power or equivalence figure exists. |
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
-| Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 | A slot that leaves a pool's range keeps its telemetry source mapping until it is added again | Its source's records still update the slot and still count it against the limit of four slots per source, so moving a server to new slots with the same source can be refused with SOURCE_FULL. |
