@@ -86,22 +86,28 @@ Global placement    4 min 35 s    3.5 GB       -281.3 ps     -24.3 ps
 Resizing, detail    5 min 26 s    2.7 GB
 Clock tree          18 min 49 s   4.6 GB       +0.4 ps       +0.01 ps
 Global route        7 min 42 s    4.8 GB       +68.2 ps      +4.9 ps
-Detailed route      over 48 min   7.2 GB
+Detailed route      50 min 52 s   7.4 GB
+Fill, final report  58 s          3.0 GB
 ==================  ============  ===========  ============  ===========
 
-Detailed routing had not converged when these figures were taken: after six
-iterations (48 minutes) the router still counted 14,771 violations, nearly
-all of them spacing on M4. Of the violations in its report, 98% lie within
-1 um of a macro, at the M4 pins on the macro edge, and the arrays with most
-macros (the source map of the command engine, the telemetry source map and
-the flow-table ways) have most of them. A layout of ``stl_tel`` alone (72,092
-cells, 68 macros) with a macro halo of 10 um showed the same thing, with
-3,399 violations after six iterations, 99% of them at a macro. The layout
-was not split unit by unit, since the units that hold macros meet the same
-fault. No routed timing, DRC, power or equivalence figure exists yet.
+The run took 90 minutes in the flow, after one minute of synthesis, and
+ended with an error. The router stopped after six rounds, because its count
+of violations no longer fell, and left 17,498 violations, nearly all of them
+spacing and end-of-line faults on M4. Of these, 99% lie within 1 um of a
+macro, at the M4 pins on the macro edge, and the arrays with most macros (the
+source map of the command engine, the telemetry source map and the flow-table
+ways) have most of them. The final report then found 1,837 places where nets
+touch the metal of other nets, kept no extracted parasitics and stopped, so no
+sign-off report was written. A layout of ``stl_tel`` alone (72,092 cells, 68
+macros) with a macro halo of 10 um ended the same way in 17 minutes, with
+4,482 violations left, 99% of them at a macro, and 300 touching nets. The
+layout was therefore not split unit by unit, since the units that hold macros
+meet the same fault. No sign-off timing, DRC, power or equivalence figure of
+a routed layout exists yet.
 
-Timed per corner on the global route of the same run, with parasitics
-estimated from the route, the slack was as follows.
+The final database of that run was timed per corner with parasitics
+estimated from the global route, since none were extracted. Every one of its
+490,325 signal nets has a wire. The slack was as follows.
 
 ======  ============  ===========
 Corner  Setup slack   Hold slack
@@ -110,7 +116,7 @@ WC      +63.5 ps      +42.8 ps
 BC      +549.0 ps     +5.1 ps
 ======  ============  ===========
 
-No path failed at that stage. The closest setup paths run from ``rst`` to
+No path failed by this estimate. The closest setup paths run from ``rst`` to
 the AXI4-Lite read address register, and the closest hold paths end on the
 write data pins of macros.
 

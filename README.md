@@ -105,7 +105,7 @@ full-size default build unless the row says otherwise.
 | Setup slack at 575 MHz, slow corner | 0 ps or more | +48 ps by the synthesis layout estimate; -3,427 ps before buffering, on high-fanout nets | `make synth` |
 | Size at full scale | | 773,784 cells, 1,416 register-file macros, measured before the RAM wrapper wrote whole macro words (1,776 macros by elaboration since) | `make synth` |
 | Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no DRC violation, no negative slack at WC and BC | not reached (see known issues) | `make pnr` |
+| Routed layout build | every net routed, no DRC violation, no negative slack at WC and BC | 17,498 router violations left (see known issues) | `make pnr` |
 | Equivalence with the RTL, layout build | proved | synthesized netlist proved; no routed netlist yet | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay 6,025 clocks, no mismatch) | `make gates` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches | line 83.5% (598 of 716 points), branch 96.1% (1,188 of 1,236) | `make coverage` |
@@ -121,7 +121,7 @@ macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 | Issue | Reason |
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.52x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | Two tuning attempts were made (2.52x and 2.47x). A P2C reference on exact, undelayed depths reaches only 2.42x with the same plant, and records 1,000 clocks old clear pending counts of newer selections. |
-| `make pnr` has not been run to the end | The whole layout build was still in detailed routing after about 90 minutes on 8 shared cores, with 14,771 violations after six router iterations. Nearly all of them are M4 spacing faults at the pins of the register-file macros, and a layout of `stl_tel` alone met the same fault, so splitting the layout unit by unit was not done. No routed timing, DRC, power or equivalence figure exists. |
+| `make pnr` fails in detailed routing | The whole layout build ran for 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing faults at the pins of the register-file macros, so the final report found touching nets and stopped. A layout of `stl_tel` alone met the same fault, so the layout was not split unit by unit. No routed timing, DRC, power or equivalence figure exists. |
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate. High-fanout nets (tree sweep enable, load feeder address, engine state, telemetry sequence valid bits, keep maps) fail by up to 3.4 ns before buffering and have not been restructured. |
 | `make ci` takes 32 minutes on 8 cores, over the half-hour aim | A machine with 2 cores will take several times longer. The default build simulates at about 1,500 clocks per second. |
 | Line coverage is 83.5%, below the 90% goal | The uncovered points have not been reviewed one by one, and no exclusion beyond the bound checkers is made. |
