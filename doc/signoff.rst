@@ -53,9 +53,10 @@ switching activity of the power test (95% hits, one telemetry record per 64
 clocks). The test runs on the RTL of the layout build, and its port trace is
 replayed on the routed netlist itself (section 4), so every net name matches.
 The simulator records the activity of every net of the netlist for the whole
-test, configuration included, at the 1,739 ps period. ``syn/activity.py`` then gives each net's
-activity to every cell pin on that net, because the activity file is read pin
-by pin. It fails when more than 5% of the pins are left without activity.
+test, configuration included, at the 1,739 ps period. ``syn/activity.py`` then
+gives each net's activity to every cell pin on that net, because the activity
+file is read pin by pin. It fails when more than 5% of the pins are left
+without activity.
 
 3 Results
 =========
@@ -90,20 +91,20 @@ Detailed route      50 min 52 s   7.4 GB
 Fill, final report  58 s          3.0 GB
 ==================  ============  ===========  ============  ===========
 
-The run took 90 minutes in the flow, after one minute of synthesis, and
-ended with an error. The router stopped after six rounds, because its count
-of violations no longer fell, and left 17,498 violations, nearly all of them
+The run took 90 minutes in the flow, after one minute of synthesis, and ended
+with an error. The router stopped after six rounds, because its count of
+violations no longer fell, and left 17,498 violations, nearly all of them
 spacing and end-of-line faults on M4. Of these, 99% lie within 1 um of a
 macro, at the M4 pins on the macro edge, and the arrays with most macros (the
 source map of the command engine, the telemetry source map and the flow-table
 ways) have most of them. The final report then found 1,837 places where nets
 touch the metal of other nets, kept no extracted parasitics and stopped, so no
-sign-off report was written. A layout of ``stl_tel`` alone (72,092 cells, 68
-macros) with a macro halo of 10 um ended the same way in 17 minutes, with
-4,482 violations left, 99% of them at a macro, and 300 touching nets. The
-layout was therefore not split unit by unit, since the units that hold macros
-meet the same fault. No sign-off timing, DRC, power or equivalence figure of
-a routed layout exists yet.
+sign-off report was written. A layout of ``stl_tel`` alone from the current
+RTL (72,092 cells, 68 macros) with a macro halo of 10 um ended the same way in
+17 minutes, with 4,482 violations left, 99% of them at a macro, and 300
+touching nets. The layout was therefore not split unit by unit, since the
+units that hold macros meet the same fault. No sign-off timing, DRC, power or
+equivalence figure of a routed layout exists yet.
 
 The final database of that run was timed per corner with parasitics
 estimated from the global route, since none were extracted. Every one of its
