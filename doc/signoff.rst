@@ -144,7 +144,9 @@ build. The reference is the flat RTL with the macros as black boxes, compared
 at their pins, and the synthesis stages guide the search. Only a proof passes,
 and a run that ends without an answer fails. ``EQ_NETLIST`` selects another
 netlist. The synthesized netlist of the current RTL was proved equal in 26
-minutes with a peak of 10 GB. No routed netlist has been checked yet.
+minutes with a peak of 10 GB. The routed netlist of the whole-layout run in
+section 3, whose synthesis left no stages, gave no answer within 40 minutes
+(no proof and no difference), so no routed netlist has been proved yet.
 
 ``make gates`` runs two top-level tests on the synthesized netlist of the
 layout build, with the kit's RVT cell models (without timing) and the macro
