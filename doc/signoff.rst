@@ -145,7 +145,7 @@ at their pins, and the synthesis stages guide the search. Only a proof passes,
 and a run that ends without an answer fails. ``EQ_NETLIST`` selects another
 netlist. The synthesized netlist of the current RTL was proved equal in 26
 minutes with a peak of 10 GB. The routed netlist of the whole-layout run in
-section 3, whose synthesis left no stages, gave no answer within 40 minutes
+section 3, whose synthesis left no stages, gave no answer after 30 minutes
 (no proof and no difference), so no routed netlist has been proved yet.
 
 ``make gates`` runs two top-level tests on the synthesized netlist of the
