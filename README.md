@@ -65,7 +65,9 @@ make coverage    # the top-level tests under Verilator with line and branch cove
 make formal      # SymbiYosys proofs of the tree and the flow-table merge
 make mutants     # planted one-line faults against their tests
 make synth       # synthesis of the full-size default build and its timing
-make pnr         # layout of the layout build (not part of CI)
+make pnr         # layout of the layout build with its sign-off checks (not part of CI)
+make equiv       # equivalence of the routed netlist and the RTL
+make gates       # reset and smoke tests on the synthesized layout netlist
 ```
 
 CI runs `.ci/run`, which installs the Python packages and calls `make ci`.
@@ -87,7 +89,7 @@ tools, their versions and the step each one runs are listed in
 | doc/ | interface specification, design review, verification plan |
 | formal/ | SymbiYosys proofs |
 | mutants/ | planted faults and their runner |
-| syn/ | constraints, layout settings and the timing report script |
+| syn/ | constraints, layout settings, sign-off and gate-level scripts |
 | sw/ | register header |
 | tools/ | tool commands and their notes |
 
@@ -108,11 +110,17 @@ full-size default build unless the row says otherwise.
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
 | Setup slack at 575 MHz, slow corner | 0 ps or more | +46 ps by the synthesis layout estimate; -3,657 ps before buffering, on high-fanout nets | `make synth` |
 | Size at full scale | | 735,670 cells, 1,432 register-file macros | `make synth` |
+| Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
+| Routed layout build | every net routed, no DRC violation, no negative slack at WC and BC | 17,498 router violations left (see known issues) | `make pnr` |
+| Equivalence with the RTL, layout build | proved | synthesized netlist proved; no routed netlist yet | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay 6,025 clocks, no mismatch) | `make gates` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 99.0% (625 of 631 points), branch 98.0% (1,197 of 1,222), 18 of 18 cover points | `make coverage` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
-features) from the same configuration. It has not been run to completion, so
-no routed figures are given.
+features) whole, from the same configuration, and then checks it: timing at
+both corners, routed nets, router DRC, power with the activity of the power
+test, and equivalence with the RTL. The flow, its results so far and the RAM
+macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
@@ -120,8 +128,7 @@ no routed figures are given.
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| `make pnr` has not been run to the end | The layout build has 390,627 cells, far past the size at which the flow finishes in minutes, and no routed timing, DRC or power figure exists yet. |
+| `make pnr` fails in detailed routing | The whole layout build ran for 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing faults at the pins of the register-file macros, so the final report found touching nets and stopped. A layout of `stl_tel` alone met the same fault, so the layout was not split unit by unit. No routed timing, DRC, power or equivalence figure exists. |
 | Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The engine state, the telemetry sequence valid bits, the sampler's last valid bit, the ingress valid bit at L2, the command's range fields and the up and keep map writes were replicated, so none of these drives more than about 500 loads. Other nets still drive about 1,500 to 5,900 loads each, most of them in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay. |
 | The time of `make ci` on 8 cores has not been measured since its targets run in lanes | On a shared machine with other work running, `make test` took 873 s with 3 jobs (2,595 s summed over its runs), `make coverage` 1,769 s with 3 jobs (model builds of 860 s and 285 s), `make formal` 1,726 s with 2 jobs, `make mutants` 432 s with 3 jobs, `make elab` 75 s and `make lint` 44 s. A machine with 2 cores will take several times longer. |
-| Register-file macro behaviour is assumed | The RAM wrapper assumes the macro holds its read data while not reading and leaves unmasked bits intact on a read and write of one word. |
 
