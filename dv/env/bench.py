@@ -163,7 +163,10 @@ class Bench:
         self.rng = random.Random(seed)
         self.log = logging.getLogger("bench")
         self.log.setLevel(logging.INFO)
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # Reset is held from time 0 and the first rising edge comes half a
+        # period later, so no checker samples the random start out of reset.
+        dut.rst.value = 1
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         for port in ("s_axil", "s_lookup", "s_tel", "m_decision", "m_event"):
             logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
 

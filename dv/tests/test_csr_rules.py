@@ -5,6 +5,7 @@
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -60,6 +61,7 @@ async def test_add_of_live_slot(dut):
     await bench.command(F.cmd_epoch_commit(1))
     await bench.run_lookups([flow(1, 300 + number) for number in range(40)])
     await bench.finish()
+    reached("MEMBER_ADD of a slot live in its epoch")
 
 
 # ----------------------------------------------------------------------------
@@ -144,6 +146,7 @@ async def test_stale_mark_after_add(dut):
     await bench.command(F.cmd_epoch_commit(1))
     await bench.run_lookups([flow(1, number) for number in range(32)])
     await bench.finish()
+    reached("sweep step just before MEMBER_ADD")
 
 
 # ----------------------------------------------------------------------------
@@ -180,3 +183,5 @@ async def test_range_ownership(dut):
     await bench.command(F.cmd_epoch_commit(3))
     await bench.run_lookups([flow(4, number) for number in range(32)] + [flow(3, 1)])
     await bench.finish()
+    reached("OVERLAP with an active range")
+    reached("commit takeover of a shadow member")
