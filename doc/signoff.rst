@@ -170,8 +170,9 @@ Test                Check                                                     Re
 ``test_power``      the power test on the RTL, then the replay                16,991 clocks, no mismatch
 ==================  ========================================================  =========================
 
-The smoke test moves its pool of slots 256 to 319 down by 128 slots in a
-build of 256 slots.
+The smoke test now places its pool of slots 256 to 319 at slot 0 in a build
+of 256 slots. The results above were measured when it placed the pool at slot
+128 instead, and ``make gates`` has not been run since that change.
 
 5 RAM macros
 ============
