@@ -237,7 +237,7 @@ async def test_tree_pending_term(dut):
     bench = Bench(dut, seed=115)
     build = await bench.start()
     if not build.has_tree:
-        dut._log.info("no tree in the %s build, the pool would be refused", build.name)
+        await bench.command(F.cmd_pool_set(TREE_POOL, TREE_BASE, 3, policy=1), expect=F.ERR_UNSUPPORTED)
         await bench.finish()
         return
     await bench.write(F.REG_TPEND_SHIFT, 2)
