@@ -792,8 +792,8 @@ predates the two-generation pending count and leaves pending counts out.
 ``test_falling_hysteresis`` passes with the same reference, but its margins
 also depend on pending counts that the reference does not model.
 
-In the minimal build ``test_tree_pending_term`` has no tree to test. It logs
-that and ends without a check, so its pass in that build means nothing.
+In the minimal build ``test_tree_pending_term`` has no tree to test, so it
+checks only that a least-loaded POOL_SET is refused with UNSUPPORTED.
 
 6 Readings of the specification
 ===============================
