@@ -687,10 +687,8 @@ nine RAM instances (branches)
 
 The model's unit checks (11) pass with ``python3 -m pytest
 dv/model/test_model.py``. The top-level results of ``make test`` are listed
-below. The closed-loop and soak rows come from the runs described in 3.1 to
-3.3. Every other row was run at commit 421d047, where
-``test_sample_saturates`` fails, except the ``test_visibility`` rows, which
-were run at commit b5c4758.
+below, from one run of ``.ci/run`` in a clean clone with an empty HOME at
+commit 75f9198. The closed-loop figures are described in 3.1 and 3.2.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason
@@ -707,10 +705,10 @@ test_csr_rules              default  3       0
 test_csr_rules              minimal  3       0
 test_telemetry              default  7       0
 test_telemetry              minimal  7       0
-test_tel_limits             minimal  1       1       test_sample_saturates, its reference
-                                                     leaves out pending counts
-test_guarded                default  3       0
+test_tel_limits             minimal  2       0
 test_guarded                minimal  3       0
+test_guarded                default  3       0
+test_ecc_valid              default  2       0
 test_event_order            default  1       0
 test_counters               default  4       0
 test_counters               minimal  4       0
@@ -734,12 +732,11 @@ test_smoke                  layout   2       0
 test_throughput             layout   1       0       575 M lookups/s, no stall, latency 19
 test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.8%,
                                                      table 4.8 to 4.9%
-test_ecc_valid              default  2       0
-test_soak, seed 11          default  1       0       183 s
-test_soak, seed 12          default  1       0       196 s, RETIRING in the closing phase
-test_soak, seed 13          default  1       0       196 s
-test_soak, seed 14          minimal  1       0       94 s
-test_soak, seed 15          layout   1       0       140 s
+test_soak, seed 11          default  1       0       191 s
+test_soak, seed 12          default  1       0       168 s, RETIRING in the closing phase
+test_soak, seed 13          default  1       0       161 s
+test_soak, seed 14          minimal  1       0       51 s
+test_soak, seed 15          layout   1       0       78 s
 test_registers              default  2       0
 test_registers              minimal  2       0
 test_ranges                 default  4       0
@@ -782,15 +779,12 @@ default build and 7,551 of 10,537 in the minimal build had exactly one
 possible outcome. The rest are open only through loads and pending counts
 inside their windows.
 
-``test_sample_saturates`` fails in its third case. It expects member 25 (load
-65,534) to win over member 24 (load 65,535), but at PEND_SHIFT 0 member 25
-still holds one pending selection from the previous case, so both keys are
-65,535 and the tie goes to member 24. A copy of the test (not kept) that ran
-the scoreboard ahead of its own check showed that the model gives the same
-winner. The test's own telemetry reference
-predates the two-generation pending count and leaves pending counts out.
-``test_falling_hysteresis`` passes with the same reference, but its margins
-also depend on pending counts that the reference does not model.
+``test_sample_saturates`` failed in its third case at 421d047. It expected
+member 25 (load 65,534) to win over member 24 (load 65,535), but at
+PEND_SHIFT 0 member 25 still held one pending selection from the previous
+case, so both keys were 65,535 and the tie went to member 24, as the model
+also gives. Both tests of ``test_tel_limits`` now send each record twice, so
+both pending generations are retired and the keys hold the loads alone.
 
 In the minimal build ``test_tree_pending_term`` has no tree to test, so it
 checks only that a least-loaded POOL_SET is refused with UNSUPPORTED.
