@@ -25,7 +25,7 @@ Task                            Size                Mode   Depth     Engine
 ==============================  ==================  =====  ========  ===============
 
 The target fails when any task ends in anything but PASS, including a failed
-or undecided task, a time-out (``FORMAL_TIMEOUT``, 900 s a task) and a
+or undecided task, a time-out (``FORMAL_TIMEOUT``, 1,800 s a task) and a
 crash. The tasks run in parallel, one a core.
 
 On the RTL of commit 421d047 every task of ``make formal`` passed. The

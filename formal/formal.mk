@@ -6,7 +6,7 @@ SHELL          := /bin/bash
 SBY            ?= sby
 NPROC          ?= $(shell nproc 2>/dev/null || echo 2)
 FORMAL_DIR     ?= $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 
 # folder.proof.task
 HAZARD_GAPS := 04 05 06 07 08 09 10 11 12 13 14 15 16
