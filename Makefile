@@ -138,6 +138,9 @@ elab:
 # Coverage
 # ----------------------------------------------------------------------------
 COV_DIR  := $(BUILD_DIR)/coverage
+
+# Coverage counts the two shipped builds, so the layout build's lines are left out
+COV_BUILDS := default,minimal
 COV_GOAL := 90
 
 # A failed run, a figure under the goal, a misplaced exclusion or a cover
@@ -147,7 +150,7 @@ coverage:
 	rm -rf $(COV_DIR)
 	@status=0; \
 	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
-	  --jobs $(TEST_JOBS) --top-only $(TOP) --build='$(COV_BUILD)' \
+	  --jobs $(TEST_JOBS) --top-only $(TOP) --builds $(COV_BUILDS) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
 	  --random-start='$(COV_RANDOM)' \
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') || status=1; \

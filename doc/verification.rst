@@ -623,8 +623,10 @@ commit takeover of a shadow member        test_range_ownership
 4.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` runs every top-level line of the test list under Verilator
-and merges the line and branch points of both builds. A point counts as
+``make coverage`` runs every top-level line of the default and minimal builds
+in the test list under Verilator and merges the line and branch points of
+both builds. The layout build is the default build at a smaller size, so its
+lines are left out to save a third model build. A point counts as
 covered when any run reaches it. The target fails when either figure is
 below 90%, when a run fails that is not a known issue, when an exclusion no
 longer spans its function, or when a cover point of the table above has no

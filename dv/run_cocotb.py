@@ -353,6 +353,7 @@ def main():
     parser.add_argument("--param-format", required=True, help="template of one parameter override")
     parser.add_argument("--random-start", help="template of the options for a random start state")
     parser.add_argument("--top-only", help="run only the lines with this toplevel")
+    parser.add_argument("--builds", help="run only the lines of these builds, separated by commas")
     parser.add_argument("--filter", help="run only the lines whose name contains this text")
     parser.add_argument("--no-checkers", action="store_true", help="leave the bound checkers out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -361,6 +362,9 @@ def main():
     entries = read_list(arguments.list)
     if arguments.top_only:
         entries = [entry for entry in entries if entry.toplevel == arguments.top_only]
+    if arguments.builds:
+        builds = arguments.builds.split(",")
+        entries = [entry for entry in entries if entry.build in builds]
     if arguments.filter:
         entries = [entry for entry in entries if arguments.filter in entry.name]
     names = [entry.name for entry in entries]

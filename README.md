@@ -12,6 +12,22 @@ model.
 The interface specification is [doc/interface.rst](doc/interface.rst). The
 register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 
+## Release 1.0
+
+This is release 1.0 of the block. It holds:
+
+- the RTL of all ten units wired into `stl_top`, in the default, minimal and
+  layout builds,
+- the interface specification, the register header, the design review, the
+  verification plan, the proofs and the sign-off description,
+- the cocotb testbench with its reference model, unit and top-level tests,
+  random soak and replay tests, coverage, proofs and planted faults,
+- the synthesis and layout scripts with their sign-off checks.
+
+Three targets of the requirements are missed: the routed layout and the two
+closed-loop balance tests. They stand under known issues with their best
+figures and the make target that measured them.
+
 ## Block diagram
 
 ```
@@ -46,7 +62,8 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
   least-loaded winner tree with pool roots in flops, and a consistent-hash
   ring fallback.
 - Telemetry with source fan-out to four slots, sequence checks, EWMA,
-  hysteresis, pending counts and stale marks.
+  hysteresis and stale marks, and pending counts in two generations, so a
+  record clears only the selections that it can reflect.
 - Per-pool epochs with an atomic commit, so no lookup sees a torn pool.
 - Event stream and saturating counters with consistent snapshots.
 
@@ -86,7 +103,7 @@ tools, their versions and the step each one runs are listed in
 |---|---|
 | rtl/ | RTL, the include file `stl_defs.vh`, and the build file lists |
 | dv/ | model, cocotb environment, top-level and unit tests, bound checkers |
-| doc/ | interface specification, design review, verification plan |
+| doc/ | interface specification, design review, verification plan, proofs, sign-off |
 | formal/ | SymbiYosys proofs |
 | mutants/ | planted faults and their runner |
 | syn/ | constraints, layout settings, sign-off and gate-level scripts |
@@ -96,39 +113,49 @@ tools, their versions and the step each one runs are listed in
 ## Measured results
 
 The figures below were measured by the make target named in each row, on the
-full-size default build unless the row says otherwise.
+full-size default build unless the row says otherwise. Targets are those of
+the customer's requirements.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Decision latency | at most 24 clocks, fixed | 19 clocks (15 minimal), every decision of every top-level test | `make test` |
-| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, both builds (575 M lookups/s) | `make test` (test_throughput) |
+| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default, minimal and layout builds (575 M lookups/s) | `make test` (test_throughput) |
 | Closed-loop balance, weighted P2C d=2 | deepest queue within 2x the mean | 2.56x in bytes, 3.46x in queueing delay (missed, see known issues) | `make test` (test_closed_loop) |
 | Herding of least-loaded without pending counts | printed | 5.45x the mean, 99.9% of new flows to one member per report interval | `make test` (test_closed_loop) |
 | Closed-loop balance with connections, weighted P2C d=2 | deepest queue within 2x the mean | 3.53x in bytes, 3.96x in queueing delay (missed, see known issues) | `make test` (test_closed_loop_conn) |
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Setup slack at 575 MHz, slow corner | 0 ps or more | +46 ps by the synthesis layout estimate; -3,657 ps before buffering, on high-fanout nets | `make synth` |
-| Size at full scale | | 735,670 cells, 1,432 register-file macros | `make synth` |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | no routed layout (see known issues); 680 mW at WC on the synthesized netlist without clock tree or wires, 625 mW of it in the macro models | `make pnr` (`pnr-report` step) |
+| Tests | every test passes | 218 passed, 0 failed in 64 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds), with the two closed-loop runs failing as known issues | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | @COV@ | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks; the hazard cover task passed in 244 s alone but ran past its limit of 900 s in the loaded CI run at 75f9198, so the limit is now 1,800 s | `make formal` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
+| Size at full scale | | 744,097 cells, 1,808 register-file macros, 596,813 um2 | `make synth` |
 | Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no DRC violation, no negative slack at WC and BC | 17,498 router violations left (see known issues) | `make pnr` |
-| Equivalence with the RTL, layout build | proved | synthesized netlist proved; no routed netlist yet | `make equiv` |
-| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay 6,025 clocks, no mismatch) | `make gates` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 99.0% (625 of 631 points), branch 98.0% (1,197 of 1,222), 18 of 18 cover points | `make coverage` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 490,325 nets routed, 17,498 router violations left (missed, see known issues); slack by global-route parasitics setup +63.5 ps and hold +42.8 ps at WC, setup +549.0 ps and hold +5.1 ps at BC | `make pnr` |
+| Equivalence with the RTL, layout build | routed netlist proved | synthesized netlist proved; no routed netlist proved | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay of 6,025 clocks, no mismatch) | `make gates` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | @CI@ | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
-features) whole, from the same configuration, and then checks it: timing at
-both corners, routed nets, router DRC, power with the activity of the power
-test, and equivalence with the RTL. The flow, its results so far and the RAM
-macro checks are described in [doc/signoff.rst](doc/signoff.rst).
+features) whole, from the same configuration and constraints, and then checks
+it: timing at both corners, routed nets, router DRC, power with the activity of
+the power test, and equivalence with the RTL. The layout and power figures
+above come from a run of an earlier RTL of this release, before the timing
+restructuring and the RAM wrapper change, and `make pnr` was not run again on
+the release RTL. The flow, its results and the RAM macro checks are described
+in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| Layout: `make pnr` fails in detailed routing | Two attempts were made. The whole layout build (`make pnr`) ran 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing and end-of-line faults within 1 um of register-file macro pins, so the final report found touching nets and stopped. A layout of `stl_tel` alone with a 10 um macro halo left 4,482 violations of the same kind, so the block was not laid out unit by unit. No routed timing, DRC, power or equivalence figure exists, and `make pnr` has not been run on the release RTL. |
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| `make pnr` fails in detailed routing | The whole layout build ran for 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing faults at the pins of the register-file macros, so the final report found touching nets and stopped. A layout of `stl_tel` alone met the same fault, so the layout was not split unit by unit. No routed timing, DRC, power or equivalence figure exists. |
-| Timing before buffering is negative | Synthesis meets 575 MHz only by its layout estimate, and nets with over a thousand loads fail by up to 3.7 ns before buffering. The up-map copy select, the flow table's stage enables, the tree sweep enable and the load feeder's pick decode were restructured. The engine state, the telemetry sequence valid bits, the sampler's last valid bit, the ingress valid bit at L2, the command's range fields and the up and keep map writes were replicated, so none of these drives more than about 500 loads. Other nets still drive about 1,500 to 5,900 loads each, most of them in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay. |
-| The time of `make ci` on 8 cores has not been measured since its targets run in lanes | On a shared machine with other work running, `make test` took 873 s with 3 jobs (2,595 s summed over its runs), `make coverage` 1,769 s with 3 jobs (model builds of 860 s and 285 s), `make formal` 1,726 s with 2 jobs, `make mutants` 432 s with 3 jobs, `make elab` 75 s and `make lint` 44 s. A machine with 2 cores will take several times longer. |
-
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
+| A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
+| The scanner stops under full load | Scan ops take only clocks without a lookup (Stilton-LB Interface Specification, section 6.7), so with a lookup in every clock aging, closing and purging stop and a slot taken down stays RETIRING. At 400 GbE with 72-byte frames about 6% of clocks are free. |
+| Gaps in the directed tests | An eviction followed by the same flow at distances 1 to 16 is not run (the proofs also leave eviction out). `test_root_convergence` would also pass with three stages per tree level, which only the tree unit test rules out. The half of `test_descriptor_only_commit` about slots left out of a range is not exercised, and `test_reset_mid_traffic` never looks again at the pending counts of the slots selected before the reset. |
