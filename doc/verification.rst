@@ -638,8 +638,8 @@ The exclusions of ``dv/coverage.vlt`` are listed below with their reasons.
 Exclusion                                 Build    Reason
 ========================================  =======  ==============================================
 bound checkers (``dv/checkers``)          both     verification code, not design
-constant functions                        both     ``crc_row``, ``lane_bits``, ``data_position``
-                                                   and ``check_mask`` are called only to set
+constant functions                        both     ``crc_row``, ``data_position`` and
+                                                   ``check_mask`` are called only to set
                                                    localparams, so they run during elaboration
                                                    and never in simulation
 ``stl_ftab_merge``                        minimal  the build has no flow table, so no table write

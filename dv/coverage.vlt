@@ -14,7 +14,6 @@ coverage_off -file "*/dv/checkers/*"
 // each range is given by line, and make coverage fails when a range no
 // longer starts at its function and ends at its endfunction.
 coverage_off -file "*/rtl/stl_hash.v"       -lines 28-41  // crc_row
-coverage_off -file "*/rtl/stl_ram_1r1w.v"   -lines 34-45  // lane_bits
 coverage_off -file "*/rtl/stl_secded_enc.v" -lines 20-36  // data_position
 coverage_off -file "*/rtl/stl_secded_enc.v" -lines 38-47  // check_mask
 coverage_off -file "*/rtl/stl_secded_dec.v" -lines 22-38  // data_position

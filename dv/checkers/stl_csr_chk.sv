@@ -34,6 +34,17 @@ module stl_csr_chk #(
     input  logic [`STL_CFG_DATA_W-1:0]  cfg_data
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int N_SLOTS = 1 << SLOT_W;
     localparam int N_POOLS = 1 << POOL_W;
     localparam int ROWS    = N_SLOTS / `STL_BANKS;
@@ -81,38 +92,38 @@ module stl_csr_chk #(
         rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
                 !s_axil_bvalid && !s_axil_rvalid);
 
-    response_held: assert property (@(posedge clk) disable iff (rst)
+    response_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
 
-    read_data_held: assert property (@(posedge clk) disable iff (rst)
+    read_data_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_rvalid && !s_axil_rready |=>
             s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
 
-    response_after_write: assert property (@(posedge clk) disable iff (rst)
+    response_after_write: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_bvalid |-> (aw_taken > b_sent) && (w_taken > b_sent));
 
-    data_after_read: assert property (@(posedge clk) disable iff (rst)
+    data_after_read: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_rvalid |-> ar_taken > r_sent);
 
-    one_write_outstanding: assert property (@(posedge clk) disable iff (rst)
+    one_write_outstanding: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         aw_taken <= b_sent + 2 && w_taken <= b_sent + 2);
 
-    reads_okay: assert property (@(posedge clk) disable iff (rst)
+    reads_okay: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_rvalid |-> s_axil_rresp == 2'b00);
 
-    slverr_only_for_full_queue: assert property (@(posedge clk) disable iff (rst)
+    slverr_only_for_full_queue: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_bvalid && s_axil_bresp != 2'b00 |-> s_axil_bresp == 2'b10 && cmd_hi_write);
 
     // ------------------------------------------------------------------------
     // Command queue and engine
     // ------------------------------------------------------------------------
-    queue_bounded: assert property (@(posedge clk) disable iff (rst)
+    queue_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         queue_level <= 5'd16);
 
-    commands_wait_for_init: assert property (@(posedge clk) disable iff (rst)
+    commands_wait_for_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cmd_pop |-> init_done);
 
-    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         csr_init_done |=> csr_init_done);
 
     // ------------------------------------------------------------------------
@@ -125,29 +136,29 @@ module stl_csr_chk #(
     bus_quiet_in_reset: assert property (@(posedge clk)
         rst |=> !cfg_valid);
 
-    bus_quiet_in_init: assert property (@(posedge clk) disable iff (rst)
+    bus_quiet_in_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !init_done |-> !cfg_valid);
 
-    bus_only_for_commands: assert property (@(posedge clk) disable iff (rst)
+    bus_only_for_commands: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid |-> $past(engine_busy));
 
-    bus_kind_known: assert property (@(posedge clk) disable iff (rst)
+    bus_kind_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid |-> cfg_kind inside {`STL_CFG_DESC, `STL_CFG_SLOT, `STL_CFG_LIST,
                                        `STL_CFG_SRC, `STL_CFG_TSLOT, `STL_CFG_DIRTY});
 
-    bus_slot_in_range: assert property (@(posedge clk) disable iff (rst)
+    bus_slot_in_range: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind inside {`STL_CFG_SLOT, `STL_CFG_TSLOT, `STL_CFG_DIRTY} |->
             cfg_addr < N_SLOTS);
 
-    bus_row_in_range: assert property (@(posedge clk) disable iff (rst)
+    bus_row_in_range: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_LIST |->
             cfg_addr[`STL_CFGL_ROW] < ROWS && cfg_data[`STL_CFG_DATA_W-1:SLOT_W-3] == '0);
 
-    bus_pool_in_range: assert property (@(posedge clk) disable iff (rst)
+    bus_pool_in_range: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC |-> cfg_addr < N_POOLS);
 
     // Each commit moves the pool to the next epoch, modulo 256
-    epoch_advances: assert property (@(posedge clk) disable iff (rst)
+    epoch_advances: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC |->
             cfg_data[`STL_DESC_VALID] &&
             cfg_data[`STL_DESC_EPOCH] == 8'(last_epoch[cfg_addr[POOL_W-1:0]] + 8'd1));
@@ -155,13 +166,13 @@ module stl_csr_chk #(
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    queue_filled: cover property (@(posedge clk) disable iff (rst)
+    queue_filled: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         queue_level == 5'd16);
 
-    push_refused: cover property (@(posedge clk) disable iff (rst)
+    push_refused: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         s_axil_bvalid && s_axil_bresp == 2'b10);
 
-    commit_seen: cover property (@(posedge clk) disable iff (rst)
+    commit_seen: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC);
 
 endmodule

@@ -29,6 +29,17 @@ module stl_ftab_chk #(
     input  logic                                      out_need_sel
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int ENT_W   = `STL_ENT_W;
     localparam int WAYS    = `STL_LOC_WAYS;
     localparam int BUCKETS = 1 << BKT_W;
@@ -123,53 +134,53 @@ module stl_ftab_chk #(
     // ------------------------------------------------------------------------
     // Properties
     // ------------------------------------------------------------------------
-    init_done_holds: assert property (@(posedge clk) disable iff (rst)
+    init_done_holds: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ftab_init_done |=> ftab_init_done);
 
-    no_operation_before_init: assert property (@(posedge clk) disable iff (rst)
+    no_operation_before_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         in_valid |-> ftab_init_done);
 
-    fixed_latency: assert property (@(posedge clk) disable iff (rst)
+    fixed_latency: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid == valid_pipe[3] && (!out_valid || out_ctx == ctx_pipe[3]));
 
-    selection_only_for_lookups: assert property (@(posedge clk) disable iff (rst)
+    selection_only_for_lookups: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel |-> !out_ctx[`STL_CTX_SCAN] && out_ctx[`STL_CTX_PVALID]);
 
-    one_new_entry: assert property (@(posedge clk) disable iff (rst)
+    one_new_entry: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         $onehot0(wb_new));
 
-    new_entry_is_valid: assert property (@(posedge clk) disable iff (rst)
+    new_entry_is_valid: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         wb_new != '0 |-> wb_entry[`STL_ENT_VALID]);
 
-    new_flow_has_entry: assert property (@(posedge clk) disable iff (rst)
+    new_flow_has_entry: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         wb_new_flow |-> wb_new != '0);
 
-    scrub_alone: assert property (@(posedge clk) disable iff (rst)
+    scrub_alone: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (wb_scrub & (wb_new[WAYS-1:0] | wb_inv[WAYS-1:0])) == '0);
 
-    no_write_in_sweep: assert property (@(posedge clk) disable iff (rst)
+    no_write_in_sweep: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !ftab_init_done |-> wb_new == '0 && wb_inv == '0 && wb_scrub == '0);
 
-    way_write_seen: assert property (@(posedge clk) disable iff (rst)
+    way_write_seen: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         way_write_any == (!ftab_init_done || wb_new[WAYS-1:0] != '0 ||
                           wb_inv[WAYS-1:0] != '0 || wb_scrub != '0));
 
-    no_write_lost: assert property (@(posedge clk) disable iff (rst)
+    no_write_lost: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         view_check |-> view_mismatch == '0);
 
-    one_injection_per_arm: assert property (@(posedge clk) disable iff (rst)
+    one_injection_per_arm: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ecc_inject_done |-> !injected);
 
     // ------------------------------------------------------------------------
     // Cover points
     // ------------------------------------------------------------------------
-    stash_written: cover property (@(posedge clk) disable iff (rst)
+    stash_written: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         wb_new[`STL_LOC_N-1:`STL_LOC_STASH_LSB] != '0);
 
-    several_ways_invalidated: cover property (@(posedge clk) disable iff (rst)
+    several_ways_invalidated: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         $countones(wb_inv[WAYS-1:0]) >= 2);
 
-    speculative_selection: cover property (@(posedge clk) disable iff (rst)
+    speculative_selection: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel);
 
 endmodule

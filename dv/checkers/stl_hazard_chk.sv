@@ -33,6 +33,17 @@ module stl_hazard_chk #(
     input  logic [`STL_DEC_W-1:0]               dec_data
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int ENT_W   = `STL_ENT_W;
     localparam int ROW_W   = 4 * ENT_W;
     localparam int WAYS    = `STL_LOC_WAYS;
@@ -195,32 +206,32 @@ module stl_hazard_chk #(
             // ----------------------------------------------------------------
             // Properties
             // ----------------------------------------------------------------
-            decision_matches_reference: assert property (@(posedge clk) disable iff (rst)
+            decision_matches_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid == exp_lookup && (!dec_valid || decision_same));
 
-            writes_match_reference: assert property (@(posedge clk) disable iff (rst)
+            writes_match_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 wb_new == exp_new && wb_inv == exp_inv && (wb_new == '0 || wb_entry == exp_entry));
 
-            scrub_matches_reference: assert property (@(posedge clk) disable iff (rst)
+            scrub_matches_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 exp_valid |-> scrub_same);
 
-            selection_ready: assert property (@(posedge clk) disable iff (rst)
+            selection_ready: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 exp_lookup && exp_select |-> exp_need);
 
-            one_key_one_entry: assert property (@(posedge clk) disable iff (rst)
+            one_key_one_entry: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 wb_new != '0 |-> !duplicate);
 
-            same_flow_same_member: assert property (@(posedge clk) disable iff (rst)
+            same_flow_same_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && last_usable |->
                 dec_data[`STL_DEC_HIT] && dec_data[`STL_DEC_MEMBER] == last_member);
 
             // ----------------------------------------------------------------
             // Cover points
             // ----------------------------------------------------------------
-            new_flow_hit_next: cover property (@(posedge clk) disable iff (rst)
+            new_flow_hit_next: cover property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && dec_data[`STL_DEC_HIT]);
 
-            lost_way_dropped: cover property (@(posedge clk) disable iff (rst)
+            lost_way_dropped: cover property (@(posedge clk) disable iff (rst || !reset_seen)
                 (wb_inv[WAYS-1:0] & ~exp_new[WAYS-1:0]) != '0 && exp_lookup && !exp_delete);
 
         end

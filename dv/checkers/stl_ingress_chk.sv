@@ -23,6 +23,17 @@ module stl_ingress_chk #(
     input  logic [`STL_CTX_W-1:0]    out_ctx
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Reference pipeline
     // ------------------------------------------------------------------------
@@ -57,42 +68,42 @@ module stl_ingress_chk #(
     ready_needs_init_and_credit: assert property (@(posedge clk)
         s_lookup_tready |-> init_done && credit_ok);
 
-    accept_is_handshake: assert property (@(posedge clk) disable iff (rst)
+    accept_is_handshake: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         lookup_accept == (s_lookup_tvalid && s_lookup_tready));
 
-    grant_only_on_request: assert property (@(posedge clk) disable iff (rst)
+    grant_only_on_request: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         scan_grant |-> scan_req_valid && init_done && !lookup_accept);
 
-    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ingress_init_done |=> ingress_init_done);
 
-    out_two_clocks_later: assert property (@(posedge clk) disable iff (rst)
+    out_two_clocks_later: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid == issued[2]);
 
-    scan_kind_kept: assert property (@(posedge clk) disable iff (rst)
+    scan_kind_kept: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid |-> out_ctx[`STL_CTX_SCAN] == scanned[2]);
 
-    scan_context: assert property (@(posedge clk) disable iff (rst)
+    scan_context: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_ctx[`STL_CTX_SCAN] |->
             !out_ctx[`STL_CTX_PVALID] &&
             out_ctx[`STL_CTX_BKT_A] == `STL_BKT_MAX_W'(index_pipe[2]) &&
             out_ctx[`STL_CTX_BKT_B] == `STL_BKT_MAX_W'(index_pipe[2]));
 
-    sequence_in_order: assert property (@(posedge clk) disable iff (rst)
+    sequence_in_order: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && !out_ctx[`STL_CTX_SCAN] |-> out_ctx[`STL_CTX_SEQ] == next_seq);
 
-    ram_valid_copies_agree: assert property (@(posedge clk) disable iff (rst)
+    ram_valid_copies_agree: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_ram_valid == (HAS_FTAB != 0 ? {`STL_LOC_WAYS{out_valid}} : '0));
 
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    scan_granted: cover property (@(posedge clk) disable iff (rst) scan_grant);
+    scan_granted: cover property (@(posedge clk) disable iff (rst || !reset_seen) scan_grant);
 
-    scan_refused_for_lookup: cover property (@(posedge clk) disable iff (rst)
+    scan_refused_for_lookup: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         scan_req_valid && lookup_accept);
 
-    credit_stall: cover property (@(posedge clk) disable iff (rst)
+    credit_stall: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         init_done && s_lookup_tvalid && !credit_ok);
 
 endmodule

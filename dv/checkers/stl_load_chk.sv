@@ -47,6 +47,17 @@ module stl_load_chk #(
     input  logic [`STL_TVAL_W-1:0]  tree_upd_value
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int INIT_LIMIT  = (1 << SLOT_W) + 64;
 
     // A record write is cleared at most this many clocks after it arrives
@@ -199,63 +210,63 @@ module stl_load_chk #(
     // ------------------------------------------------------------------------
     // Initialization
     // ------------------------------------------------------------------------
-    init_within_bound: assert property (@(posedge clk) disable iff (rst)
+    init_within_bound: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         init_clocks <= INIT_LIMIT);
 
-    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         load_init_done |=> load_init_done);
 
-    no_telemetry_before_init: assert property (@(posedge clk) disable iff (rst)
+    no_telemetry_before_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !load_init_done |-> !tel_wr_ready);
 
     // ------------------------------------------------------------------------
     // Telemetry writes and pending increments
     // ------------------------------------------------------------------------
-    telemetry_never_waits: assert property (@(posedge clk) disable iff (rst)
+    telemetry_never_waits: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tel_wr_valid && load_init_done |-> tel_wr_ready);
 
-    increment_always_taken: assert property (@(posedge clk) disable iff (rst)
+    increment_always_taken: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid && load_init_done |=> inc_valid);
 
-    clear_then_increment: assert property (@(posedge clk) disable iff (rst)
+    clear_then_increment: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid && load_init_done && inc_cleared |=>
             (inc_gen ? inc_zero1 : inc_zero0) && (inc_raised == `STL_PEND_W'(1)));
 
-    increment_saturates: assert property (@(posedge clk) disable iff (rst)
+    increment_saturates: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         inc_valid |-> (inc_raised == ((&inc_young) ? inc_young : inc_young + 1'b1)));
 
-    sum_saturates: assert property (@(posedge clk) disable iff (rst)
+    sum_saturates: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         inc_valid |-> (inc_sum >= inc_half0) && (inc_sum >= inc_half1) &&
                       ((inc_sum == 8'hFF) || ({1'b0, inc_sum} == {1'b0, inc_half0} + {1'b0, inc_half1})));
 
     // ------------------------------------------------------------------------
     // Pending clears of records
     // ------------------------------------------------------------------------
-    clear_follows_write: assert property (@(posedge clk) disable iff (rst)
+    clear_follows_write: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !clear_unmatched);
 
-    clear_within_bound: assert property (@(posedge clk) disable iff (rst)
+    clear_within_bound: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !clear_overdue);
 
-    release_slots_differ: assert property (@(posedge clk) disable iff (rst)
+    release_slots_differ: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !release_repeat);
 
-    retire_empties_young: assert property (@(posedge clk) disable iff (rst)
+    retire_empties_young: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (retired_once & ~((gen & zero1) | (~gen & zero0))) == '0);
 
-    two_retires_empty_both: assert property (@(posedge clk) disable iff (rst)
+    two_retires_empty_both: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (retired_twice & ~(zero0 & zero1)) == '0);
 
     // ------------------------------------------------------------------------
     // Maps and tree updates
     // ------------------------------------------------------------------------
-    up_implies_keep: assert property (@(posedge clk) disable iff (rst)
+    up_implies_keep: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ((up_map0 & ~keep_map0) == '0) && ((up_map1 & ~keep_map1) == '0));
 
-    tree_update_after_init: assert property (@(posedge clk) disable iff (rst)
+    tree_update_after_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tree_upd_valid |-> load_init_done);
 
-    tree_update_fields: assert property (@(posedge clk) disable iff (rst)
+    tree_update_fields: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tree_upd_valid |->
             (tree_upd_value[`STL_TVAL_W-1 -: `STL_CLASS_W] != 2'd3) &&
             (tree_upd_level <= SLOT_W) &&
@@ -264,19 +275,19 @@ module stl_load_chk #(
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    clear_meets_increment: cover property (@(posedge clk) disable iff (rst)
+    clear_meets_increment: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid && inc_cleared);
 
-    four_clears_at_once: cover property (@(posedge clk) disable iff (rst)
+    four_clears_at_once: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         &clear_valid);
 
-    increment_back_to_back: cover property (@(posedge clk) disable iff (rst)
+    increment_back_to_back: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid ##1 pend_inc_valid && $stable(pend_inc_slot));
 
-    two_retires_between_increments: cover property (@(posedge clk) disable iff (rst)
+    two_retires_between_increments: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         (clear_vec & retired_once & ~zero_use) != '0);
 
-    reseed_wipes_slot: cover property (@(posedge clk) disable iff (rst)
+    reseed_wipes_slot: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         (clear_vec & wipe_vec) != '0);
 
 endmodule

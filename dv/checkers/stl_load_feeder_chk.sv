@@ -27,6 +27,17 @@ module stl_load_feeder_chk #(
     input  logic [`STL_PEND_W-1:0]  read_pend
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int N_SLOTS = 1 << SLOT_W;
 
     // A bound on the wait of one dirty slot: one pass over every slot at two
@@ -62,13 +73,13 @@ module stl_load_feeder_chk #(
         end
     end
 
-    picked_slot_was_dirty: assert property (@(posedge clk) disable iff (rst)
+    picked_slot_was_dirty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pick_valid |-> dirty[pick_slot]);
 
-    nothing_during_init: assert property (@(posedge clk) disable iff (rst)
+    nothing_during_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         init_active |-> !pick_valid && (mark_valid == '0) && !tree_upd_valid);
 
-    dirty_slot_served: assert property (@(posedge clk) disable iff (rst)
+    dirty_slot_served: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         oldest_wait < WAIT_LIMIT);
 
     // The sent copy read back at the last stage, through the forwarding of
@@ -78,14 +89,14 @@ module stl_load_feeder_chk #(
         last_valid |-> last_sent == sent_model[last_slot]);
 
     // The tree term is the saturated sum of both generations
-    pend_sum_saturates: assert property (@(posedge clk) disable iff (rst)
+    pend_sum_saturates: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         read_valid |-> (read_pend >= read_half0) && (read_pend >= read_half1) &&
                        ((read_pend == 8'hFF) || ({1'b0, read_pend} == {1'b0, read_half0} + {1'b0, read_half1})));
 
-    slot_resent_in_flight: cover property (@(posedge clk) disable iff (rst)
+    slot_resent_in_flight: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         last_valid && (last_entry != last_sent) ##[1:4] last_valid && $stable(last_slot));
 
-    slot_marked_twice: cover property (@(posedge clk) disable iff (rst)
+    slot_marked_twice: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         pick_valid && (mark_valid != '0));
 
 endmodule

@@ -27,6 +27,17 @@ module stl_out_chk (
     input  logic                  snap_done
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int DEPTH    = `STL_DEC_FIFO_DEPTH;
     localparam int EV_DEPTH = `STL_EV_FIFO_DEPTH;
 
@@ -69,23 +80,23 @@ module stl_out_chk (
     decision_low_in_reset: assert property (@(posedge clk)
         rst |-> !m_decision_tvalid);
 
-    decision_held: assert property (@(posedge clk) disable iff (rst)
+    decision_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_decision_tvalid && !m_decision_tready |=>
             m_decision_tvalid && $stable(m_decision_tdata));
 
-    no_decision_without_lookup: assert property (@(posedge clk) disable iff (rst)
+    no_decision_without_lookup: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid |-> in_flight > 0);
 
-    queue_never_overflows: assert property (@(posedge clk) disable iff (rst)
+    queue_never_overflows: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid |-> dec_ready);
 
-    credit_covers_flight: assert property (@(posedge clk) disable iff (rst)
+    credit_covers_flight: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         in_flight + queue_count <= DEPTH);
 
-    credit_leaves_room: assert property (@(posedge clk) disable iff (rst)
+    credit_leaves_room: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         credit_ok |-> in_flight + queue_count + 1 <= DEPTH);
 
-    no_decision_lost: assert property (@(posedge clk) disable iff (rst)
+    no_decision_lost: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pushed - sent == queue_count + dec_out_valid);
 
     // ------------------------------------------------------------------------
@@ -94,47 +105,47 @@ module stl_out_chk (
     event_low_in_reset: assert property (@(posedge clk)
         rst |-> !m_event_tvalid);
 
-    event_held: assert property (@(posedge clk) disable iff (rst)
+    event_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_event_tvalid && !m_event_tready |=> m_event_tvalid && $stable(m_event_tdata));
 
-    event_level_bounded: assert property (@(posedge clk) disable iff (rst)
+    event_level_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         event_level <= EV_DEPTH);
 
-    event_valid_when_held: assert property (@(posedge clk) disable iff (rst)
+    event_valid_when_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_event_tvalid |-> event_level != 0);
 
-    event_reaches_output: assert property (@(posedge clk) disable iff (rst)
+    event_reaches_output: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         event_level != 0 && !m_event_tvalid |=> m_event_tvalid);
 
-    drop_only_when_full: assert property (@(posedge clk) disable iff (rst)
+    drop_only_when_full: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (event_drops == 2'd2 |-> event_level == EV_DEPTH) and
         (event_drops == 2'd1 |-> event_level >= EV_DEPTH - 1));
 
     // ------------------------------------------------------------------------
     // Counter control
     // ------------------------------------------------------------------------
-    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_init_done |=> out_init_done);
 
-    one_read_at_a_time: assert property (@(posedge clk) disable iff (rst)
+    one_read_at_a_time: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cnt_rd_valid |-> !read_busy);
 
-    read_only_when_asked: assert property (@(posedge clk) disable iff (rst)
+    read_only_when_asked: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cnt_rd_done |-> read_busy);
 
-    snapshot_only_when_asked: assert property (@(posedge clk) disable iff (rst)
+    snapshot_only_when_asked: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         snap_done |-> snap_busy);
 
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    queue_full_of_credit: cover property (@(posedge clk) disable iff (rst)
+    queue_full_of_credit: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         !credit_ok && in_flight + queue_count == DEPTH);
 
-    two_events_dropped: cover property (@(posedge clk) disable iff (rst)
+    two_events_dropped: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         event_drops == 2'd2);
 
-    decision_backpressure: cover property (@(posedge clk) disable iff (rst)
+    decision_backpressure: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         m_decision_tvalid && !m_decision_tready);
 
 endmodule

@@ -25,6 +25,17 @@ module stl_p2c_chk #(
     input  logic [SLOT_W-1:0]           out_sel_slot
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int STAGES = 8;
 
     // ------------------------------------------------------------------------
@@ -86,59 +97,59 @@ module stl_p2c_chk #(
     // ------------------------------------------------------------------------
     // Properties
     // ------------------------------------------------------------------------
-    sample_start_is_need: assert property (@(posedge clk) disable iff (rst)
+    sample_start_is_need: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         sample_start == (in_valid && in_need_sel));
 
-    fixed_latency: assert property (@(posedge clk) disable iff (rst)
+    fixed_latency: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid == flight[STAGES-1].valid &&
         (!out_valid || (out_ctx == flight[STAGES-1].ctx && out_need_sel == flight[STAGES-1].need)));
 
-    lists_read_for_selection: assert property (@(posedge clk) disable iff (rst)
+    lists_read_for_selection: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         list_rd_en != '0 |-> flight[0].need);
 
     // The context of stage 1 is loaded only with a valid lookup, so the
     // list and choice fields mean nothing without one.
-    lists_read_non_empty: assert property (@(posedge clk) disable iff (rst)
+    lists_read_non_empty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         flight[0].need |-> (list_rd_en & ~nonempty) == '0);
 
-    at_most_d_reads: assert property (@(posedge clk) disable iff (rst)
+    at_most_d_reads: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         flight[0].need |-> $countones(list_rd_en) <= (2 << dsel));
 
-    state_read_follows_list: assert property (@(posedge clk) disable iff (rst)
+    state_read_follows_list: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         state_rd_en == $past(list_rd_en));
 
-    status_known: assert property (@(posedge clk) disable iff (rst)
+    status_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel |->
         out_sel_status inside {`STL_STS_P2C, `STL_STS_ROOT, `STL_STS_FALLBACK, `STL_STS_EMPTY});
 
-    empty_pool_is_empty: assert property (@(posedge clk) disable iff (rst)
+    empty_pool_is_empty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && upcnt == '0 |-> out_sel_status == `STL_STS_EMPTY);
 
-    member_in_pool_and_up: assert property (@(posedge clk) disable iff (rst)
+    member_in_pool_and_up: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && member_status |-> in_pool && member_up);
 
-    sampler_only_in_p2c_pools: assert property (@(posedge clk) disable iff (rst)
+    sampler_only_in_p2c_pools: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && out_sel_status == `STL_STS_P2C |-> policy == `STL_POLICY_P2C);
 
-    no_root_without_tree: assert property (@(posedge clk) disable iff (rst)
+    no_root_without_tree: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         HAS_TREE == 0 && out_valid && out_need_sel |-> out_sel_status != `STL_STS_ROOT);
 
-    valid_copies_agree: assert property (@(posedge clk) disable iff (rst)
+    valid_copies_agree: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid_copy == {`STL_VIEW_COPIES{out_valid}});
 
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    sampled_p2c: cover property (@(posedge clk) disable iff (rst)
+    sampled_p2c: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && out_sel_status == `STL_STS_P2C);
 
-    took_root: cover property (@(posedge clk) disable iff (rst)
+    took_root: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && out_sel_status == `STL_STS_ROOT);
 
-    took_ring: cover property (@(posedge clk) disable iff (rst)
+    took_ring: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && out_sel_status == `STL_STS_FALLBACK);
 
-    eight_candidates: cover property (@(posedge clk) disable iff (rst)
+    eight_candidates: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         list_rd_en == '1);
 
 endmodule

@@ -33,6 +33,17 @@ module stl_sel_chk #(
     input  logic                     gcnt_scan
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Operations in flight
     // ------------------------------------------------------------------------
@@ -82,72 +93,72 @@ module stl_sel_chk #(
     // ------------------------------------------------------------------------
     // Properties
     // ------------------------------------------------------------------------
-    fixed_latency: assert property (@(posedge clk) disable iff (rst)
+    fixed_latency: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid == (op.valid && !op.ctx[`STL_CTX_SCAN]) &&
         (!dec_valid || (dec_data[`STL_DEC_SEQ] == op.ctx[`STL_CTX_SEQ] &&
                         dec_data[`STL_DEC_POOL] == op.ctx[`STL_CTX_POOL])));
 
     // The early check must have started the sampler for every lookup that
     // ends up needing a member
-    selection_was_started: assert property (@(posedge clk) disable iff (rst)
+    selection_was_started: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && selected |-> op.need && status == op.status && member == op.slot);
 
-    reserved_zero: assert property (@(posedge clk) disable iff (rst)
+    reserved_zero: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid |-> dec_data[`STL_DEC_W-1:52] == '0);
 
-    no_pool: assert property (@(posedge clk) disable iff (rst)
+    no_pool: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && !op.ctx[`STL_CTX_PVALID] |->
         status == `STL_STS_NOPOOL && member == '0 && dec_data[`STL_DEC_EPOCH] == '0 &&
         dec_data[51:48] == '0 && wb_new == '0);
 
-    hit_member_kept: assert property (@(posedge clk) disable iff (rst)
+    hit_member_kept: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_HIT] |-> status == `STL_STS_HIT && in_pool && kept);
 
-    hit_only_with_table: assert property (@(posedge clk) disable iff (rst)
+    hit_only_with_table: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid |-> HAS_FTAB != 0 || (!dec_data[`STL_DEC_HIT] && dec_data[51:48] == '0));
 
-    empty_changes_nothing: assert property (@(posedge clk) disable iff (rst)
+    empty_changes_nothing: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && status == `STL_STS_EMPTY |->
         member == '0 && dec_data[51:48] == '0 && wb_new == '0 && !pend_inc_valid);
 
-    pending_per_selection: assert property (@(posedge clk) disable iff (rst)
+    pending_per_selection: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid == (dec_valid && selected) &&
         (!pend_inc_valid || pend_inc_slot == member[SLOT_W-1:0]));
 
-    insert_writes_new_flow: assert property (@(posedge clk) disable iff (rst)
+    insert_writes_new_flow: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && (dec_data[`STL_DEC_INSERT] || dec_data[`STL_DEC_REHOME]) |-> wb_new_flow);
 
-    insert_counted: assert property (@(posedge clk) disable iff (rst)
+    insert_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         gcnt_inserted == (dec_valid && dec_data[`STL_DEC_INSERT]));
 
-    counts_per_decision: assert property (@(posedge clk) disable iff (rst)
+    counts_per_decision: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cnt_valid == dec_valid &&
         (!cnt_valid || (cnt_pool == op.ctx[`STL_CTX_POOL] && cnt_flags[`STL_CF_LOOKUP] &&
                         cnt_flags[`STL_CF_HIT] == dec_data[`STL_DEC_HIT] &&
                         (!cnt_flags[`STL_CF_MEMBER] || cnt_slot == member[SLOT_W-1:0]))));
 
-    scan_counted: assert property (@(posedge clk) disable iff (rst)
+    scan_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         gcnt_scan == (op.valid && op.ctx[`STL_CTX_SCAN]));
 
-    event_kind: assert property (@(posedge clk) disable iff (rst)
+    event_kind: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid |-> event_type inside {`STL_EVT_REHOMED, `STL_EVT_EVICTED, `STL_EVT_POOL_EMPTY});
 
-    rehome_event: assert property (@(posedge clk) disable iff (rst)
+    rehome_event: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_REHOME] |-> ev_valid && event_type == `STL_EVT_REHOMED);
 
     // ------------------------------------------------------------------------
     // Cover points
     // ------------------------------------------------------------------------
-    rehomed: cover property (@(posedge clk) disable iff (rst)
+    rehomed: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_REHOME]);
 
-    evicted: cover property (@(posedge clk) disable iff (rst)
+    evicted: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid && event_type == `STL_EVT_EVICTED);
 
-    pool_empty: cover property (@(posedge clk) disable iff (rst)
+    pool_empty: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid && event_type == `STL_EVT_POOL_EMPTY);
 
-    closing_marked: cover property (@(posedge clk) disable iff (rst)
+    closing_marked: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_CLOSING]);
 
 endmodule

@@ -42,6 +42,17 @@ module stl_tel_chk #(
     input  logic [SLOT_W-1:0]       hold_slot
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam logic [1:0] OP_RESET = 2'd2;
 
     // Clocks from stage 3 of a record to its first write, less one
@@ -94,19 +105,19 @@ module stl_tel_chk #(
     ready_low_in_reset: assert property (@(posedge clk)
         rst |-> !s_tel_tready);
 
-    ready_needs_init: assert property (@(posedge clk) disable iff (rst)
+    ready_needs_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         s_tel_tready |-> init_done && tel_init_done);
 
-    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tel_init_done |=> tel_init_done);
 
-    records_four_apart: assert property (@(posedge clk) disable iff (rst)
+    records_four_apart: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         record_taken |=> !s_tel_tready [*3]);
 
-    one_count_per_record: assert property (@(posedge clk) disable iff (rst)
+    one_count_per_record: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         record_taken |-> ##4 (cnt_tel_accept + cnt_tel_old + cnt_tel_unmapped == 2'd1));
 
-    counts_exclusive: assert property (@(posedge clk) disable iff (rst)
+    counts_exclusive: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         $onehot0({cnt_tel_accept, cnt_tel_old, cnt_tel_unmapped}));
 
     // ------------------------------------------------------------------------
@@ -115,52 +126,52 @@ module stl_tel_chk #(
     // The load unit orders pending clears by this schedule: mapped entries
     // leave 9 to 12 clocks after acceptance, one a clock, and nothing else
     // ever delays them.
-    writes_on_schedule: assert property (@(posedge clk) disable iff (rst)
+    writes_on_schedule: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         accept_write == expected_writes[0]);
 
-    fan_out_free_for_next: assert property (@(posedge clk) disable iff (rst)
+    fan_out_free_for_next: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         r3_take |-> !fan_valid || (rec_grant && rec_last));
 
-    entry_never_waits: assert property (@(posedge clk) disable iff (rst)
+    entry_never_waits: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         fan_valid |-> rec_grant && credit_ok && !(hold_valid && (hold_slot == op_slot)));
 
-    writes_never_held: assert property (@(posedge clk) disable iff (rst)
+    writes_never_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tel_wr_valid |-> tel_wr_ready);
 
     // ------------------------------------------------------------------------
     // Queues and waits
     // ------------------------------------------------------------------------
-    write_queue_never_full: assert property (@(posedge clk) disable iff (rst)
+    write_queue_never_full: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_push |-> out_space);
 
-    reset_queue_never_full: assert property (@(posedge clk) disable iff (rst)
+    reset_queue_never_full: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tslot_push |-> tslot_space);
 
-    reset_wait_bounded: assert property (@(posedge clk) disable iff (rst)
+    reset_wait_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tslot_wait < TSLOT_LIMIT);
 
-    sweep_wait_bounded: assert property (@(posedge clk) disable iff (rst)
+    sweep_wait_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         sweep_wait < SWEEP_LIMIT);
 
-    one_grant: assert property (@(posedge clk) disable iff (rst)
+    one_grant: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         $onehot0({rec_grant, tslot_grant, sweep_grant}));
 
-    slot_not_reread: assert property (@(posedge clk) disable iff (rst)
+    slot_not_reread: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         op_valid && (op_kind != OP_RESET) && hold_valid |-> op_slot != hold_slot);
 
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
-    records_back_to_back: cover property (@(posedge clk) disable iff (rst)
+    records_back_to_back: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         record_taken ##4 record_taken);
 
-    sweep_waits_for_record: cover property (@(posedge clk) disable iff (rst)
+    sweep_waits_for_record: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         sweep_req && rec_grant);
 
-    reset_waits_for_record: cover property (@(posedge clk) disable iff (rst)
+    reset_waits_for_record: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         tslot_valid && rec_grant);
 
-    stale_written: cover property (@(posedge clk) disable iff (rst)
+    stale_written: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         tel_wr_valid && tel_wr_ready && tel_wr_kind == `STL_TW_STALE);
 
 endmodule

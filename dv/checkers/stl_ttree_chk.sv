@@ -21,6 +21,17 @@ module stl_ttree_chk #(
     input  logic [`STL_NODE_W-1:0]  root_wr_node
 );
 
+    // First reset
+    // Checks wait for the first reset, because a random start can show a
+    // clock edge at time 0 before the testbench drives rst.
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            reset_seen <= 1'b1;
+        end
+    end
+
     localparam int N_SLOTS = 1 << SLOT_W;
     localparam int STAGES  = 2 * SLOT_W + 2;
     localparam int LAST    = STAGES - 1;
@@ -112,23 +123,23 @@ module stl_ttree_chk #(
     // ------------------------------------------------------------------------
     // Properties
     // ------------------------------------------------------------------------
-    no_update_before_init: assert property (@(posedge clk) disable iff (rst)
+    no_update_before_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         upd_valid |-> ttree_init_done);
 
-    level_in_tree: assert property (@(posedge clk) disable iff (rst)
+    level_in_tree: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         upd_valid |-> upd_level <= SLOT_W);
 
-    init_stays_done: assert property (@(posedge clk) disable iff (rst)
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ttree_init_done |=> ttree_init_done);
 
     init_within_sweep: assert property (@(posedge clk)
         $fell(rst) |-> ##[0:N_SLOTS] ttree_init_done);
 
-    root_written_in_order: assert property (@(posedge clk) disable iff (rst)
+    root_written_in_order: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         root_wr_en == (writer.valid && writer.root_en) &&
         (!root_wr_en || root_wr_pool == writer.pool));
 
-    root_is_argmin: assert property (@(posedge clk) disable iff (rst)
+    root_is_argmin: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         root_wr_en && range_settled |-> root_wr_node == range_min);
 
     // ------------------------------------------------------------------------
@@ -138,12 +149,12 @@ module stl_ttree_chk #(
 
     assign meet = flight[0].slot ^ flight[1].slot;
 
-    meet_below_root: cover property (@(posedge clk) disable iff (rst)
+    meet_below_root: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         flight[0].valid && flight[1].valid && flight[0].root_en && flight[1].root_en &&
         flight[0].pool == flight[1].pool && flight[0].level >= 2 &&
         (meet >> (flight[0].level - 2)) == 1);
 
-    settled_root_write: cover property (@(posedge clk) disable iff (rst)
+    settled_root_write: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         root_wr_en && range_settled);
 
 endmodule
