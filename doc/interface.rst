@@ -904,8 +904,9 @@ output load            2 fF
 clock uncertainty      0.030 ns
 =====================  ================================================
 
-``rst`` is a data input with the same budget. Before placement only the data
-pins are timed, because the reset net is buffered in placement.
+``rst`` is a data input with the same budget and is timed like the others.
+Its net reaches every control register, so synthesis leaves its buffering to
+placement.
 
 ``m_decision_tdata`` and ``m_event_tdata`` are driven straight from output
 registers. ``m_decision_tvalid`` and ``m_event_tvalid`` are the valid bits of
