@@ -690,7 +690,7 @@ nine RAM instances (branches)
 The model's unit checks (11) pass with ``python3 -m pytest
 dv/model/test_model.py``. The top-level results of ``make test`` are listed
 below, from one run of ``.ci/run`` in a clean clone with an empty HOME at
-commit 75f9198. The closed-loop figures are described in 3.1 and 3.2.
+commit af1fbbb. The closed-loop figures are described in 3.1 and 3.2.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason

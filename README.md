@@ -130,7 +130,7 @@ the customer's requirements.
 | Tests | every test passes | 218 passed, 0 failed in 64 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds), with the two closed-loop runs failing as known issues | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | @COV@ | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks; the hazard cover task passed in 244 s alone but ran past its limit of 900 s in the loaded CI run at 75f9198, so the limit is now 1,800 s | `make formal` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks; the hazard cover task passed in 244 s alone but ran past its limit of 900 s in the loaded CI run at af1fbbb, so the limit is now 1,800 s | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 744,097 cells, 1,808 register-file macros, 596,813 um2 | `make synth` |
 | Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
