@@ -152,7 +152,7 @@ in [doc/signoff.rst](doc/signoff.rst).
 
 | Issue | Reason |
 |---|---|
-| Layout: `make pnr` fails in detailed routing | Two attempts were made. The whole layout build (`make pnr`) ran 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing and end-of-line faults within 1 um of register-file macro pins, so the final report found touching nets and stopped. A layout of `stl_tel` alone with a 10 um macro halo left 4,482 violations of the same kind, so the block was not laid out unit by unit. No routed timing, DRC, power or equivalence figure exists, and `make pnr` has not been run on the release RTL. |
+| Layout: `make pnr` fails in detailed routing | Two attempts were made. The whole layout build (`make pnr`) ran 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing and end-of-line faults within 1 um of register-file macro pins, so the final report found touching nets and stopped. A layout of `stl_tel` alone with a 10 um macro halo left 4,482 violations of the same kind, so the block was not laid out unit by unit. A further trial of `stl_tel` with the platform's power grid for macros stopped at the repair of the grid's channels. No routed timing, DRC, power or equivalence figure exists, and `make pnr` has not been run on the release RTL. |
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
