@@ -128,7 +128,7 @@ the customer's requirements.
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | no routed layout (see known issues); 680 mW at WC on the synthesized netlist without clock tree or wires, 625 mW of it in the macro models | `make pnr` (`pnr-report` step) |
 | Tests | every test passes | 218 passed, 0 failed in 64 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds), with the two closed-loop runs failing as known issues | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | @COV@ | `make coverage` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.1% (833 of 885 points), branch 95.6% (1,569 of 1,642), 22 of 22 cover points, in the clean-clone run at af1fbbb, which also ran the layout build's lines | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks; the hazard cover task passed in 244 s alone but ran past its limit of 900 s in the loaded CI run at af1fbbb, so the limit is now 1,800 s | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
@@ -137,7 +137,7 @@ the customer's requirements.
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 490,325 nets routed, 17,498 router violations left (missed, see known issues); slack by global-route parasitics setup +63.5 ps and hold +42.8 ps at WC, setup +549.0 ps and hold +5.1 ps at BC | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | synthesized netlist proved; no routed netlist proved | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay of 6,025 clocks, no mismatch) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | @CI@ | `.ci/run` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 2,001 s (33 minutes) at af1fbbb, its four lanes side by side; a machine with 2 cores will take several times longer | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
