@@ -156,6 +156,7 @@ in [doc/signoff.rst](doc/signoff.rst).
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
+| `make ci` takes about 33 minutes on 8 cores, over the half-hour aim | Measured by `.ci/run` in a clean clone at af1fbbb (2,001 s). The coverage lane is the longest, because the two Verilator models take about 15 minutes to build on a loaded machine. A machine with 2 cores will take several times longer. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load | Scan ops take only clocks without a lookup (Stilton-LB Interface Specification, section 6.7), so with a lookup in every clock aging, closing and purging stop and a slot taken down stays RETIRING. At 400 GbE with 72-byte frames about 6% of clocks are free. |
 | Gaps in the directed tests | An eviction followed by the same flow at distances 1 to 16 is not run (the proofs also leave eviction out). `test_root_convergence` would also pass with three stages per tree level, which only the tree unit test rules out. The half of `test_descriptor_only_commit` about slots left out of a range is not exercised, and `test_reset_mid_traffic` never looks again at the pending counts of the slots selected before the reset. |
