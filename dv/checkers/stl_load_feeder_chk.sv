@@ -85,7 +85,7 @@ module stl_load_feeder_chk #(
     // The sent copy read back at the last stage, through the forwarding of
     // sends still in flight, must be the last value sent for the slot. An
     // update equal to a stale copy would otherwise be dropped for good.
-    sent_copy_current: assert property (@(posedge clk) disable iff (rst || !sent_known)
+    sent_copy_current: assert property (@(posedge clk) disable iff (rst || !reset_seen || !sent_known)
         last_valid |-> last_sent == sent_model[last_slot]);
 
     // The tree term is the saturated sum of both generations
