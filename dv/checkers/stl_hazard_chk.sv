@@ -34,15 +34,13 @@ module stl_hazard_chk #(
 );
 
     // First reset
-    // Checks wait for the first reset, because a random start can show a
-    // clock edge at time 0 before the testbench drives rst.
-    logic reset_seen = 1'b0;
+    logic reset_seen;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            reset_seen <= 1'b1;
-        end
-    end
+    stl_chk_reset_seen u_reset_seen (
+        .clk  (clk),
+        .rst  (rst),
+        .seen (reset_seen)
+    );
 
     localparam int ENT_W   = `STL_ENT_W;
     localparam int ROW_W   = 4 * ENT_W;
