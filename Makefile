@@ -11,6 +11,7 @@ BUILD_DIR   ?= build
 PYTHON      ?= python3
 TEST_LIST   ?= dv/tests/list.txt
 TEST_JOBS   ?= $(NPROC)
+COV_JOBS    ?= $(TEST_JOBS)
 
 include tools/tools.mk
 include mutants/mutants.mk
@@ -47,6 +48,11 @@ CI_LANES   ?= test mutants coverage formal,elab,lint
 CI_SUMMARY := lint elab formal mutants coverage test
 comma      := ,
 
+# The coverage lane is the longest, so the other lanes take fewer jobs, and
+# wall-clock limits are stretched because the lanes share the cores
+CI_JOBS    := TEST_JOBS=$$(( ($(NPROC) * 3 + 3) / 4 )) MUTANT_JOBS=$$(( ($(NPROC) + 1) / 2 )) \
+              COV_JOBS=$(NPROC) SIM_TIME_SCALE=3
+
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@begin=$$(date +%s); \
@@ -76,7 +82,7 @@ ci-lane-%:
 ci-run-%:
 	@echo "ci: $* started"; \
 	begin=$$(date +%s); \
-	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; status=$$?; \
+	$(MAKE) --no-print-directory $(CI_JOBS) $* > $(CI_DIR)/$*.log 2>&1; status=$$?; \
 	took=$$(( $$(date +%s) - begin )); \
 	echo "$$status $$took" > $(CI_DIR)/$*.result; \
 	echo "ci: $* ended with status $$status after $$took s"
@@ -150,7 +156,7 @@ coverage:
 	rm -rf $(COV_DIR)
 	@status=0; \
 	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
-	  --jobs $(TEST_JOBS) --top-only $(TOP) --builds $(COV_BUILDS) --build='$(COV_BUILD)' \
+	  --jobs $(COV_JOBS) --top-only $(TOP) --builds $(COV_BUILDS) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
 	  --random-start='$(COV_RANDOM)' \
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') || status=1; \

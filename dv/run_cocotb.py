@@ -22,6 +22,11 @@ DEFAULT_SEED = 1
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 
+# Wall-clock limits only catch a hung simulator, since every testbench has its
+# own cycle watchdog. They are stretched on machines with fewer than eight
+# cores and by SIM_TIME_SCALE when other work shares the cores.
+CORES = os.cpu_count() or 1
+
 MODEL_LOCKS = {}
 MODEL_LOCKS_GUARD = threading.Lock()
 BUILD_SLOTS = threading.Semaphore(1)
@@ -284,6 +289,14 @@ def run_entry(entry, arguments):
     return outcome
 
 
+def time_scale():
+    try:
+        shared = float(os.environ.get("SIM_TIME_SCALE", "1"))
+    except ValueError:
+        raise SystemExit("SIM_TIME_SCALE must be a number")
+    return max(1.0, 8 / CORES) * max(1.0, shared)
+
+
 def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir):
     step = None
     with open(outcome.log, "w") as log:
@@ -303,7 +316,7 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
                 BUILD_SLOTS.acquire()
             log.write(f"$ {shlex.join(command)}\n")
             log.flush()
-            limit = BUILD_TIMEOUT if step == "build" else entry.timeout
+            limit = round((BUILD_TIMEOUT if step == "build" else entry.timeout) * time_scale())
             step_started = time.monotonic()
             returncode = None
             try:

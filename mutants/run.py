@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import csv
 import io
+import os
 import re
 import shutil
 import subprocess
@@ -174,6 +175,12 @@ def judge(result, runner_text, workdir):
         result.detail = "no results after the testbench started"
 
 
+# Stretched like the simulation limits (see dv/run_cocotb.py)
+def proof_limit(arguments):
+    shared = float(os.environ.get("SIM_TIME_SCALE", "1"))
+    return round(arguments.proof_timeout * max(1.0, 8 / (os.cpu_count() or 1)) * max(1.0, shared))
+
+
 def run_proof(folder, template, arguments):
     text = (REPO / template).read_text()
     text = text.replace("{gold}", str(arguments.source)).replace("{gate}", str(folder))
@@ -184,7 +191,7 @@ def run_proof(folder, template, arguments):
         with open(log, "w") as handle:
             process = subprocess.run([arguments.eqy, "-f", "-d", str(folder / "proof"), str(config)],
                                      cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                     stdin=subprocess.DEVNULL, timeout=arguments.proof_timeout)
+                                     stdin=subprocess.DEVNULL, timeout=proof_limit(arguments))
     except FileNotFoundError:
         return "error", f"{arguments.eqy} not found", log
     except subprocess.TimeoutExpired:
