@@ -8,7 +8,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from env import Bench, BenchError, random_pause
 from env.cover import reached
 from model import fields as F
-from model.hashes import pack_lookup
+from model.hashes import flow_hash, flow_key, pack_lookup
+from model.stl_model import BANK_ORDERS
 
 
 def flow(pool, number, flags=0):
@@ -182,6 +183,12 @@ async def release_with_access(bench, mask):
     return data, taken
 
 
+def fresh_choice(fp, counts):
+    """P2C winner of a pool of slots 0 to 2 at zero load, one member per bank."""
+    banks = [bank for bank in BANK_ORDERS[fp >> 59] if bank in counts][:2]
+    return min(banks, key=lambda slot: (counts[slot], slot))
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     bench = Bench(dut, seed=73)
@@ -230,6 +237,25 @@ async def test_reset_mid_traffic(dut):
     await bench.run_lookups([flow(1, number) for number in range(5)])
     await bench.pool(1, 0, 3, [4, 5])
     await bench.run_lookups(traffic(bench, [1], 300))
+
+    # Slots 0 to 2 return with no pending count
+    #
+    # No record arrives after MEMBER_ADD, so a slot's pending count is its
+    # number of probes taken and each probe goes to the candidate chosen fewer
+    # times. Counts left unequal from before the reset would change some choices.
+    await bench.pool(1, 0, 2, [0, 1, 2])
+    counts = {0: 0, 1: 0, 2: 0}
+    for number in range(24):
+        lookup = flow(1, 200000 + number)
+        [(_, _, decision)] = await bench.run_lookups([lookup])
+        expected = fresh_choice(flow_hash(flow_key(lookup), bench.build.bkt_w).fp, counts)
+        assert (decision.status, decision.member) == (F.P2C, expected), \
+            f"probe {number} after reset: {decision}, expected P2C member {expected} with counts {counts}"
+        counts[expected] += 1
+    for slot, count in counts.items():
+        assert bench.model.slot_dynamics(slot).pend == count, \
+            f"model holds pending {bench.model.slot_dynamics(slot).pend} for slot {slot}, probes gave {count}"
+    await bench.run_lookups([flow(1, 300000 + number) for number in range(600)])
     await bench.finish()
 
 
