@@ -247,9 +247,13 @@ test_snapshot_counters          both     snapshot counters quiet and while count
                                          (frozen bank is one prefix of the decisions)
 test_flow_invariant             both     mixed FIN, RST, rehome, aging and purge, event  I3
                                          backpressure with drops
-test_reset_mid_traffic          both     reset with lookups, records and commands in     reset
+test_reset_mid_traffic          both     reset with lookups, records and commands in     reset, 7.2
                                          flight, read and write on the bus at the first
-                                         edge after reset, taken in that clock
+                                         edge after reset, taken in that clock, then
+                                         slots 0 to 2 added again to a P2C pool, where
+                                         24 spaced probes each go to the candidate with
+                                         fewer selections since the reset, and 600 new
+                                         flows
 test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, sweep     reset
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
@@ -790,6 +794,12 @@ both pending generations are retired and the keys hold the loads alone.
 
 In the minimal build ``test_tree_pending_term`` has no tree to test, so it
 checks only that a least-loaded POOL_SET is refused with UNSUPPORTED.
+
+A pending count kept through a reset cannot be seen at the ports on its own,
+because a slot takes part in a pool again only after MEMBER_ADD, which clears
+both generations too. The probes of ``test_reset_mid_traffic`` therefore show
+that the slots selected before the reset start again from zero once they are
+added back.
 
 6 Readings of the specification
 ===============================
