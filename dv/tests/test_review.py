@@ -7,7 +7,7 @@ import cocotb
 from env import Bench
 from env.cover import reached
 from model import fields as F
-from model.hashes import flow_hash, keys_for_buckets, pack_lookup, with_flags
+from model.hashes import flow_hash, flow_key, keys_for_buckets, pack_lookup, with_flags
 
 
 def flow(pool, number, flags=0):
@@ -305,6 +305,142 @@ async def test_descriptor_only_commit(dut):
     assert records[0][2].status == F.ROOT and records[0][2].member == 1216
     await bench.finish()
     reached("status ROOT with an exact root")
+
+
+# ----------------------------------------------------------------------------
+# R13: slots that a descriptor-only commit leaves out of the range
+# ----------------------------------------------------------------------------
+
+def rehomed_events(bench, first):
+    """REHOMED events received from index first on, by fingerprint."""
+    found = {}
+    for _, raw in bench.scoreboard.received_events[first:]:
+        if raw & 0xF == F.EV_REHOMED:
+            found.setdefault(raw >> 64, []).append(((raw >> 8) & 0xFF, (raw >> 16) & 0xFFF, (raw >> 28) & 0xFFF))
+    return found
+
+
+async def check_rehomes(bench, homes, flows, allowed):
+    """Flows of slots that left the range move into allowed, one REHOMED each, and then stay."""
+    assert flows, "no flow was left on a slot outside the range"
+    first = len(bench.scoreboard.received_events)
+    records = await bench.run_lookups(flows)
+    again = await bench.run_lookups(flows)
+    await bench.clocks(64)
+    events = rehomed_events(bench, first)
+    for (_, lookup, decision), (_, _, repeat) in zip(records, again):
+        fp = flow_hash(flow_key(lookup), bench.build.bkt_w).fp
+        pool = lookup & 0xFF
+        assert decision.rehome == 1 and decision.hit == 0 and decision.insert == 0, str(decision)
+        assert decision.member in allowed, f"rehomed outside the range: {decision}"
+        assert events.get(fp) == [(pool, homes[lookup], decision.member)], \
+            f"flow on {homes[lookup]}: events {events.get(fp)}, decision {decision}"
+        assert repeat.hit == 1 and repeat.member == decision.member, f"second packet: {repeat}"
+        homes[lookup] = decision.member
+    bench.log.info("%d flows rehomed into slots %d to %d", len(flows), allowed[0], allowed[-1])
+
+
+async def check_new_flows(bench, flows, allowed, status):
+    records = await bench.run_lookups(flows)
+    for _, lookup, decision in records:
+        assert decision.insert == 1 and decision.status == status, str(decision)
+        assert decision.member in allowed, f"new flow outside the range: {decision}"
+    return {lookup: decision.member for _, lookup, decision in records}
+
+
+async def counter_steps(bench, names, action):
+    """Global counters moved by an action, once its records are in."""
+    before = [await bench.gcnt(index) for index in names]
+    await action()
+    await bench.settle(extra=64)
+    return [(await bench.gcnt(index) - value) % (1 << 32) for index, value in zip(names, before)]
+
+
+@cocotb.test()
+async def test_slots_left_by_commit(dut):
+    bench = Bench(dut, seed=47)
+    build = await bench.start()
+    if not build.has_tree or not build.has_ftab:
+        raise AssertionError("this test needs the tree and the flow table, run it in the default build")
+    pool = 21
+    other = 22
+    base = 1344
+    members = list(range(base, base + 16))
+    shared = 0x7F0
+
+    # Slots 1348 and 1353 share one source, every other slot has its own
+    sources = {slot: 0x700 + slot - base for slot in members}
+    sources[1348] = shared
+    sources[1353] = shared
+    depths = {1344: 1000, 1345: 900, 1346: 800, 1347: 700}
+    depths.update({slot: 200 for slot in range(1348, 1352)})
+    depths.update({slot: 100 for slot in range(1352, 1360)})
+    await bench.pool(pool, base, 4, members, d_code=2, sources=[sources[slot] for slot in members])
+    for slot in members:
+        if slot != 1353:
+            bench.send_telemetry(sources[slot], depths[slot])
+    await bench.settle()
+    await bench.clocks(64)
+    homes = {}
+    for _, lookup, decision in await bench.run_lookups([flow(pool, 20000 + number) for number in range(48)]):
+        homes[lookup] = decision.member
+    upper = [lookup for lookup, slot in homes.items() if slot >= 1352]
+    assert len(upper) >= 4, f"only {len(upper)} flows went to slots 1352 to 1359"
+
+    # P2C: the range shrinks to 1344..1351
+    await bench.command(F.cmd_pool_set(pool, base, 3, d_code=2))
+    await bench.command(F.cmd_epoch_commit(pool))
+    lower = range(base, base + 8)
+
+    async def unmapped_record():
+        bench.send_telemetry(sources[1352], 50)
+
+    async def shared_record():
+        bench.send_telemetry(shared, 10)
+
+    names = [F.GC_TEL_ACCEPT, F.GC_TEL_UNMAPPED, F.GC_TEL_OLD]
+    steps = await counter_steps(bench, names, unmapped_record)
+    assert steps == [0, 1, 0], f"record of a source left without a slot: accept, unmapped, old moved {steps}"
+    steps = await counter_steps(bench, names, shared_record)
+    assert steps == [1, 0, 0], f"record of a source that keeps one slot: accept, unmapped, old moved {steps}"
+    await bench.clocks(64)
+
+    homes.update(await check_new_flows(bench, [flow(pool, 21000 + number) for number in range(64)], lower, F.P2C))
+    await check_rehomes(bench, homes, upper[::2], lower)
+    stayed = [lookup for lookup, slot in homes.items() if slot in lower]
+    for _, lookup, decision in await bench.run_lookups(stayed):
+        assert decision.hit == 1 and decision.member == homes[lookup], str(decision)
+
+    # Least-loaded: the range shrinks to 1344..1347 while 1348 has the lowest load
+    await bench.command(F.cmd_pool_set(pool, base, 2, policy=1))
+    await bench.command(F.cmd_epoch_commit(pool))
+    await bench.clocks(bench.model.tree_window)
+    quarter = range(base, base + 4)
+    lightest = min(quarter, key=depths.get)
+    placed = await check_new_flows(bench, [flow(pool, 22000 + number) for number in range(32)], quarter, F.ROOT)
+    assert set(placed.values()) == {lightest}, f"new flows went to {sorted(set(placed.values()))}, not {lightest}"
+    homes.update(placed)
+    await check_rehomes(bench, homes, [lookup for lookup, slot in homes.items() if 1348 <= slot < 1352], quarter)
+
+    # The slots that left pool 21 join pool 22 and take its flows
+    await bench.command(F.cmd_pool_set(other, 1352, 3))
+    for slot in range(1352, 1360):
+        await bench.command(F.cmd_member_add(slot, other, source=sources[1352] if slot == 1352 else None))
+    await bench.command(F.cmd_epoch_commit(other))
+    assert await bench.read(F.REG_ERR_COUNT) == 0, "MEMBER_ADD of a slot that left a range was refused"
+
+    # The first record after the new mapping is taken, even with the sequence
+    # number of the last record accepted under the old one
+    async def repeated_record():
+        bench.send_telemetry(sources[1352], 300, seq=1)
+
+    steps = await counter_steps(bench, names, repeated_record)
+    assert steps == [1, 0, 0], f"first record of a new mapping: accept, unmapped, old moved {steps}"
+    await check_new_flows(bench, [flow(other, 23000 + number) for number in range(32)], range(1352, 1360), F.P2C)
+
+    # Pool 21 flows still on those slots never hit them in pool 22
+    await check_rehomes(bench, homes, upper[1::2], quarter)
+    await bench.finish()
 
 
 # ----------------------------------------------------------------------------
