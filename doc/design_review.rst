@@ -145,7 +145,8 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - medium
      - A commit sends every slot of the new range through the tree and makes
        slots that left the range absent in both copies.
-     - ``test_review.test_descriptor_only_commit``
+     - ``test_review.test_descriptor_only_commit``,
+       ``test_review.test_slots_left_by_commit``
    * - R14
      - Eight busy flows repeat within the pipeline window. Every repeat
        packet matches an older undecided one, so the sampler runs on nearly

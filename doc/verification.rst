@@ -185,6 +185,13 @@ test_stash_hit_scan_delete      default  stash hits of a down member while scan 
 test_stash_purge_before_hit     default  scan op purging a stash entry exactly one       R12
                                          clock before the entry's lookup
 test_descriptor_only_commit     default  range shrink and weighted change move the root  R13
+test_slots_left_by_commit       default  slots that a shrinking commit leaves out,       R13, 8.1
+                                         under P2C and least-loaded: their flows
+                                         rehome into the range with one REHOMED each,
+                                         new flows stay in the range while a slot
+                                         outside is lightest, a source left without a
+                                         slot is unmapped, and the slots take flows
+                                         of another pool
 test_busy_flows_sampler         default  eight flows at 95% hits, sampler enable < 10%   R14
 test_error_codes                both     every error code of 5.3, no effect, ERR_INFO,   commands
                                          ERR_CMD, ERR_COUNT and ERR_CLEAR
