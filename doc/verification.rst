@@ -287,6 +287,10 @@ test_saturated_keys             both     sampler and tree keys saturated at 16 b
                                          ties to the lower slot
 test_rehome_every_distance      default  rehome, then the same flow at distances 1 to    R1
                                          16, each one a hit on the new member
+test_evict_every_distance       default  an insert evicts the oldest way, the evicted    R1
+                                         flow follows at distances 1 to 16 and misses,
+                                         selects and inserts, victim fields of every
+                                         EVICTED event, EVICTED count and flow count
 test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
                                          1 to 16 clocks later, syndrome of the event
 ==============================  =======  ==============================================  ==============
@@ -606,6 +610,7 @@ four or more epochs within one stream     test_commit_in_flight
 epoch wrap past 255                       test_many_commits
 SLVERR on CMD_HI                          test_queue_full
 REHOMED at distances 1 to 16              test_rehome_every_distance
+EVICTED at distances 1 to 16              test_evict_every_distance
 age deletion at distances 1 to 16         test_age_delete_then_same_flow
 scan ops between refreshing hits          test_refresh_burst_with_scan
 stash purge one clock before its lookup   test_stash_purge_before_hit
