@@ -46,7 +46,8 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        every live record.
      - ``test_review.test_write_then_same_flow``,
        ``test_review.test_age_delete_then_same_flow``,
-       ``test_evict_distances.test_evict_every_distance``, ``make formal``
+       ``test_evict_distances.test_evict_every_distance``,
+       ``test_rehome_distances.test_rehome_every_distance``, ``make formal``
        (hazard window04 to window16)
    * - R2
      - Two packets of a new flow one clock apart. The second merges while the
