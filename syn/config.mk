@@ -33,6 +33,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Pins are entered on M4 from outside, see macro_pins.tcl
+export POST_PDN_TCL     = $(SYN_DIR)/macro_pins.tcl
+
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
