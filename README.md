@@ -90,7 +90,11 @@ make gates       # reset and smoke tests on the synthesized layout netlist
 CI runs `.ci/run`, which installs the Python packages and calls `make ci`.
 `make ci` runs its targets in four lanes side by side (`test`, `mutants`,
 `coverage`, and `formal` followed by `elab` and `lint`), so the long
-simulations start at once. Each target writes its own log in `build/ci`, and the run ends
+simulations start at once. The coverage lane, the longest, takes every core's
+worth of jobs and the test and mutant lanes take fewer. Wall-clock limits of
+simulation runs only catch a hung simulator, since every testbench has a cycle
+watchdog, so they are stretched three times in CI and further on machines with
+fewer than eight cores. Each target writes its own log in `build/ci`, and the run ends
 with a table of results and times and the test summary line. A test-list
 line marked `known=KEY` is a known issue listed below: it still runs, and its
 failure is reported on a line of its own instead of in the failure count. The
