@@ -797,7 +797,19 @@ tree root                       after the last change of any slot state, every r
 single change                   a change of one slot's tree key with no other slot
                                 pending reaches the root within 96 clocks of the
                                 bank update
+single record                   a record accepted at t that changes the tree key of
+                                the one slot its source maps reaches the root for
+                                lookups accepted at t + 2 x SLOT_W + 32 - L or later
+                                (L of 6.2), and for none accepted earlier. This
+                                holds when the key's pending term is zero and no
+                                other tree update is queued (7.4) until the root
+                                changes.
 ==============================  =======================================================
+
+The ``2 x SLOT_W`` term of the single-record row comes from the tree, which
+takes two stages per level and passes every update through all ``SLOT_W``
+levels, whatever the size of its pool. The record therefore reaches lookups
+accepted at t + 37 in the default build and at t + 29 in the layout build.
 
 10 Counters
 ===========
