@@ -132,7 +132,7 @@ async def test_commit_between_packets(dut):
 
 
 # ----------------------------------------------------------------------------
-# R7: measured delay from a telemetry record to the tree root
+# R7: a record reaches the tree root at two stages per level
 # ----------------------------------------------------------------------------
 
 @cocotb.test()
@@ -155,13 +155,20 @@ async def test_root_convergence(dut):
     # One slot drops, lookups every clock show when the root follows
     bench.send_telemetry(0x400 + 905, 10)
     await bench.tel.wait()
-    sent = bench.cycle
     records = await bench.run_lookups([flow(pool, 7000 + number) for number in range(200)])
+    sent, record = bench.monitor.tel_accepted[-1]
+    assert record == F.pack_telemetry(0x400 + 905, bench.tel_seq[0x400 + 905], 10), "record not accepted"
+    switch = sent + 2 * build.slot_w + 32 - bench.latency
+    times = [accepted for accepted, _, _ in records]
+    assert times[0] < switch - 1 < times[-1], "lookups do not span the switch"
+    assert times == list(range(times[0], times[0] + len(times))), "lookups were not accepted every clock"
+
+    # Old root up to the clock before the bound, new root from it on
     switched = next((accepted for accepted, _, decision in records if decision.member == 905), None)
-    assert switched is not None, "the root never moved to the slot whose load dropped"
-    delay = switched - sent
-    dut._log.info("record to root: %d clocks (bound %d)", delay, 40 + 96)
-    assert delay <= 40 + 96 + 8
+    dut._log.info("record to root: %s clocks (spec %d)", None if switched is None else switched - sent, switch - sent)
+    for accepted, _, decision in records:
+        expected = 905 if accepted >= switch else 896
+        assert decision.member == expected, f"lookup accepted {accepted - sent} clocks after the record: {decision}"
     await bench.finish()
 
 
