@@ -174,7 +174,9 @@ test_refresh_burst_with_scan    default  the same burst with seven scan ops betw
                                          its hits, the third deleting six ways
 test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
                                          takes a member down
-test_root_convergence           default  measured clocks from a record to the root       R7
+test_root_convergence           default  lookups on every clock after a record see the   R7, 9.1
+                                         old root up to the clock before
+                                         2 x SLOT_W + 32 - L and the new root from it
 test_fin_until_close_timeout    default  closing flows stay on their member until        R9
                                          CLOSE_TMO, then CLOSED
 test_readd_after_down           default  MEMBER_ADD refused with RETIRING after the      R10

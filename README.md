@@ -159,4 +159,4 @@ in [doc/signoff.rst](doc/signoff.rst).
 | `make ci` takes about 33 minutes on 8 cores, over the half-hour aim | Measured by `.ci/run` in a clean clone at af1fbbb (2,001 s). The coverage lane is the longest, because the two Verilator models take about 15 minutes to build on a loaded machine. A machine with 2 cores will take several times longer. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load | Scan ops take only clocks without a lookup (Stilton-LB Interface Specification, section 6.7), so with a lookup in every clock aging, closing and purging stop and a slot taken down stays RETIRING. At 400 GbE with 72-byte frames about 6% of clocks are free. |
-| Gaps in the directed tests | An eviction followed by the same flow at distances 1 to 16 is not run (the proofs also leave eviction out). `test_root_convergence` would also pass with three stages per tree level, which only the tree unit test rules out. The half of `test_descriptor_only_commit` about slots left out of a range is not exercised. |
+| Gaps in the directed tests | An eviction followed by the same flow at distances 1 to 16 is not run (the proofs also leave eviction out). The half of `test_descriptor_only_commit` about slots left out of a range is not exercised. |
