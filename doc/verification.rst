@@ -708,7 +708,7 @@ nine RAM instances (branches)
 The model's unit checks (11) pass with ``python3 -m pytest
 dv/model/test_model.py``. The top-level results of ``make test`` are listed
 below, from one run of ``.ci/run`` in a clean clone with an empty HOME at
-commit af1fbbb. The closed-loop figures are described in 3.1 and 3.2.
+commit 319219b. The closed-loop figures are described in 3.1 and 3.2.
 
 ==========================  =======  ======  ======  ============================================
 Module                      Build    Passed  Failed  Failing test and reason
@@ -718,7 +718,7 @@ test_smoke                  minimal  2       0
 test_smoke, X start         default  2       0
 test_smoke, X start         minimal  2       0
 test_corners                default  7       0
-test_review                 default  12      0
+test_review                 default  13      0
 test_commands               default  4       0
 test_commands               minimal  4       0
 test_csr_rules              default  3       0
@@ -752,16 +752,17 @@ test_smoke                  layout   2       0
 test_throughput             layout   1       0       575 M lookups/s, no stall, latency 19
 test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.8%,
                                                      table 4.8 to 4.9%
-test_soak, seed 11          default  1       0       191 s
-test_soak, seed 12          default  1       0       168 s, RETIRING in the closing phase
-test_soak, seed 13          default  1       0       161 s
-test_soak, seed 14          minimal  1       0       51 s
-test_soak, seed 15          layout   1       0       78 s
+test_soak, seed 11          default  1       0       156 s
+test_soak, seed 12          default  1       0       165 s, RETIRING in the closing phase
+test_soak, seed 13          default  1       0       162 s
+test_soak, seed 14          minimal  1       0       67 s
+test_soak, seed 15          layout   1       0       107 s
 test_registers              default  2       0
 test_registers              minimal  2       0
 test_ranges                 default  4       0
 test_ranges                 minimal  4       0
 test_rehome_distances       default  1       0
+test_evict_distances        default  1       0
 test_ecc_forwarded          default  1       0
 ==========================  =======  ======  ======  ============================================
 

@@ -131,17 +131,17 @@ the customer's requirements.
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | no routed layout (see known issues); 680 mW at WC on the synthesized netlist without clock tree or wires, 625 mW of it in the macro models | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 218 passed, 0 failed in 64 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds), with the two closed-loop runs failing as known issues | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.1% (833 of 885 points), branch 95.6% (1,569 of 1,642), 22 of 22 cover points, in the clean-clone run at af1fbbb, which also ran the layout build's lines | `make coverage` |
+| Tests | every test passes | 220 passed, 0 failed in 65 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone run at 319219b, with the two closed-loop runs failing as known issues | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (663 of 671 points), branch 98.7% (1,263 of 1,280), 23 of 23 cover points, in the clean-clone run at 319219b | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks; the hazard cover task passed in 244 s alone but ran past its limit of 900 s in the loaded CI run at af1fbbb, so the limit is now 1,800 s | `make formal` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks, the longest task taking 215 s in the clean-clone run at 319219b | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 744,097 cells, 1,808 register-file macros, 596,813 um2 | `make synth` |
 | Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 490,325 nets routed, 17,498 router violations left (missed, see known issues); slack by global-route parasitics setup +63.5 ps and hold +42.8 ps at WC, setup +549.0 ps and hold +5.1 ps at BC | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | synthesized netlist proved; no routed netlist proved | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay of 6,025 clocks, no mismatch) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 2,001 s (33 minutes) at af1fbbb, its four lanes side by side; a machine with 2 cores will take several times longer | `.ci/run` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 1,760 s (29 minutes) at 319219b, its four lanes side by side, while a layout run shared the machine; a machine with 2 cores will take several times longer | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
@@ -160,7 +160,7 @@ in [doc/signoff.rst](doc/signoff.rst).
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
-| `make ci` takes about 33 minutes on 8 cores, over the half-hour aim | Measured by `.ci/run` in a clean clone at af1fbbb (2,001 s). The coverage lane is the longest, because the two Verilator models take about 15 minutes to build on a loaded machine. A machine with 2 cores will take several times longer. |
+| `make ci` is close to the half-hour aim on 8 cores and far past it on 2 | Measured by `.ci/run` in clean clones: 1,760 s at 319219b and 2,159 s in an earlier run at ee7cb0d (`.ci/run`). The coverage lane is the longest, because the two Verilator models take up to 25 minutes to build on a loaded machine. A machine with 2 cores will take several times longer and may not finish inside two hours. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load | Scan ops take only clocks without a lookup (Stilton-LB Interface Specification, section 6.7), so with a lookup in every clock aging, closing and purging stop and a slot taken down stays RETIRING. At 400 GbE with 72-byte frames about 6% of clocks are free. |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
