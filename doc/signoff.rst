@@ -121,6 +121,46 @@ No path failed by this estimate. The closest setup paths run from ``rst`` to
 the AXI4-Lite read address register, and the closest hold paths end on the
 write data pins of macros.
 
+The faults at the macros were traced on a test layout of four
+``fakeregfile_128x64`` macros joined by registered logic (3,047 cells), laid
+out with the settings of ``syn/config.mk``. Every signal pin of the macro is a
+24 nm square of M4 on one edge, 24 nm from the macro's own M4 supply stripes
+and 76 nm from its M4 blockage. Where the router entered a pin by a via from
+M5, the via's M4 enclosure and the minimum-area patch that it needed reached
+the stripes or the blockage. Of the 835 macro pins of the test layout, 226
+were entered by a via and 120 of these had a violation beside them, against 2
+of the 609 pins entered on M4 from outside. Moving each macro so that its pins
+lay midway between M5 tracks did not stop the vias.
+
+``syn/config.mk`` therefore runs ``syn/macro_pins.tcl`` after the power grid
+(``POST_PDN_TCL``). It blocks M5 and V4 along every pin edge of each macro,
+72 nm to either side of the pins and clear of the M5 supply straps, so the
+router enters every pin on M4 from outside the macro. With M5 alone blocked,
+the router still dropped vias onto some clock pins. The table lists the
+violations that the router left in each trial. Every trial ran to the end of
+detailed routing on 3 cores (4 for ``stl_tel``, with a 10 um halo) shared
+with other jobs.
+
+==================  ================================================  ==========  =============
+Layout              Setting                                           Violations  Routing time
+==================  ================================================  ==========  =============
+Test, 4 macros      none                                              319         5 min 22 s
+Test, 4 macros      macros moved to put the pins between M5 tracks    69          1 min 8 s
+Test, 4 macros      M5 blocked over the pin edges                     2           34 s
+Test, 4 macros      ``syn/macro_pins.tcl``                            0           5 s
+``stl_tel``         none                                              6,445       22 min 38 s
+``stl_tel``         M5 blocked over the pin edges                     64          1 min 21 s
+``stl_tel``         ``syn/macro_pins.tcl``                            0           51 s
+==================  ================================================  ==========  =============
+
+The ``stl_tel`` layout without the setting was run again for the table, from
+the same netlist, and left 6,445 violations where the earlier run had left
+4,482. With the setting, the ``stl_tel`` layout had every net routed and no
+violation in the router's own check of the routed database, and the flow
+took 5 minutes up to the end of detailed routing. The whole layout build has
+not been laid out with this setting, so the figures above for it stand until
+``make pnr`` is run again.
+
 The power test, replayed on the synthesized netlist of the current RTL
 (16,991 clocks, no mismatch, activity on 1,749,344 pins), gives the power
 below at WC. The netlist has no clock tree and no wires yet, so the figures
