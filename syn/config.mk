@@ -42,3 +42,7 @@ export POST_PDN_TCL     = $(SYN_DIR)/macro_pins.tcl
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export TNS_END_PERCENT  = 100
+
+# Hold repair aims 20 ps past zero, because the detailed route moved one
+# macro write-data path at BC below zero by 0.89 ps after a repair to zero
+export HOLD_SLACK_MARGIN = 20
