@@ -61,65 +61,79 @@ without activity.
 3 Results
 =========
 
-The layout build of the current RTL synthesizes as listed below (slow
-corner, ``make pnr-synth``).
+The layout build of the release RTL synthesizes as listed below (slow corner,
+``make pnr-synth``).
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Cells                          414,974
-Registers                      94,018
+Cells                          430,671
+Registers                      102,393
 Register-file macros           194
-Cell area                      111,929 um2
-Setup slack, layout estimate   +12 ps
+Cell area                      115,040 um2
+Setup slack, layout estimate   +33 ps
 =============================  ============
 
-The whole layout build was laid out once, from the RTL before the RAM wrapper
-wrote whole macro words (409,814 cells and 167 macros after synthesis), on 8
-cores shared with other jobs. The table lists each stage of that run with its
-run time, peak memory and the worst slack over both corners at its end.
+The whole layout build was laid out four times from that netlist, on 8 cores
+shared with other jobs. The runs differ only in the hold repair margin
+(``HOLD_SLACK_MARGIN``). Each routed every signal net and left no violation in
+the router's DRC report. The table lists the slack of each run at its end, in
+ps, from ``syn/signoff.tcl`` where the run reached it.
 
-==================  ============  ===========  ============  ===========
-Stage               Run time      Peak memory  Setup slack   Hold slack
-==================  ============  ===========  ============  ===========
-Floorplan, macros   1 min 24 s    2.6 GB       +36.5 ps      -22.4 ps
-Global placement    4 min 35 s    3.5 GB       -281.3 ps     -24.3 ps
-Resizing, detail    5 min 26 s    2.7 GB
-Clock tree          18 min 49 s   4.6 GB       +0.4 ps       +0.01 ps
-Global route        7 min 42 s    4.8 GB       +68.2 ps      +4.9 ps
-Detailed route      50 min 52 s   7.4 GB
-Fill, final report  58 s          3.0 GB
-==================  ============  ===========  ============  ===========
+=====  ======  ============  ==========  ============  ==========  ===============================
+Run    Margin  WC setup      WC hold     BC setup      BC hold     Outcome
+=====  ======  ============  ==========  ============  ==========  ===============================
+1      0 ps    +29.95        +25.80      +606.78       -0.89       one macro write-data pin misses
+                                                                   hold at BC
+2      20 ps   -6.60                                               the hold chain of
+                                                                   ``s_lookup_tvalid`` misses setup
+3      5 ps    +14.96        +32.48      +580.84       -2.56       one macro read-address pin
+                                                                   misses hold at BC
+4      10 ps   +9.01         +37.20      +597.49       +3.35       every limit met
+=====  ======  ============  ==========  ============  ==========  ===============================
 
-The run took 90 minutes in the flow, after one minute of synthesis, and ended
-with an error. The router stopped after six rounds, because its count of
-violations no longer fell, and left 17,498 violations, nearly all of them
-spacing and end-of-line faults on M4. Of these, 99% lie within 1 um of a
-macro, at the M4 pins on the macro edge, and the arrays with most macros (the
-source map of the command engine, the telemetry source map and the flow-table
-ways) have most of them. The final report then found 1,837 places where nets
-touch the metal of other nets, kept no extracted parasitics and stopped, so no
-sign-off report was written. A layout of ``stl_tel`` alone from the current
-RTL (72,092 cells, 68 macros) with a macro halo of 10 um ended the same way in
-17 minutes, with 4,482 violations left, 99% of them at a macro, and 300
-touching nets. The layout was therefore not split unit by unit, since the
-units that hold macros meet the same fault. No sign-off timing, DRC, power or
-equivalence figure of a routed layout exists yet.
+The input ports have a minimum delay of 20 ps while the clock reaches the
+registers about 450 ps after the edge at the port, so every input path is
+given a chain of hold buffers. Run 1 repaired hold to zero by the estimate of
+the global route, and the detailed route left one path 0.89 ps short at BC. A
+margin of 20 ps lengthened the input chains until one missed setup by 6.6 ps
+(the flow's own final report, since the run was stopped there). With 5 ps
+another macro pin missed by 2.56 ps. The setting kept in ``syn/config.mk`` is
+the margin of 10 ps of run 4, whose figures are below (``make pnr``).
 
-The final database of that run was timed per corner with parasitics
-estimated from the global route, since none were extracted. Every one of its
-490,325 signal nets has a wire. The slack was as follows.
+=============================  ==================================
+Figure                         Run 4
+=============================  ==================================
+Standard cells                 592,937
+Register-file macros           194
+Cell area                      127,305 um2 (54,494 um2 of macros)
+Core area, utilization         290,231 um2, 43.9%
+Signal nets, routed            571,013 of 571,013
+Router DRC violations          0
+Setup slack, WC and BC         +9.01 ps and +597.49 ps
+Hold slack, WC and BC          +37.20 ps and +3.35 ps
+Flow run time, peak memory     30.7 minutes, 6.8 GB (detailed route)
+=============================  ==================================
 
-======  ============  ===========
-Corner  Setup slack   Hold slack
-======  ============  ===========
-WC      +63.5 ps      +42.8 ps
-BC      +549.0 ps     +5.1 ps
-======  ============  ===========
+The power test, replayed on the routed netlist of run 4 (16,991 clocks, no
+mismatch, activity on 2,046,091 pins), gives
+the power below. The macro figures come from the fake macros' Liberty file,
+which charges each macro about 3.1 mW whether it is accessed or not.
 
-No path failed by this estimate. The closest setup paths run from ``rst`` to
-the AXI4-Lite read address register, and the closest hold paths end on the
-write data pins of macros.
+=================  ============  ============
+Group              Power at WC   Power at BC
+=================  ============  ============
+Sequential         54.7 mW       87.9 mW
+Combinational      4.7 mW        6.6 mW
+Clock              29.1 mW       48.6 mW
+Macro              625 mW        625 mW
+Total              714 mW        768 mW
+=================  ============  ============
+
+An earlier RTL of this release, before the RAM wrapper wrote whole macro
+words, was laid out without the macro pin setting below. Its detailed route
+stopped after 50 minutes with 17,498 violations, 99% of them M4 spacing and
+end-of-line faults within 1 um of a macro, so no sign-off report was written.
 
 The faults at the macros were traced on a test layout of four
 ``fakeregfile_128x64`` macros joined by registered logic (3,047 cells), laid
@@ -157,24 +171,8 @@ The ``stl_tel`` layout without the setting was run again for the table, from
 the same netlist, and left 6,445 violations where the earlier run had left
 4,482. With the setting, the ``stl_tel`` layout had every net routed and no
 violation in the router's own check of the routed database, and the flow
-took 5 minutes up to the end of detailed routing. The whole layout build has
-not been laid out with this setting, so the figures above for it stand until
-``make pnr`` is run again.
-
-The power test, replayed on the synthesized netlist of the current RTL
-(16,991 clocks, no mismatch, activity on 1,749,344 pins), gives the power
-below at WC. The netlist has no clock tree and no wires yet, so the figures
-stand only until the routed layout replaces them. The macro figures come from the fake macros' Liberty
-file, which charges each macro about 3.1 mW whether it is accessed or not.
-
-=================  ============
-Group              Power at WC
-=================  ============
-Sequential         51.8 mW
-Combinational      2.5 mW
-Macro              625 mW
-Total              680 mW
-=================  ============
+took 5 minutes up to the end of detailed routing. The whole layout build was then laid out with
+this setting, as listed above.
 
 4 Equivalence and gate-level tests
 ==================================
@@ -183,10 +181,9 @@ Total              680 mW
 build. The reference is the flat RTL with the macros as black boxes, compared
 at their pins, and the synthesis stages guide the search. Only a proof passes,
 and a run that ends without an answer fails. ``EQ_NETLIST`` selects another
-netlist. The synthesized netlist of the current RTL was proved equal in 26
-minutes with a peak of 10 GB. The routed netlist of the whole-layout run in
-section 3, whose synthesis left no stages, gave no answer after 30 minutes
-(no proof and no difference), so no routed netlist has been proved yet.
+netlist. The routed netlist of run 1 in section 3 was proved equal in about
+7 minutes, and that of run 4, whose figures section 3 gives, in about 6
+minutes.
 
 ``make gates`` runs two top-level tests on the synthesized netlist of the
 layout build, with the kit's RVT cell models (without timing) and the macro
@@ -210,9 +207,8 @@ Test                Check                                                     Re
 ``test_power``      the power test on the RTL, then the replay                16,991 clocks, no mismatch
 ==================  ========================================================  =========================
 
-The smoke test now places its pool of slots 256 to 319 at slot 0 in a build
-of 256 slots. The results above were measured when it placed the pool at slot
-128 instead, and ``make gates`` has not been run since that change.
+The reset and smoke results were measured on the synthesized netlist of the
+release RTL, and the power replay on the routed netlist of run 4.
 
 5 RAM macros
 ============

@@ -43,8 +43,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export TNS_END_PERCENT  = 100
 
-# Hold repair aims 5 ps past zero, because the detailed route moved one
-# macro write-data path at BC below zero by 0.89 ps after a repair to zero.
-# A margin of 20 ps lengthened the hold chains of the input ports, which
-# start 20 ps after the clock edge, until one missed setup by 6.6 ps.
-export HOLD_SLACK_MARGIN = 5
+# Hold repair aims 10 ps past zero, because the detailed route leaves macro
+# input pins a few ps below the repaired hold slack at BC (-0.89 ps with no
+# margin, -2.56 ps with 5 ps). A margin of 20 ps lengthened the hold chains
+# of the input ports until one missed setup.
+export HOLD_SLACK_MARGIN = 10

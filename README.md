@@ -24,8 +24,8 @@ This is release 1.0 of the block. It holds:
   random soak and replay tests, coverage, proofs and planted faults,
 - the synthesis and layout scripts with their sign-off checks.
 
-Three targets of the requirements are missed: the routed layout and the two
-closed-loop balance tests. They stand under known issues with their best
+Two targets of the requirements are missed: the two closed-loop balance
+tests. They stand under known issues with their best
 figures and the make target that measured them.
 
 ## Block diagram
@@ -130,33 +130,32 @@ the customer's requirements.
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Power of the routed layout build | printed by OpenROAD from the power test's activity | no routed layout (see known issues); 680 mW at WC on the synthesized netlist without clock tree or wires, 625 mW of it in the macro models | `make pnr` (`pnr-report` step) |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | 714 mW at WC and 768 mW at BC, 625 mW of it in the fake macros' Liberty figures, with the power test replayed on the routed netlist | `make pnr` (`pnr-report` step) |
 | Tests | every test passes | 220 passed, 0 failed in 65 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone run at 319219b, with the two closed-loop runs failing as known issues | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (663 of 671 points), branch 98.7% (1,263 of 1,280), 23 of 23 cover points, in the clean-clone run at 319219b | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks, the longest task taking 215 s in the clean-clone run at 319219b | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 744,097 cells, 1,808 register-file macros, 596,813 um2 | `make synth` |
-| Layout build after synthesis | | 414,974 cells, 94,018 registers, 194 register-file macros, +12 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 490,325 nets routed, 17,498 router violations left (missed, see known issues); slack by global-route parasitics setup +63.5 ps and hold +42.8 ps at WC, setup +549.0 ps and hold +5.1 ps at BC | `make pnr` |
-| Equivalence with the RTL, layout build | routed netlist proved | synthesized netlist proved; no routed netlist proved | `make equiv` |
-| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass (smoke replay of 6,025 clocks, no mismatch) | `make gates` |
+| Layout build after synthesis | | 430,671 cells, 102,393 registers, 194 register-file macros, +33 ps by the layout estimate | `make pnr-synth` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 571,013 of 571,013 signal nets routed, 0 router DRC violations, setup +9.01 ps and hold +37.20 ps at WC, setup +597.49 ps and hold +3.35 ps at BC (592,937 cells, 43.9% utilization, 31 minutes in the flow) | `make pnr` |
+| Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (194 macros compared at their pins, about 6 minutes) | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized netlist of the release RTL (smoke replay of 6,025 clocks, no mismatch); the power test replayed on the routed netlist also matched the RTL in all 16,991 clocks | `make gates`, `make pnr` |
 | CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 1,760 s (29 minutes) at 319219b, its four lanes side by side, while a layout run shared the machine; a machine with 2 cores will take several times longer | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
 it: timing at both corners, routed nets, router DRC, power with the activity of
-the power test, and equivalence with the RTL. The layout and power figures
-above come from a run of an earlier RTL of this release, before the timing
-restructuring and the RAM wrapper change, and `make pnr` was not run again on
-the release RTL. The flow, its results and the RAM macro checks are described
-in [doc/signoff.rst](doc/signoff.rst).
+the power test, and equivalence with the RTL. The figures above come from
+`make pnr` on the release RTL. Routing needs `syn/macro_pins.tcl`, which keeps
+the router from dropping vias onto the register-file macros' M4 pins, and the
+hold repair keeps a margin of 10 ps. The flow, the four runs that set these,
+and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Layout: `make pnr` fails in detailed routing | Two attempts were made. The whole layout build (`make pnr`) ran 90 minutes on 8 shared cores and left 17,498 router violations, 99% of them M4 spacing and end-of-line faults within 1 um of register-file macro pins, so the final report found touching nets and stopped. A layout of `stl_tel` alone with a 10 um macro halo left 4,482 violations of the same kind, so the block was not laid out unit by unit. A further trial of `stl_tel` with the platform's power grid for macros stopped at the repair of the grid's channels. No routed timing, DRC, power or equivalence figure exists, and `make pnr` has not been run on the release RTL. |
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
