@@ -7,7 +7,6 @@ import argparse
 import concurrent.futures
 import csv
 import io
-import os
 import re
 import shutil
 import subprocess
@@ -18,6 +17,8 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(REPO / "dv"))
+from run_cocotb import time_scale  # noqa: E402
 COPIED = ["rtl", "dv", "doc", "sw"]
 
 
@@ -175,12 +176,6 @@ def judge(result, runner_text, workdir):
         result.detail = "no results after the testbench started"
 
 
-# Stretched like the simulation limits (see dv/run_cocotb.py)
-def proof_limit(arguments):
-    shared = float(os.environ.get("SIM_TIME_SCALE", "1"))
-    return round(arguments.proof_timeout * max(1.0, 8 / (os.cpu_count() or 1)) * max(1.0, shared))
-
-
 def run_proof(folder, template, arguments):
     text = (REPO / template).read_text()
     text = text.replace("{gold}", str(arguments.source)).replace("{gate}", str(folder))
@@ -191,7 +186,7 @@ def run_proof(folder, template, arguments):
         with open(log, "w") as handle:
             process = subprocess.run([arguments.eqy, "-f", "-d", str(folder / "proof"), str(config)],
                                      cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                     stdin=subprocess.DEVNULL, timeout=proof_limit(arguments))
+                                     stdin=subprocess.DEVNULL, timeout=round(arguments.proof_timeout * time_scale()))
     except FileNotFoundError:
         return "error", f"{arguments.eqy} not found", log
     except subprocess.TimeoutExpired:
