@@ -119,12 +119,15 @@ Bits     Field     Description
 49       insert    a new table entry was written for the flow
 50       delete    the flow's entry was deleted (RST)
 51       closing   this packet carries FIN and the flow's entry is kept
-63:52    reserved  zero
+52       flowlet   the flow started a new flowlet on a newly selected member (6.10)
+63:53    reserved  zero
 =======  ========  ====================================================
 
 Status gives the source of the member. P2C is the sampler's winner, ROOT the
 pool's tree root, FALLBACK the consistent-hash ring, EMPTY a pool with no up
 member in the lookup's epoch, and NOPOOL a pool that has never been committed.
+A new flowlet (6.10) reports the status of its selection with ``hit=0`` and
+``flowlet=1``.
 
 3.3 Telemetry record
 --------------------
@@ -180,37 +183,40 @@ of an address are ignored. Every write writes all 32 bits. An address that is
 not listed reads zero and ignores writes, with an OKAY response. The only
 error response is SLVERR to a write of CMD_HI while the command queue is full.
 
-=======  ============  ====  ===========  ========================================
-Offset   Name          Type  Reset        Description
-=======  ============  ====  ===========  ========================================
-0x000    ID            RO    0x53544C42   block identifier
-0x004    BUILD         RO    build        features and sizes (4.2)
-0x008    STATUS        RO    0            status (4.2)
-0x00C    CMD_LO        RW    0            command bits 31:0
-0x010    CMD_HI        RW    0            command bits 63:32, a write pushes the command
-0x014    ERR_INFO      RO    0            first failing command (4.2)
-0x018    ERR_COUNT     RO    0            failed commands, saturating
-0x01C    ERR_CLEAR     WO    -            any write clears ERR_INFO, ERR_CMD and ERR_COUNT
-0x020    DONE_COUNT    RO    0            completed commands (passed or failed), wrapping
-0x024    ERR_CMD_LO    RO    0            bits 31:0 of the first failing command
-0x028    ERR_CMD_HI    RO    0            bits 63:32 of the first failing command
-0x040    TICK_PERIOD   RW    0x00010000   clocks per aging tick (0 stops the tick)
-0x044    IDLE_TMO      RW    0x40         idle timeout in ticks, bits 7:0 (0 disables)
-0x048    CLOSE_TMO     RW    0x02         closing timeout in ticks, bits 7:0
-0x04C    SCAN_INTVL    RW    0x0010       least clocks between scan ops, bits 15:0 (0 stops)
-0x050    TEL_SCALE     RW    0            depth right shift, bits 4:0
-0x054    PEND_SHIFT    RW    0x8          sampler pending left shift, bits 3:0
-0x058    TPEND_SHIFT   RW    0x2          tree pending right shift, bits 3:0
-0x05C    STALE_RATE    RW    0x0010       least clocks between sweep steps, bits 15:0 (0 stops)
-0x060    EVENT_MASK    RW    0x3E         bit t enables event type t, bits 5:0
-0x064    ECC_INJECT    RW    0            error injection (4.2)
-0x080    GCNT[0..15]   RO    0            global counters at 0x080 + 4 x index (10.1)
-0x0C0    CNT_SELECT    RW    0            counter window select (10.2)
-0x0C4    CNT_DATA      RO    0            selected counter of the frozen bank
-0x0C8    SNAP_COUNT    RO    0            completed snapshots
-0x0CC    SCAN_PASSES   RO    0            completed scanner passes
-0x0D0    TICK          RO    0            current aging tick, bits 7:0
-=======  ============  ====  ===========  ========================================
+=======  ===================  ====  ===========  ========================================
+Offset   Name                 Type  Reset        Description
+=======  ===================  ====  ===========  ========================================
+0x000    ID                   RO    0x53544C42   block identifier
+0x004    BUILD                RO    build        features and sizes (4.2)
+0x008    STATUS               RO    0            status (4.2)
+0x00C    CMD_LO               RW    0            command bits 31:0
+0x010    CMD_HI               RW    0            command bits 63:32, a write pushes the command
+0x014    ERR_INFO             RO    0            first failing command (4.2)
+0x018    ERR_COUNT            RO    0            failed commands, saturating
+0x01C    ERR_CLEAR            WO    -            any write clears ERR_INFO, ERR_CMD and ERR_COUNT
+0x020    DONE_COUNT           RO    0            completed commands (passed or failed), wrapping
+0x024    ERR_CMD_LO           RO    0            bits 31:0 of the first failing command
+0x028    ERR_CMD_HI           RO    0            bits 63:32 of the first failing command
+0x040    TICK_PERIOD          RW    0x00010000   clocks per aging tick (0 stops the tick)
+0x044    IDLE_TMO             RW    0x40         idle timeout in ticks, bits 7:0 (0 disables)
+0x048    CLOSE_TMO            RW    0x02         closing timeout in ticks, bits 7:0
+0x04C    SCAN_INTVL           RW    0x0010       least clocks between scan ops, bits 15:0 (0 stops)
+0x050    TEL_SCALE            RW    0            depth right shift, bits 4:0
+0x054    PEND_SHIFT           RW    0x8          sampler pending left shift, bits 3:0
+0x058    TPEND_SHIFT          RW    0x2          tree pending right shift, bits 3:0
+0x05C    STALE_RATE           RW    0x0010       least clocks between sweep steps, bits 15:0 (0 stops)
+0x060    EVENT_MASK           RW    0x3E         bit t enables event type t, bits 5:0
+0x064    ECC_INJECT           RW    0            error injection (4.2)
+0x068    FLOWLET_TICK_PERIOD  RW    0            clocks per flowlet tick (0 stops the flowlet tick)
+0x06C    SCAN_FORCE           RW    0            forced scan slot interval, bits 15:0 (0 never forces)
+0x080    GCNT[0..15]          RO    0            global counters at 0x080 + 4 x index (10.1)
+0x0C0    CNT_SELECT           RW    0            counter window select (10.2)
+0x0C4    CNT_DATA             RO    0            selected counter of the frozen bank
+0x0C8    SNAP_COUNT           RO    0            completed snapshots
+0x0CC    SCAN_PASSES          RO    0            completed scanner passes
+0x0D0    TICK                 RO    0            current aging tick, bits 7:0
+0x0D4    FTICK                RO    0            current flowlet tick, bits 15:0
+=======  ===================  ====  ===========  ========================================
 
 Register widths narrower than 32 bits read zero in their unused bits. The
 register header ``sw/stl_regs.h`` holds the same map for software.
@@ -238,7 +244,7 @@ ERR_INFO     7:0     error code of the first failing command (5.3)
 ERR_INFO     11:8    opcode of the first failing command
 ERR_INFO     31      VALID, a failing command has been recorded
 ECC_INJECT   0       ARM, self-clearing when the injection has been applied
-ECC_INJECT   14:8    first bit position to invert (0 to 93)
+ECC_INJECT   14:8    first bit position to invert (0 to 110)
 ECC_INJECT   22:16   second bit position to invert
 ECC_INJECT   24      DOUBLE, invert the second bit as well (one bit if both are equal)
 ===========  ======  ==========================================================
@@ -246,7 +252,8 @@ ECC_INJECT   24      DOUBLE, invert the second bit as well (one bit if both are 
 While ARM is set, the next flow-table way write that stores a new or rehomed
 flow is written with the chosen code-word bits inverted, and ARM then clears.
 Stash writes are not affected. ECC_INJECT has no effect in a build without the
-flow table.
+flow table. In a build without the flow table FLOWLET_TICK_PERIOD,
+SCAN_FORCE and FTICK read zero and ignore writes.
 
 5 Commands
 ==========
@@ -280,6 +287,7 @@ POOL_SET        1       7:0        pool
                         31:28      alpha, EWMA shift
                         35:32      hyst, hysteresis 2^hyst
                         51:36      stale limit in units of 64 clocks (0 disables)
+                        59:52      flowlet gap in flowlet ticks (0 for normal mode, 6.10)
 MEMBER_ADD      2       11:0       slot
                         19:12      pool
                         27:20      weight (1 to 255)
@@ -317,7 +325,8 @@ Code  Name          Condition
 4     OVERLAP       the range overlaps the shadow or active range of another
                     pool
 5     UNSUPPORTED   least-loaded policy without the tree, weighted without
-                    weighting, d code 3, or stale limit above 32,767
+                    weighting, d code 3, stale limit above 32,767, or a
+                    flowlet gap other than zero without the flow table
 6     SLOT_RANGE    slot not below 2^SLOT_W, or (MEMBER_ADD) slot outside the
                     named pool's shadow range
 7     WEIGHT        MEMBER_ADD with weight 0
@@ -416,9 +425,10 @@ layout    19
 ========  ==========
 
 ``s_lookup_tready`` is high when the block is out of reset, the
-initialization sweep has ended, and the 32-entry decision queue can hold every
-lookup in flight plus one more. With ``m_decision_tready`` held high the lookup
-port never stalls. Lookups never stall for telemetry, commands or the scanner.
+initialization sweep has ended, the 32-entry decision queue can hold every
+lookup in flight plus one more, and no forced scan slot (6.7) falls in the
+clock. With ``m_decision_tready`` held high and SCAN_FORCE at zero the lookup
+port never stalls. Lookups never stall for telemetry or commands.
 
 6.3 Decision rules
 ------------------
@@ -429,26 +439,36 @@ that applies.
 1. The pool has no active descriptor: status NOPOOL, no member, no table
    change.
 2. Hit, and the entry's member lies in the pool's range and is up or draining
-   in the lookup's epoch: that member, ``hit=1``, status HIT. A RST deletes
-   the entry (``delete=1``). A FIN marks the entry closing (``closing=1``). A
-   SYN without FIN clears the closing mark. The entry's last-seen tick is
-   rewritten with the current tick when it differs from it.
+   in the lookup's epoch: that member, ``hit=1``, status HIT, unless the pool
+   is in flowlet mode in the lookup's epoch and the rules of 6.10 start a new
+   flowlet. A RST deletes the entry (``delete=1``). A FIN marks the entry
+   closing (``closing=1``). A SYN without FIN clears the closing mark. In a
+   pool in normal mode the entry is rewritten when its closing mark changes,
+   when its last-seen tick differs from the lookup's tick, or when it carries
+   the flowlet mark (6.10). The rewrite stores the lookup's tick and clears
+   the flowlet mark.
 3. Hit on a member that is down, absent or out of range: a member is selected
-   (6.5). The entry is rewritten in place with the new member and the current
-   tick, ``rehome=1``, and one REHOMED event names the old and new member. A
+   (6.5). The entry is rewritten in place with the new member and the lookup's
+   ticks (6.10), ``rehome=1``, and one REHOMED event names the old and new member. A
    RST instead deletes the entry, with no event. The closing mark of the
    rewritten entry follows rule 2 (set by FIN, cleared by SYN without FIN,
    otherwise kept).
 4. Miss: a member is selected (6.5). Unless the packet carries FIN or RST, the
-   flow is inserted (6.4) with the current tick (``insert=1``).
+   flow is inserted (6.4) with the lookup's ticks (``insert=1``).
 
 Rules 3 and 4 report EMPTY instead, with no member, no table change and no
 pending change, when the pool's up count in the lookup's epoch is zero. The
 first EMPTY decision of a pool after a decision of that pool with a member, or
 after reset, sends one POOL_EMPTY event. Every selection (rules 3 and 4 with a
-member) raises the young generation of the chosen member's pending count by
-one (7.2). In the build without
-the flow table every lookup takes rule 1 or rule 4 without the insert.
+member, and the start of a new flowlet) raises the young generation of the
+chosen member's pending count by one (7.2). In the build without the flow
+table every lookup takes rule 1 or rule 4 without the insert.
+
+Every operation, lookup or scan op, carries the aging tick and the flowlet tick
+as they stand when it is accepted or issued, and uses those two values for
+every age it computes and every stamp it writes, however far the ticks move
+before it is decided. The lookup's tick and flowlet tick named in these rules
+are those values.
 
 6.4 Flow table
 --------------
@@ -456,7 +476,8 @@ the flow table every lookup takes rule 1 or rule 4 without the insert.
 The table holds two subtables, A and B, of 2^BKT_W buckets with four ways.
 Bucket A of a lookup indexes subtable A and bucket B indexes subtable B. An
 entry holds a valid bit, a closing bit, the 64-bit fingerprint, the member
-slot (12 bits) and the last-seen tick (8 bits). An eight-entry stash holds
+slot (12 bits), the last-seen tick (8 bits), the flowlet stamp (16 bits) and
+the flowlet mark (6.10). An eight-entry stash holds
 entries of the same form. A lookup matches a valid entry with an equal
 fingerprint among its eight ways and the stash, looked for in the order A
 ways 0 to 3, B ways 0 to 3, stash entries 0 to 7.
@@ -468,10 +489,11 @@ the greatest age, ``(tick - last_seen) mod 256``, is evicted (subtable A before
 B, then the lower way, on a tie). The new flow takes its place, and one
 EVICTED event names the victim.
 
-Way entries are protected by a SECDED code of 8 check bits over 86 data bits. The
-94-bit code word holds the data in bits 85:0 (tick 7:0, slot 19:8, fingerprint
-83:20, closing 84, valid 85), seven Hamming check bits in bits 92:86 and the
-overall parity in bit 93. Data bit ``i`` takes the ``(i+1)``-th Hamming
+Way entries are protected by a SECDED code of 8 check bits over 103 data bits.
+The 111-bit code word holds the data in bits 102:0 (tick 7:0, slot 19:8,
+fingerprint 83:20, closing 84, valid 85, flowlet stamp 101:86, flowlet mark
+102), seven Hamming check bits in bits 109:103 and the overall parity in bit
+110. Data bit ``i`` takes the ``(i+1)``-th Hamming
 position, counting from 3, that is not a power of two, and check bit ``c``
 covers the data bits whose position has bit ``c`` set. The syndrome is the
 overall parity error in bit 7 and the Hamming position of the error in bits
@@ -525,6 +547,14 @@ entry
 insert found through a newer epoch            the member is checked under the reading
                                               lookup's own epoch (rule 2 or 3)
 EPOCH_COMMIT and lookups in flight            each lookup uses the epoch of its acceptance
+same key at a flowlet boundary, any distance  sequential: the first starts the flowlet and
+                                              rewrites the stamps, and the second sees the
+                                              new member and keeps it
+tick or flowlet tick moving while a lookup    the lookup uses the ticks of its acceptance
+is in flight                                  (6.3)
+EPOCH_COMMIT switching flowlet mode with      each lookup uses the mode and gap of its own
+lookups in flight                             epoch, and a write under normal mode clears
+                                              the flowlet mark (6.10)
 two selections of one slot                    both raise pending, in decision order
 selection and telemetry record of one slot    a selection by a lookup accepted before the
                                               record is moved to the old generation by
@@ -550,6 +580,8 @@ two tree updates on one node                  the later one sees the earlier one
 A global 8-bit tick advances every TICK_PERIOD clocks. The scanner walks the
 bucket indices in order, from 0 after reset, and issues one scan op in a clock
 in which no lookup is accepted, at most one every SCAN_INTVL clocks. A scan op
+is issued at the first edge, at least SCAN_INTVL edges after the previous scan
+op, at which no lookup is accepted. A scan op
 of index ``i`` covers bucket ``i`` of both subtables and stash entry ``i mod
 8``, takes a place in acceptance order like a lookup, and produces no
 decision. It invalidates each valid entry it covers that meets one of the
@@ -565,9 +597,37 @@ age at least IDLE_TMO, when IDLE_TMO is not zero               AGED
 
 A RST deletion counts as RESET and an eviction as EVICTED. Age is computed
 modulo 256, so an entry missed for a whole tick wrap looks young and is kept.
-With a lookup in every clock the scanner makes no progress. SCAN_PASSES
-increments once every index has been covered and the last scan op of the pass
-has been decided.
+SCAN_PASSES increments once every index has been covered and the last scan op
+of the pass has been decided.
+
+With SCAN_FORCE at zero, its reset value, a lookup in every clock leaves the
+scanner no slot, and aging, closing and purging stop. SCAN_FORCE bounds that.
+Let ``M = max(SCAN_INTVL, SCAN_FORCE)``. A forced slot falls at edge ``e``
+when SCAN_INTVL and SCAN_FORCE are both not zero, the initialization sweep has
+ended, and no scan op was issued at the ``M - 1`` edges before ``e``. At a
+forced slot ``s_lookup_tready`` is low, whether or not a lookup is offered,
+and a scan op is issued. It is low for that one clock only, unless the
+decision queue holds it low as well. A write of SCAN_INTVL or SCAN_FORCE takes
+effect within four clocks.
+
+The figures below follow for a lookup offered at every edge.
+
+==========================  ===================================================
+Item                        Bound
+==========================  ===================================================
+lookup stall rate           exactly one clock in ``M``
+scan op spacing             exactly ``M`` clocks
+scanner pass                ``2^BKT_W x M`` clocks
+retirement (6.9)            SCAN_PASSES advances by two within
+                            ``(2 x 2^BKT_W + 1) x M + 2 x L`` clocks of the
+                            end of the commit (L of 6.2)
+==========================  ===================================================
+
+At full size with ``M = 64`` a pass takes 524,288 clocks (0.91 ms at 575 MHz).
+A stream of 400 GbE at 72-byte frames (92 bytes on the wire) needs 543.5 M
+lookups a second, 94.5% of the clocks at 575 MHz, so it leaves about one clock
+in 18.3 idle. Scan ops take those clocks first. A SCAN_FORCE below 19 can
+force slots more often than the stream leaves idle, and then costs line rate.
 
 6.8 Flow count invariant
 ------------------------
@@ -585,6 +645,79 @@ until SCAN_PASSES has advanced by two since that commit ended, so a replacement 
 receives a flow of the old one. In the build without the flow table a slot
 never retires.
 
+6.10 Flowlet mode
+-----------------
+
+A pool in flowlet mode keeps each burst of a flow (a flowlet) on one member
+and selects a member again once the flow has been idle for longer than the
+pool's gap. A path selector can then move long flows without reordering the
+packets of a burst, as long as the gap exceeds the largest difference in path
+delay. A pool is in flowlet mode in an epoch when its descriptor in that epoch
+has a gap (POOL_SET bits 59:52) other than zero, and each lookup uses the mode
+and gap of its own epoch. Flowlet mode needs the flow table.
+
+The flowlet tick is a 16-bit count that advances every FLOWLET_TICK_PERIOD
+clocks, and stops while that register is zero. A write of FLOWLET_TICK_PERIOD
+restarts its period. When the write response of a write of value ``P``, not
+zero, rises at edge ``w``, an operation accepted at edge ``n >= w`` carries
+the flowlet tick ``(F + floor((n - w) / P)) mod 65536``, where ``F`` is the
+flowlet tick that an operation accepted at edge ``w`` carries, until the
+next write of the register. FTICK reads the flowlet tick. The flowlet tick is
+zero after reset.
+
+Every entry holds a flowlet stamp and a flowlet mark. A write of an entry by a
+lookup in a pool in flowlet mode stores the lookup's flowlet tick as the
+stamp and sets the mark. Any other write of an entry by a lookup stores the
+lookup's flowlet tick and clears the mark. A scan op writes back corrected
+entries as they were. The flowlet age of an entry is ``(ftick - stamp) mod
+65536`` and its coarse age ``(tick - last_seen) mod 256``, with the lookup's
+ticks.
+
+A lookup in a pool in flowlet mode that hits an entry whose member passes rule
+2 (in range, up or draining in the lookup's epoch) is resolved by the first
+rule below that applies.
+
+1. The packet carries RST: the entry is deleted as in rule 2.
+2. The entry has no flowlet mark: the member is kept (``hit=1``, status HIT),
+   and the entry is rewritten with both ticks and the mark.
+3. The packet carries no FIN, and the flowlet age is greater than the gap or
+   the coarse age is at least 2 (a boundary): a member is selected (6.5). When the selection gives a
+   member, the lookup starts a new flowlet. The decision has that member,
+   ``hit=0``, ``flowlet=1`` and the status of the selection (P2C, ROOT or
+   FALLBACK). The entry is rewritten in place with that member, both ticks and
+   the mark, and the closing mark follows rule 2. The member's pending count
+   is raised, POOL_FLOWLET counts the decision, and no event is sent. The
+   member may be the old one.
+4. At a boundary whose selection gives EMPTY, the member is kept as in rule 5,
+   so a pool drained of every member never strands its flows. No POOL_EMPTY
+   event is sent.
+5. Otherwise the member is kept (``hit=1``, status HIT). The entry is
+   rewritten with both ticks and the mark when its closing mark changes, when
+   its last-seen tick differs from the tick, or when its stamp differs from
+   the flowlet tick.
+
+In every rewrite the closing mark follows rule 2 of 6.3 (set by FIN, cleared
+by SYN without FIN, otherwise kept), and ``closing=1`` is reported for a FIN
+whose entry is kept. A FIN therefore never starts a flowlet.
+
+Rule 3 of 6.3 (member down, absent or out of range) applies as in normal mode,
+with its REHOMED event, whatever the flowlet age. A draining member keeps a
+flowlet in progress and never receives a new one.
+
+A flowlet age greater than the gap ``g`` means that no packet of the flow was
+accepted for more than ``g`` flowlet ticks, and a packet at most ``g + 1``
+ticks after the previous one of its flow is always kept, so the idle time that
+starts a flowlet lies between ``g x P`` and ``(g + 1) x P`` clocks for a
+flowlet tick period ``P``, to within one period. The coarse-age condition
+catches a flow that was idle for a whole wrap of the flowlet tick. It is exact
+when TICK_PERIOD lies between ``(g + 1) x P`` and ``32767 x P`` for every pool
+in flowlet mode. The block does not check this limit, and outside it a flow
+can be kept past a wrap or moved after an idle time shorter than the gap.
+
+A new flowlet neither inserts nor deletes a flow, so the flow count invariant
+(6.8) is unchanged. Per-slot counters count the decision in SLOT_DEC and not
+in SLOT_NEW.
+
 7 Member state and selection
 ============================
 
@@ -595,15 +728,20 @@ A pool's up members of one epoch are kept as eight lists, one per bank, where
 slot ``s`` belongs to bank ``s mod 8``. Each list holds its bank's up members
 of the pool's range in ascending slot order, because every commit rebuilds the
 lists of the new copy by walking the range upward. ``n_j`` is the length of
-bank ``j``'s list. The sampler is seeded by the fingerprint ``fp``.
+bank ``j``'s list. The sampler is seeded by a 64-bit seed ``s``, which is the
+fingerprint ``fp`` in a pool in normal mode. In a pool in flowlet mode it is
+``fp XOR {ftick[4:0], ftick[15:5], ftick, ftick, ftick}`` for every selection
+of the pool (new flow, rehome and new flowlet alike), with the lookup's
+flowlet tick, so successive flowlets of one flow draw other candidates. The
+ring offset of 6.5 always uses ``fp``.
 
-1. The bank order is row ``p = fp[63:59]`` of the table below.
+1. The bank order is row ``p = s[63:59]`` of the table below.
 2. The candidate banks are the first ``min(d, k)`` banks in that order whose
    list is not empty, where ``k`` is the number of such banks.
 3. Candidate ``i`` (counted from 0 in that order) takes entry ``(seed_i x n) >>
    16`` of its bank's list, where ``n`` is the list length and ``seed_i`` is
-   bits 15:0 of the 64-bit ``fp`` rotated right by ``8 x i`` bits, that is
-   ``((fp >> 8i) | (fp << (64 - 8i)))[15:0]``.
+   bits 15:0 of the 64-bit ``s`` rotated right by ``8 x i`` bits, that is
+   ``((s >> 8i) | (s << (64 - 8i)))[15:0]``.
 
 The 32 bank orders are listed below.
 
@@ -620,9 +758,9 @@ p  order     p  order     p  order     p  order
 7  21345670  15 52346701  23 64570123  31 70123456
 == ========  == ========  == ========  == ========
 
-The candidates of a lookup therefore depend only on its fingerprint and the up
-members of its epoch, so a replay of the same commands and lookups draws the
-same candidates.
+The candidates of a lookup therefore depend only on its fingerprint, the up
+members of its epoch and, in flowlet mode, its flowlet tick, so a replay of
+the same commands and lookups with the same timing draws the same candidates.
 
 7.2 Pending count
 -----------------
@@ -848,7 +986,7 @@ Per-slot and per-pool counters are 32 bits and saturating. They count into the
 active bank. SNAPSHOT clears the frozen bank, then swaps the two banks at one
 clock edge, and increments SNAP_COUNT. CNT_SELECT bits 15:12 choose a group
 and bits 11:0 an index, and CNT_DATA returns that counter of the frozen bank.
-A group above 7 or an index past the size of its group reads zero. A decision
+A group above 8 or an index past the size of its group reads zero. A decision
 is counted in the interval in which it is decided, so the frozen bank holds
 every decision made before the swap. The groups are listed below.
 
@@ -863,6 +1001,7 @@ Group  Name         Index   Counts decisions with
 5      POOL_REHOME  pool    ``rehome=1``
 6      POOL_FALLBK  pool    status FALLBACK
 7      POOL_EMPTY   pool    status EMPTY
+8      POOL_FLOWLT  pool    ``flowlet=1``
 =====  ===========  ======  ====================================
 
 The event queue holds 32 events and takes up to two per clock. When it is

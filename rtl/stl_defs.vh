@@ -40,6 +40,8 @@
 `define STL_SEQ_W           16
 `define STL_FP_W            64
 `define STL_TICK_W          8
+`define STL_FTICK_W         16
+`define STL_GAP_W           8
 `define STL_LOAD_W          16
 `define STL_PEND_W          8
 `define STL_WEIGHT_W        8
@@ -98,6 +100,7 @@
 `define STL_DEC_INSERT      49
 `define STL_DEC_DELETE      50
 `define STL_DEC_CLOSING     51
+`define STL_DEC_FLOWLET     52
 
 `define STL_STS_HIT         3'd0
 `define STL_STS_P2C         3'd1
@@ -155,6 +158,7 @@
 `define STL_PS_ALPHA        31:28
 `define STL_PS_HYST         35:32
 `define STL_PS_STALE        51:36
+`define STL_PS_GAP          59:52
 
 `define STL_MA_SLOT         11:0
 `define STL_MA_POOL         19:12
@@ -196,7 +200,7 @@
 // ----------------------------------------------------------------------------
 // Active pool descriptor (configuration bus and descriptor copies)
 // ----------------------------------------------------------------------------
-`define STL_DESC_W          146
+`define STL_DESC_W          154
 `define STL_DESC_VALID      0
 `define STL_DESC_EPOCH      8:1
 `define STL_DESC_BASE       20:9
@@ -210,6 +214,7 @@
 `define STL_DESC_LENS       132:53
 `define STL_DESC_LENS_LSB   53
 `define STL_DESC_UPCNT      145:133
+`define STL_DESC_GAP        153:146
 
 // ----------------------------------------------------------------------------
 // Configuration bus
@@ -244,7 +249,7 @@
 // ----------------------------------------------------------------------------
 // Lookup context carried down the pipeline
 // ----------------------------------------------------------------------------
-`define STL_CTX_W           240
+`define STL_CTX_W           272
 `define STL_CTX_SCAN        0
 `define STL_CTX_FIN         1
 `define STL_CTX_RST         2
@@ -264,6 +269,9 @@
 `define STL_CTX_FP          213:150
 `define STL_CTX_BKT_A       226:214
 `define STL_CTX_BKT_B       239:227
+`define STL_CTX_TICK        247:240
+`define STL_CTX_FTICK       263:248
+`define STL_CTX_GAP         271:264
 
 // ----------------------------------------------------------------------------
 // Telemetry writes into the load banks
@@ -274,7 +282,7 @@
 // ----------------------------------------------------------------------------
 // Counter requests (selector to output)
 // ----------------------------------------------------------------------------
-`define STL_CF_W            7
+`define STL_CF_W            8
 `define STL_CF_LOOKUP       0
 `define STL_CF_HIT          1
 `define STL_CF_NEW          2
@@ -282,6 +290,7 @@
 `define STL_CF_FALLBACK     4
 `define STL_CF_EMPTY        5
 `define STL_CF_MEMBER       6
+`define STL_CF_FLOWLET      7
 
 `define STL_GC_INSERTED     4'd0
 `define STL_GC_LIVE         4'd1
@@ -308,6 +317,7 @@
 `define STL_CG_POOL_REHOME  4'd5
 `define STL_CG_POOL_FALLBK  4'd6
 `define STL_CG_POOL_EMPTY   4'd7
+`define STL_CG_POOL_FLOWLET 4'd8
 
 // ----------------------------------------------------------------------------
 // Register map (byte addresses)
@@ -334,12 +344,15 @@
 `define STL_REG_STALE_RATE  12'h05C
 `define STL_REG_EVENT_MASK  12'h060
 `define STL_REG_ECC_INJECT  12'h064
+`define STL_REG_FLOWLET_TICK_PERIOD 12'h068
+`define STL_REG_SCAN_FORCE  12'h06C
 `define STL_REG_GCNT_BASE   12'h080
 `define STL_REG_CNT_SELECT  12'h0C0
 `define STL_REG_CNT_DATA    12'h0C4
 `define STL_REG_SNAP_COUNT  12'h0C8
 `define STL_REG_SCAN_PASSES 12'h0CC
 `define STL_REG_TICK        12'h0D0
+`define STL_REG_FTICK       12'h0D4
 
 `define STL_ID_VALUE        32'h53544C42
 
@@ -352,11 +365,13 @@
 `define STL_RST_TPEND_SHIFT 4'd2
 `define STL_RST_STALE_RATE  16'd16
 `define STL_RST_EVENT_MASK  6'h3E
+`define STL_RST_FLOWLET_TICK_PERIOD 32'd0
+`define STL_RST_SCAN_FORCE  16'd0
 
 // ----------------------------------------------------------------------------
 // Flow table entry
 // ----------------------------------------------------------------------------
-`define STL_ENT_W           86
+`define STL_ENT_W           103
 `define STL_ENT_TICK        7:0
 `define STL_ENT_SLOT        19:8
 `define STL_ENT_SLOT_LSB    8
@@ -364,6 +379,9 @@
 `define STL_ENT_FP_LSB      20
 `define STL_ENT_CLOSING     84
 `define STL_ENT_VALID       85
+`define STL_ENT_FSTAMP      101:86
+`define STL_ENT_FSTAMP_LSB  86
+`define STL_ENT_MARK        102
 `define STL_ENT_CHECK_W     8
 
 // ----------------------------------------------------------------------------

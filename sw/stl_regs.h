@@ -30,6 +30,8 @@
 #define STL_REG_STALE_RATE      0x05Cu
 #define STL_REG_EVENT_MASK      0x060u
 #define STL_REG_ECC_INJECT      0x064u
+#define STL_REG_FLOWLET_TICK_PERIOD 0x068u
+#define STL_REG_SCAN_FORCE      0x06Cu
 #define STL_REG_GCNT_BASE       0x080u
 #define STL_REG_GCNT(index)     (STL_REG_GCNT_BASE + 4u * (unsigned)(index))
 #define STL_REG_CNT_SELECT      0x0C0u
@@ -37,6 +39,7 @@
 #define STL_REG_SNAP_COUNT      0x0C8u
 #define STL_REG_SCAN_PASSES     0x0CCu
 #define STL_REG_TICK            0x0D0u
+#define STL_REG_FTICK           0x0D4u
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -52,6 +55,8 @@
 #define STL_RST_TPEND_SHIFT     0x2u
 #define STL_RST_STALE_RATE      0x0010u
 #define STL_RST_EVENT_MASK      0x3Eu
+#define STL_RST_FLOWLET_TICK_PERIOD 0x0u
+#define STL_RST_SCAN_FORCE      0x0u
 
 /* ----------------------------------------------------------------------------
  * Register fields
@@ -134,6 +139,8 @@
 #define STL_POOL_SET_HYST_MASK          0x0000000F00000000ull
 #define STL_POOL_SET_STALE_SHIFT        36
 #define STL_POOL_SET_STALE_MASK         0x000FFFF000000000ull
+#define STL_POOL_SET_GAP_SHIFT          52
+#define STL_POOL_SET_GAP_MASK           0x0FF0000000000000ull
 
 #define STL_MEMBER_ADD_SLOT_SHIFT       0
 #define STL_MEMBER_ADD_SLOT_MASK        0x0000000000000FFFull
@@ -208,5 +215,6 @@
 #define STL_CNT_POOL_REHOME             5u
 #define STL_CNT_POOL_FALLBK             6u
 #define STL_CNT_POOL_EMPTY              7u
+#define STL_CNT_POOL_FLOWLET            8u
 
 #endif
