@@ -297,13 +297,37 @@ def kind_of(lines, number):
 # Draw
 # ----------------------------------------------------------------------------
 
-def candidates(defines):
+def changed_lines(commit):
+    """Line numbers of each RTL file that differ from a commit."""
+    result = subprocess.run(
+        ["git", "diff", "--unified=0", "--no-color", commit, "--", "rtl/"],
+        cwd=REPO,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    changed = {}
+    file = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            file = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and file:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            start, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.setdefault(file, set()).update(range(start, start + count))
+    return changed
+
+
+def candidates(defines, since=None):
+    changed = changed_lines(since) if since else None
     pool = []
     for path in sorted((REPO / "rtl").glob("stl_*.v")):
         if path.name in EXCLUDED:
             continue
         lines = code_lines(path)
         for number, code in enumerate(lines, 1):
+            if changed is not None and number not in changed.get(f"rtl/{path.name}", ()):
+                continue
             if is_logic(code) and faults(code, defines):
                 pool.append(f"rtl/{path.name}:{number}")
     return pool
@@ -338,6 +362,9 @@ def main():
     parser = argparse.ArgumentParser(description="Add drawn mutant rows to the table.")
     parser.add_argument("--control", type=int, required=True, help="control rows to add")
     parser.add_argument("--data", type=int, required=True, help="data rows to add")
+    parser.add_argument("--since", help="draw only lines added or changed since this commit")
+    parser.add_argument("--top-test", default=TOP_TEST,
+                        help="list line for files without a unit test")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     arguments = parser.parse_args()
 
@@ -352,7 +379,7 @@ def main():
 
     sources = {}
     added = []
-    for entry in shuffle(candidates(defines)):
+    for entry in shuffle(candidates(defines, arguments.since)):
         if not any(wanted.values()):
             break
         file, number = entry.rsplit(":", 1)
@@ -383,7 +410,7 @@ def main():
             "operator": name,
             "old": old.strip(),
             "new": new.strip(),
-            "test": UNIT_TEST.get(Path(file).name, TOP_TEST),
+            "test": UNIT_TEST.get(Path(file).name, arguments.top_test),
             "waiver": "",
         })
         next_id += 1
