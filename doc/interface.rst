@@ -251,6 +251,8 @@ ECC_INJECT   24      DOUBLE, invert the second bit as well (one bit if both are 
 
 While ARM is set, the next flow-table way write that stores a new or rehomed
 flow is written with the chosen code-word bits inverted, and ARM then clears.
+The rewrite of a new flowlet (6.10) does not take the injection. Bit positions
+111 to 127 are reserved and must not be written while ARM is set.
 Stash writes are not affected. ECC_INJECT has no effect in a build without the
 flow table. In a build without the flow table FLOWLET_TICK_PERIOD,
 SCAN_FORCE and FTICK read zero and ignore writes.
@@ -698,7 +700,8 @@ rule below that applies.
 
 In every rewrite the closing mark follows rule 2 of 6.3 (set by FIN, cleared
 by SYN without FIN, otherwise kept), and ``closing=1`` is reported for a FIN
-whose entry is kept. A FIN therefore never starts a flowlet.
+whose entry is kept. A FIN therefore never starts a flowlet. A packet with
+both FIN and RST is handled as a RST and reports ``closing=0``.
 
 Rule 3 of 6.3 (member down, absent or out of range) applies as in normal mode,
 with its REHOMED event, whatever the flowlet age. A draining member keeps a
