@@ -610,7 +610,7 @@ ended, and no scan op was issued at the ``M - 1`` edges before ``e``. At a
 forced slot ``s_lookup_tready`` is low, whether or not a lookup is offered,
 and a scan op is issued. It is low for that one clock only, unless the
 decision queue holds it low as well. A write of SCAN_INTVL or SCAN_FORCE takes
-effect within four clocks.
+effect within four clocks of the edge at which its write response rises.
 
 The figures below follow for a lookup offered at every edge.
 
@@ -660,7 +660,8 @@ and gap of its own epoch. Flowlet mode needs the flow table.
 
 The flowlet tick is a 16-bit count that advances every FLOWLET_TICK_PERIOD
 clocks, and stops while that register is zero. A write of FLOWLET_TICK_PERIOD
-restarts its period. When the write response of a write of value ``P``, not
+restarts its period, and a write of zero stops the tick at the edge at which
+its write response rises. When the write response of a write of value ``P``, not
 zero, rises at edge ``w``, an operation accepted at edge ``n >= w`` carries
 the flowlet tick ``(F + floor((n - w) / P)) mod 65536``, where ``F`` is the
 flowlet tick that an operation accepted at edge ``w`` carries, until the
@@ -688,7 +689,7 @@ rule below that applies.
    ``hit=0``, ``flowlet=1`` and the status of the selection (P2C, ROOT or
    FALLBACK). The entry is rewritten in place with that member, both ticks and
    the mark, and the closing mark follows rule 2. The member's pending count
-   is raised, POOL_FLOWLET counts the decision, and no event is sent. The
+   is raised, POOL_FLOWLT counts the decision, and no event is sent. The
    member may be the old one.
 4. At a boundary whose selection gives EMPTY, the member is kept as in rule 5,
    so a pool drained of every member never strands its flows. No POOL_EMPTY
