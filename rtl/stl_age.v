@@ -1,24 +1,27 @@
 // ============================================================================
-// stl_age.v : aging tick and idle scanner
+// stl_age.v : aging and flowlet ticks, idle scanner
 // ============================================================================
 `include "stl_defs.vh"
 
 module stl_age #(
     parameter BKT_W = `STL_DEF_BKT_W
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   init_done,
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      init_done,
 
-    input  wire [31:0]            tick_period,
-    input  wire [15:0]            scan_interval,
+    input  wire [31:0]               tick_period,
+    input  wire [31:0]               flowlet_period,
+    input  wire                      flowlet_restart,
+    input  wire [15:0]               scan_interval,
 
-    output wire                   scan_req_valid,
-    output wire [BKT_W-1:0]       scan_req_index,
-    input  wire                   scan_grant,
+    output wire                      scan_req_valid,
+    output wire [BKT_W-1:0]          scan_req_index,
+    input  wire                      scan_grant,
 
-    output wire [`STL_TICK_W-1:0] tick,
-    output wire [31:0]            scan_passes
+    output wire [`STL_TICK_W-1:0]    tick,
+    output wire [`STL_FTICK_W-1:0]   ftick,
+    output wire [31:0]               scan_passes
 );
 
     localparam PASS_DELAY = `STL_LAT_DEFAULT;
@@ -54,6 +57,47 @@ module stl_age #(
     end
 
     assign tick = tick_reg;
+
+    // ------------------------------------------------------------------------
+    // Flowlet tick
+    // ------------------------------------------------------------------------
+    // The restart strobe arrives one clock after the write response rises,
+    // so this count runs one clock behind the flowlet tick of acceptance and
+    // the ingress samples it one clock after acceptance. A restart counts
+    // its own clock as the first of the new period.
+    reg                    flowlet_on_reg;
+    reg [31:0]             flowlet_last_reg;
+    reg [31:0]             flowlet_count_reg;
+    reg [`STL_FTICK_W-1:0] ftick_reg;
+
+    wire flowlet_step_now = (flowlet_period == 32'd1);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            flowlet_on_reg    <= 1'b0;
+            flowlet_last_reg  <= 32'd0;
+            flowlet_count_reg <= 32'd0;
+            ftick_reg         <= {`STL_FTICK_W{1'b0}};
+        end else begin
+            flowlet_on_reg   <= (flowlet_period != 32'd0);
+            flowlet_last_reg <= flowlet_period - 32'd1;
+            if (flowlet_restart) begin
+                flowlet_count_reg <= flowlet_step_now ? 32'd0 : 32'd1;
+                if (flowlet_step_now) begin
+                    ftick_reg <= ftick_reg + 1'b1;
+                end
+            end else if (flowlet_on_reg) begin
+                if (flowlet_count_reg >= flowlet_last_reg) begin
+                    flowlet_count_reg <= 32'd0;
+                    ftick_reg         <= ftick_reg + 1'b1;
+                end else begin
+                    flowlet_count_reg <= flowlet_count_reg + 32'd1;
+                end
+            end
+        end
+    end
+
+    assign ftick = ftick_reg;
 
     // ------------------------------------------------------------------------
     // Scan requests
