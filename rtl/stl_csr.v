@@ -57,6 +57,9 @@ module stl_csr #(
     output wire [3:0]                   tree_pend_shift,
     output wire [15:0]                  stale_rate,
     output wire [5:0]                   event_mask,
+    output wire [31:0]                  flowlet_tick_period,
+    output wire                         flowlet_restart,
+    output wire [15:0]                  scan_force,
 
     // Error injection
     output wire                         ecc_inject_arm,
@@ -67,6 +70,7 @@ module stl_csr #(
 
     // Aging status
     input  wire [`STL_TICK_W-1:0]       tick,
+    input  wire [`STL_FTICK_W-1:0]      ftick,
     input  wire [31:0]                  scan_passes,
 
     // Counters and snapshot
@@ -140,12 +144,16 @@ module stl_csr #(
         .tree_pend_shift   (tree_pend_shift),
         .stale_rate        (stale_rate),
         .event_mask        (event_mask),
+        .flowlet_tick_period (flowlet_tick_period),
+        .flowlet_restart   (flowlet_restart),
+        .scan_force        (scan_force),
         .ecc_inject_arm    (ecc_inject_arm),
         .ecc_inject_bit_a  (ecc_inject_bit_a),
         .ecc_inject_bit_b  (ecc_inject_bit_b),
         .ecc_inject_double (ecc_inject_double),
         .ecc_inject_done   (ecc_inject_done),
         .tick              (tick),
+        .ftick             (ftick),
         .scan_passes       (scan_passes),
         .gcnt_flat         (gcnt_flat),
         .cnt_rd_valid      (cnt_rd_valid),

@@ -55,6 +55,9 @@ module stl_csr_axil #(
     output reg  [3:0]                   tree_pend_shift,
     output reg  [15:0]                  stale_rate,
     output reg  [5:0]                   event_mask,
+    output reg  [31:0]                  flowlet_tick_period,
+    output reg                          flowlet_restart,
+    output reg  [15:0]                  scan_force,
 
     // Error injection
     output reg                          ecc_inject_arm,
@@ -65,6 +68,7 @@ module stl_csr_axil #(
 
     // Status and counters
     input  wire [`STL_TICK_W-1:0]       tick,
+    input  wire [`STL_FTICK_W-1:0]      ftick,
     input  wire [31:0]                  scan_passes,
     input  wire [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat,
     output reg                          cnt_rd_valid,
@@ -74,6 +78,9 @@ module stl_csr_axil #(
     input  wire [`STL_CNT_W-1:0]        cnt_rd_data,
     input  wire                         snap_done
 );
+
+    // The flowlet tick and the forced scan slot need the flow table
+    localparam HAS_FLOWLET = (HAS_FTAB != 0) ? 1'b1 : 1'b0;
 
     localparam [1:0] RESP_OKAY   = 2'b00;
     localparam [1:0] RESP_SLVERR = 2'b10;
@@ -171,23 +178,27 @@ module stl_csr_axil #(
 
     always @(posedge clk) begin
         if (rst) begin
-            cmd_lo_reg        <= 32'd0;
-            cmd_hi_reg        <= 32'd0;
-            tick_period       <= `STL_RST_TICK_PERIOD;
-            idle_timeout      <= `STL_RST_IDLE_TMO;
-            close_timeout     <= `STL_RST_CLOSE_TMO;
-            scan_interval     <= `STL_RST_SCAN_INTVL;
-            tel_scale         <= `STL_RST_TEL_SCALE;
-            pend_shift        <= `STL_RST_PEND_SHIFT;
-            tree_pend_shift   <= `STL_RST_TPEND_SHIFT;
-            stale_rate        <= `STL_RST_STALE_RATE;
-            event_mask        <= `STL_RST_EVENT_MASK;
-            ecc_inject_arm    <= 1'b0;
-            ecc_inject_bit_a  <= 7'd0;
-            ecc_inject_bit_b  <= 7'd0;
-            ecc_inject_double <= 1'b0;
-            cnt_select_reg    <= 16'd0;
+            cmd_lo_reg          <= 32'd0;
+            cmd_hi_reg          <= 32'd0;
+            tick_period         <= `STL_RST_TICK_PERIOD;
+            idle_timeout        <= `STL_RST_IDLE_TMO;
+            close_timeout       <= `STL_RST_CLOSE_TMO;
+            scan_interval       <= `STL_RST_SCAN_INTVL;
+            tel_scale           <= `STL_RST_TEL_SCALE;
+            pend_shift          <= `STL_RST_PEND_SHIFT;
+            tree_pend_shift     <= `STL_RST_TPEND_SHIFT;
+            stale_rate          <= `STL_RST_STALE_RATE;
+            event_mask          <= `STL_RST_EVENT_MASK;
+            flowlet_tick_period <= `STL_RST_FLOWLET_TICK_PERIOD;
+            flowlet_restart     <= 1'b0;
+            scan_force          <= `STL_RST_SCAN_FORCE;
+            ecc_inject_arm      <= 1'b0;
+            ecc_inject_bit_a    <= 7'd0;
+            ecc_inject_bit_b    <= 7'd0;
+            ecc_inject_double   <= 1'b0;
+            cnt_select_reg      <= 16'd0;
         end else begin
+            flowlet_restart <= HAS_FLOWLET && write_go && (write_addr == `STL_REG_FLOWLET_TICK_PERIOD);
             if (ecc_inject_done) begin
                 ecc_inject_arm <= 1'b0;
             end
@@ -205,6 +216,16 @@ module stl_csr_axil #(
                     `STL_REG_STALE_RATE:  stale_rate      <= w_data_reg[15:0];
                     `STL_REG_EVENT_MASK:  event_mask      <= w_data_reg[5:0];
                     `STL_REG_CNT_SELECT:  cnt_select_reg  <= w_data_reg[15:0];
+                    `STL_REG_FLOWLET_TICK_PERIOD: begin
+                        if (HAS_FLOWLET) begin
+                            flowlet_tick_period <= w_data_reg;
+                        end
+                    end
+                    `STL_REG_SCAN_FORCE: begin
+                        if (HAS_FLOWLET) begin
+                            scan_force <= w_data_reg[15:0];
+                        end
+                    end
                     `STL_REG_ECC_INJECT: begin
                         ecc_inject_arm    <= w_data_reg[0];
                         ecc_inject_bit_a  <= w_data_reg[14:8];
@@ -326,6 +347,9 @@ module stl_csr_axil #(
             `STL_REG_SNAP_COUNT:  read_value = snap_count_reg;
             `STL_REG_SCAN_PASSES: read_value = scan_passes;
             `STL_REG_TICK:        read_value[`STL_TICK_W-1:0] = tick;
+            `STL_REG_FLOWLET_TICK_PERIOD: read_value = flowlet_tick_period;
+            `STL_REG_SCAN_FORCE:  read_value[15:0] = scan_force;
+            `STL_REG_FTICK:       read_value[`STL_FTICK_W-1:0] = HAS_FLOWLET ? ftick : {`STL_FTICK_W{1'b0}};
             default: begin
                 if (read_gcnt) begin
                     read_value = gcnt_flat[ar_addr_reg[5:2] * `STL_CNT_W +: `STL_CNT_W];

@@ -59,7 +59,7 @@ module stl_csr_check #(
     wire [31:0]       down_stamp  = stamp_pending ? pool_stamp : slot_stamp;
 
     // Fields that no check reads
-    wire              unused_fields = &{1'b0, command[59:52], command[50:41], command[39:28]};
+    wire              unused_fields = &{1'b0, command[50:41], command[39:28]};
 
     // ------------------------------------------------------------------------
     // Condition flags
@@ -91,7 +91,8 @@ module stl_csr_check #(
                                    ((command[`STL_PS_POLICY] == `STL_POLICY_LL) && (HAS_TREE == 0) ||
                                     command[`STL_PS_WEIGHTED] && (HAS_WEIGHT == 0) ||
                                     (command[`STL_PS_DSEL] == 2'd3) ||
-                                    command[51]);
+                                    command[51] ||
+                                    (command[`STL_PS_GAP] != 8'd0) && (HAS_FTAB == 0));
             bad_slot_reg        <= (op_add || op_drain || op_down) && slot_high ||
                                    op_add && !(range_set && in_range);
             bad_weight_reg      <= op_add && (command[`STL_MA_WEIGHT] == 8'd0);

@@ -68,8 +68,8 @@ module stl_csr_engine #(
     localparam PS_STAMP  = PS_SIZE + 4;
     localparam PS_W      = PS_STAMP + 32;
 
-    // Pool parameters, kept as command bits 51:24
-    localparam PP_W      = 28;
+    // Pool parameters, kept as command bits 59:24
+    localparam PP_W      = 36;
 
     // ------------------------------------------------------------------------
     // States
@@ -163,7 +163,7 @@ module stl_csr_engine #(
     wire [7:0]        pool_field  = op_add ? cmd_reg[`STL_MA_POOL] : cmd_reg[`STL_PS_POOL];
     wire [POOL_W-1:0] cmd_pool    = pool_field[POOL_W-1:0];
     wire [SLOT_W-1:0] cmd_slot    = cmd_reg[SLOT_W-1:0];
-    wire [PP_W-1:0]   ps_params   = cmd_reg[51:24];
+    wire [PP_W-1:0]   ps_params   = cmd_reg[59:24];
 
     wire [7:0]        ma_weight   = cmd_reg[`STL_MA_WEIGHT];
     wire [11:0]       ma_src      = cmd_reg[`STL_MA_SRC];

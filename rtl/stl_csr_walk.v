@@ -30,7 +30,7 @@ module stl_csr_walk #(
     input  wire [3:0]                  old_size,
     input  wire [7:0]                  setup_epoch,
     input  wire [31:0]                 old_stamp,
-    input  wire [27:0]                 params,
+    input  wire [35:0]                 params,
     input  wire [31:0]                 scan_passes,
 
     // Slot store
@@ -69,13 +69,14 @@ module stl_csr_walk #(
     localparam SR_LIVE   = SR_STAMP + 32;
     localparam SR_W      = SR_LIVE + 1;
 
-    // Pool parameters, kept as command bits 51:24
+    // Pool parameters, kept as command bits 59:24
     localparam PP_POLICY   = `STL_PS_POLICY - 24;
     localparam PP_DSEL     = PP_POLICY + 1;
     localparam PP_WEIGHTED = PP_DSEL + 2;
     localparam PP_ALPHA    = PP_WEIGHTED + 1;
     localparam PP_HYST     = PP_ALPHA + 4;
     localparam PP_STALE    = PP_HYST + 4;
+    localparam PP_GAP      = PP_STALE + 16;
 
     // ------------------------------------------------------------------------
     // Helpers
@@ -379,6 +380,7 @@ module stl_csr_walk #(
             bus_data[`STL_DESC_ALPHA]    = params[PP_ALPHA +: 4];
             bus_data[`STL_DESC_HYST]     = params[PP_HYST +: 4];
             bus_data[`STL_DESC_STALE]    = params[PP_STALE +: 16];
+            bus_data[`STL_DESC_GAP]      = params[PP_GAP +: `STL_GAP_W];
             for (k = 0; k < `STL_BANKS; k = k + 1) begin
                 bus_data[`STL_DESC_LENS_LSB + k * `STL_LEN_W +: `STL_LEN_W] = len_reg[k];
             end
