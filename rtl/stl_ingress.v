@@ -23,6 +23,11 @@ module stl_ingress #(
     output wire                       ingress_init_done,
     input  wire                       credit_ok,
 
+    input  wire [`STL_TICK_W-1:0]     tick,
+    input  wire [`STL_FTICK_W-1:0]    ftick,
+    input  wire [15:0]                scan_interval,
+    input  wire [15:0]                scan_force,
+
     input  wire                       cfg_valid,
     input  wire [`STL_CFG_KIND_W-1:0] cfg_kind,
     input  wire                       cfg_copy,
@@ -63,15 +68,71 @@ module stl_ingress #(
     assign ingress_init_done = init_done_reg;
 
     // ------------------------------------------------------------------------
+    // Forced scan slots
+    // ------------------------------------------------------------------------
+    // The slot is decided one clock ahead into force_reg so that
+    // s_lookup_tready is driven from registers. A scan op issued at the
+    // deciding edge is known only from this clock's handshake, so scan_take
+    // enters force_next directly. quiet_reg saturates.
+    wire force_slot;
+    wire scan_take;
+
+    generate
+        if (HAS_FTAB != 0) begin : g_force
+            reg        on_reg;
+            reg [15:0] span_reg;
+            reg        armed_reg;
+            reg        every_reg;
+            reg [15:0] threshold_reg;
+            reg [15:0] quiet_reg;
+            reg        force_reg;
+
+            wire [15:0] span       = (scan_interval > scan_force) ? scan_interval : scan_force;
+            wire        force_next = armed_reg && init_done &&
+                                     (every_reg || (!scan_take && (quiet_reg >= threshold_reg)));
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    on_reg        <= 1'b0;
+                    span_reg      <= 16'd0;
+                    armed_reg     <= 1'b0;
+                    every_reg     <= 1'b0;
+                    threshold_reg <= 16'd0;
+                    quiet_reg     <= 16'hFFFF;
+                    force_reg     <= 1'b0;
+                end else begin
+                    on_reg        <= (scan_interval != 16'd0) && (scan_force != 16'd0);
+                    span_reg      <= span;
+                    armed_reg     <= on_reg;
+                    every_reg     <= (span_reg == 16'd1);
+                    threshold_reg <= span_reg - 16'd2;
+                    force_reg     <= force_next;
+
+                    if (scan_take) begin
+                        quiet_reg <= 16'd0;
+                    end else if (quiet_reg != 16'hFFFF) begin
+                        quiet_reg <= quiet_reg + 16'd1;
+                    end
+                end
+            end
+
+            assign force_slot = force_reg;
+        end else begin : g_no_force
+            wire unused_force = &{1'b0, scan_interval, scan_force};
+
+            assign force_slot = 1'b0;
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
     // Acceptance and scan grant
     // ------------------------------------------------------------------------
     wire accept;
-    wire scan_take;
 
-    assign s_lookup_tready = !rst && init_done && credit_ok;
+    assign s_lookup_tready = !rst && init_done && credit_ok && !force_slot;
     assign accept          = s_lookup_tvalid && s_lookup_tready;
     assign scan_take       = (HAS_FTAB != 0) && !rst && init_done &&
-                             scan_req_valid && !accept;
+                             (scan_req_valid || force_slot) && !accept;
 
     assign lookup_accept = accept;
     assign scan_grant    = scan_take;
@@ -90,6 +151,7 @@ module stl_ingress #(
     reg  [`STL_SEQ_W-1:0]  l0_seq_reg;
     reg  [KEY_W-1:0]       l0_key_reg;
     reg  [`STL_SEQ_W-1:0]  seq_reg;
+    reg  [`STL_TICK_W-1:0] l0_tick_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -102,6 +164,12 @@ module stl_ingress #(
             if (accept) begin
                 seq_reg <= seq_reg + 1'b1;
             end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (accept || scan_take) begin
+            l0_tick_reg <= tick;
         end
     end
 
@@ -202,6 +270,8 @@ module stl_ingress #(
     reg  [`STL_SEQ_W-1:0]      l1_seq_reg;
     reg  [`STL_POOL_MAX_W-1:0] l1_pool_reg;
     reg                        l1_pool_fits_reg;
+    reg  [`STL_TICK_W-1:0]     l1_tick_reg;
+    reg  [`STL_FTICK_W-1:0]    l1_ftick_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -211,6 +281,8 @@ module stl_ingress #(
         end
     end
 
+    // The flowlet tick of stl_age runs one clock late, so it is taken here,
+    // one clock after acceptance, rather than with the aging tick in L0.
     always @(posedge clk) begin
         if (l0_valid_reg) begin
             l1_scan_reg      <= l0_scan_reg;
@@ -220,6 +292,8 @@ module stl_ingress #(
             l1_seq_reg       <= l0_seq_reg;
             l1_pool_reg      <= l0_pool;
             l1_pool_fits_reg <= l0_pool_fits;
+            l1_tick_reg      <= l0_tick_reg;
+            l1_ftick_reg     <= ftick;
         end
     end
 
@@ -267,11 +341,20 @@ module stl_ingress #(
         end
     endgenerate
 
+    // Flowlet mode and both ticks exist only with the flow table
+    wire                    l1_pool_valid = desc[`STL_DESC_VALID] && l1_pool_fits_reg;
+    wire [`STL_GAP_W-1:0]   l1_gap        = (HAS_FTAB != 0) && l1_pool_valid ? desc[`STL_DESC_GAP] :
+                                                                               {`STL_GAP_W{1'b0}};
+    wire [`STL_TICK_W-1:0]  l1_tick       = (HAS_FTAB != 0) ? l1_tick_reg : {`STL_TICK_W{1'b0}};
+    wire [`STL_FTICK_W-1:0] l1_ftick      = (HAS_FTAB != 0) ? l1_ftick_reg : {`STL_FTICK_W{1'b0}};
+
     reg [`STL_CTX_W-1:0] ctx_next;
 
     always @(*) begin
         ctx_next = {`STL_CTX_W{1'b0}};
-        ctx_next[`STL_CTX_SCAN] = l1_scan_reg;
+        ctx_next[`STL_CTX_SCAN]  = l1_scan_reg;
+        ctx_next[`STL_CTX_TICK]  = l1_tick;
+        ctx_next[`STL_CTX_FTICK] = l1_ftick;
         if (l1_scan_reg) begin
             ctx_next[`STL_CTX_BKT_A] = scan_bucket;
             ctx_next[`STL_CTX_BKT_B] = scan_bucket;
@@ -282,7 +365,7 @@ module stl_ingress #(
             ctx_next[`STL_CTX_SEQ]      = l1_seq_reg;
             ctx_next[`STL_CTX_POOL]     = l1_pool_reg;
             ctx_next[`STL_CTX_EPOCH]    = desc[`STL_DESC_EPOCH];
-            ctx_next[`STL_CTX_PVALID]   = desc[`STL_DESC_VALID] && l1_pool_fits_reg;
+            ctx_next[`STL_CTX_PVALID]   = l1_pool_valid;
             ctx_next[`STL_CTX_BASE]     = desc[`STL_DESC_BASE];
             ctx_next[`STL_CTX_SIZE_LOG] = desc[`STL_DESC_SIZE_LOG];
             ctx_next[`STL_CTX_POLICY]   = desc[`STL_DESC_POLICY];
@@ -293,6 +376,7 @@ module stl_ingress #(
             ctx_next[`STL_CTX_FP]       = fp;
             ctx_next[`STL_CTX_BKT_A]    = bucket_a_index;
             ctx_next[`STL_CTX_BKT_B]    = bucket_b_index;
+            ctx_next[`STL_CTX_GAP]      = l1_gap;
         end
     end
 
