@@ -114,6 +114,8 @@ module stl_p2c #(
     wire [3:0]              size0     = in_ctx[`STL_CTX_SIZE_LOG];
     wire [3:0]              size5     = stage_ctx[5][`STL_CTX_SIZE_LOG];
     wire [`STL_FP_W-1:0]    fp0       = in_ctx[`STL_CTX_FP];
+    wire [`STL_FTICK_W-1:0] ftick0    = in_ctx[`STL_CTX_FTICK];
+    wire [`STL_GAP_W-1:0]   gap0      = in_ctx[`STL_CTX_GAP];
     wire [BANKS*LEN_W-1:0]  lens0     = in_ctx[`STL_CTX_LENS];
     wire [BANKS*LEN_W-1:0]  lens1     = stage_ctx[1][`STL_CTX_LENS];
     wire [1:0]              dsel0     = in_ctx[`STL_CTX_DSEL];
@@ -170,14 +172,20 @@ module stl_p2c #(
         end
     endfunction
 
-    wire [31:0]              draw_order = bank_order(fp0[63:59]);
-    wire [4:0]               draw_limit = 5'd2 << dsel0;
-    wire                     draw_p2c   = policy0 == `STL_POLICY_P2C;
-    wire [2*`STL_FP_W-1:0]   fp_twice   = {fp0, fp0};
+    // A pool in flowlet mode draws from the fingerprint mixed with the
+    // flowlet tick. The ring offset keeps the plain fingerprint.
+    wire                     flowlet0    = (gap0 != {`STL_GAP_W{1'b0}});
+    wire [`STL_FP_W-1:0]     flowlet_mix = {ftick0[4:0], ftick0[15:5], ftick0, ftick0, ftick0};
+    wire [`STL_FP_W-1:0]     seed0       = flowlet0 ? fp0 ^ flowlet_mix : fp0;
+
+    wire [31:0]              draw_order  = bank_order(seed0[63:59]);
+    wire [4:0]               draw_limit  = 5'd2 << dsel0;
+    wire                     draw_p2c    = policy0 == `STL_POLICY_P2C;
+    wire [2*`STL_FP_W-1:0]   seed_twice  = {seed0, seed0};
     reg  [BANKS-1:0]         draw_candidate;
     reg  [BANKS*SEED_W-1:0]  draw_seed;
 
-    // Candidate i is seeded by bits 15:0 of fp rotated right by 8i
+    // Candidate i is seeded by bits 15:0 of the seed rotated right by 8i
     always @(*) begin : p_draw
         reg [3:0] drawn;
         reg [2:0] bank;
@@ -191,7 +199,7 @@ module stl_p2c #(
             if (lens0[bank*LEN_W +: LEN_W] != {LEN_W{1'b0}}) begin
                 if (draw_p2c && {1'b0, drawn} < draw_limit) begin
                     draw_candidate[bank]                  = 1'b1;
-                    draw_seed[bank*SEED_W +: SEED_W] = fp_twice[drawn[2:0]*8 +: SEED_W];
+                    draw_seed[bank*SEED_W +: SEED_W] = seed_twice[drawn[2:0]*8 +: SEED_W];
                 end
                 drawn = drawn + 4'd1;
             end
