@@ -28,7 +28,7 @@ module stl_out_snap #(
 
     localparam CNT_W       = `STL_CNT_W;
     localparam SLOT_FIELDS = 2;
-    localparam POOL_FIELDS = 6;
+    localparam POOL_FIELDS = 7;
     localparam SWEEP_W     = (SLOT_W > POOL_W) ? SLOT_W : POOL_W;
 
     localparam [1:0] S_INIT   = 2'd0;
@@ -127,7 +127,12 @@ module stl_out_snap #(
     reg                   upd_bank_reg;
     reg [SLOT_W-1:0]      upd_slot_reg;
     reg [POOL_W-1:0]      upd_pool_reg;
-    reg [`STL_CF_EMPTY:0] upd_flags_reg;
+    reg                   upd_new_reg;
+    reg [POOL_FIELDS-1:0] upd_counts_reg;
+
+    // Pool fields in group order (POOL_LOOKUP up to POOL_FLOWLT)
+    wire [POOL_FIELDS-1:0] pool_flags = {cnt_flags[`STL_CF_FLOWLET],
+                                         cnt_flags[`STL_CF_EMPTY:`STL_CF_LOOKUP]};
 
     always @(posedge clk) begin
         if (rst) begin
@@ -135,16 +140,17 @@ module stl_out_snap #(
             pool_upd_reg <= 1'b0;
         end else begin
             slot_upd_reg <= cnt_valid && cnt_flags[`STL_CF_MEMBER];
-            pool_upd_reg <= cnt_valid && (|cnt_flags[`STL_CF_EMPTY:`STL_CF_LOOKUP]);
+            pool_upd_reg <= cnt_valid && (|pool_flags);
         end
     end
 
     always @(posedge clk) begin
         if (cnt_valid) begin
-            upd_bank_reg  <= active_reg;
-            upd_slot_reg  <= cnt_slot;
-            upd_pool_reg  <= cnt_pool;
-            upd_flags_reg <= cnt_flags[`STL_CF_EMPTY:0];
+            upd_bank_reg   <= active_reg;
+            upd_slot_reg   <= cnt_slot;
+            upd_pool_reg   <= cnt_pool;
+            upd_new_reg    <= cnt_flags[`STL_CF_NEW];
+            upd_counts_reg <= pool_flags;
         end
     end
 
@@ -178,7 +184,8 @@ module stl_out_snap #(
 
     wire       rd_slot    = (rd_group_reg <= `STL_CG_SLOT_NEW) && slot_index_fits;
     wire       rd_pool    = (rd_group_reg >= `STL_CG_POOL_LOOKUP) &&
-                            (rd_group_reg <= `STL_CG_POOL_EMPTY) && pool_index_fits;
+                            (rd_group_reg <= `STL_CG_POOL_FLOWLET) && pool_index_fits;
+    // Pool groups 2 to 8 take fields 0 to 6, counted modulo 8
     wire [2:0] rd_field   = rd_slot ? {2'b00, rd_group_reg[0]} : rd_group_reg[2:0] - 3'd2;
     wire       slot_ready;
     wire       pool_ready;
@@ -200,6 +207,7 @@ module stl_out_snap #(
             3'd3:    pool_field = pool_rd_row[3 * CNT_W +: CNT_W];
             3'd4:    pool_field = pool_rd_row[4 * CNT_W +: CNT_W];
             3'd5:    pool_field = pool_rd_row[5 * CNT_W +: CNT_W];
+            3'd6:    pool_field = pool_rd_row[6 * CNT_W +: CNT_W];
             default: pool_field = {CNT_W{1'b0}};
         endcase
     end
@@ -251,7 +259,7 @@ module stl_out_snap #(
         .upd_valid     (slot_upd_reg),
         .upd_bank      (upd_bank_reg),
         .upd_addr      (upd_slot_reg),
-        .upd_inc       ({upd_flags_reg[`STL_CF_NEW], 1'b1}),
+        .upd_inc       ({upd_new_reg, 1'b1}),
         .clr_en        (clear_banks),
         .clr_addr      (sweep_reg[SLOT_W-1:0]),
         .host_rd_en    (rd_pend_reg && rd_slot),
@@ -270,7 +278,7 @@ module stl_out_snap #(
         .upd_valid     (pool_upd_reg),
         .upd_bank      (upd_bank_reg),
         .upd_addr      (upd_pool_reg),
-        .upd_inc       (upd_flags_reg[`STL_CF_EMPTY:`STL_CF_LOOKUP]),
+        .upd_inc       (upd_counts_reg),
         .clr_en        (clear_banks & {2{pool_row_in_sweep}}),
         .clr_addr      (sweep_reg[POOL_W-1:0]),
         .host_rd_en    (rd_pend_reg && rd_pool),
