@@ -94,6 +94,9 @@ module stl_top #(
     wire [3:0]                    tree_pend_shift;
     wire [15:0]                   stale_rate;
     wire [5:0]                    event_mask;
+    wire [31:0]                   flowlet_tick_period;
+    wire                          flowlet_restart;
+    wire [15:0]                   scan_force;
 
     wire                          ecc_inject_arm;
     wire [6:0]                    ecc_inject_bit_a;
@@ -102,6 +105,7 @@ module stl_top #(
     wire                          ecc_inject_done;
 
     wire [`STL_TICK_W-1:0]        tick;
+    wire [`STL_FTICK_W-1:0]       ftick;
     wire [31:0]                   scan_passes;
 
     // ------------------------------------------------------------------------
@@ -292,12 +296,16 @@ module stl_top #(
         .tree_pend_shift   (tree_pend_shift),
         .stale_rate        (stale_rate),
         .event_mask        (event_mask),
+        .flowlet_tick_period (flowlet_tick_period),
+        .flowlet_restart   (flowlet_restart),
+        .scan_force        (scan_force),
         .ecc_inject_arm    (ecc_inject_arm),
         .ecc_inject_bit_a  (ecc_inject_bit_a),
         .ecc_inject_bit_b  (ecc_inject_bit_b),
         .ecc_inject_double (ecc_inject_double),
         .ecc_inject_done   (ecc_inject_done),
         .tick              (tick),
+        .ftick             (ftick),
         .scan_passes       (scan_passes),
         .gcnt_flat         (gcnt_flat),
         .cnt_rd_valid      (cnt_rd_valid),
@@ -326,6 +334,10 @@ module stl_top #(
         .init_done         (init_done),
         .ingress_init_done (ingress_init_done),
         .credit_ok         (credit_ok),
+        .tick              (tick),
+        .ftick             (ftick),
+        .scan_interval     (scan_interval),
+        .scan_force        (scan_force),
         .cfg_valid         (cfg_valid),
         .cfg_kind          (cfg_kind),
         .cfg_copy          (cfg_copy),
@@ -352,11 +364,14 @@ module stl_top #(
                 .rst            (rst),
                 .init_done      (init_done),
                 .tick_period    (tick_period),
+                .flowlet_period (flowlet_tick_period),
+                .flowlet_restart (flowlet_restart),
                 .scan_interval  (scan_interval),
                 .scan_req_valid (scan_req_valid),
                 .scan_req_index (scan_req_index),
                 .scan_grant     (scan_grant),
                 .tick           (tick),
+                .ftick          (ftick),
                 .scan_passes    (scan_passes)
             );
 
@@ -419,6 +434,7 @@ module stl_top #(
             assign scan_req_valid      = 1'b0;
             assign scan_req_index      = {BKT_W{1'b0}};
             assign tick                = {`STL_TICK_W{1'b0}};
+            assign ftick               = {`STL_FTICK_W{1'b0}};
             assign scan_passes         = 32'd0;
             assign ftab_init_done      = 1'b1;
             assign ecc_inject_done     = ecc_inject_arm;
@@ -448,6 +464,7 @@ module stl_top #(
             assign view_inject_syndrome = {`STL_ENT_CHECK_W{1'b0}};
 
             wire unused_ram_valid = &{1'b0, ing_ram_valid};
+            wire unused_flowlet   = &{1'b0, flowlet_tick_period, flowlet_restart};
         end
     endgenerate
 
