@@ -14,6 +14,10 @@ module stl_ingress_chk #(
     input  logic                     init_done,
     input  logic                     ingress_init_done,
     input  logic                     credit_ok,
+    input  logic [`STL_TICK_W-1:0]   tick,
+    input  logic [`STL_FTICK_W-1:0]  ftick,
+    input  logic [15:0]              scan_interval,
+    input  logic [15:0]              scan_force,
     input  logic                     scan_req_valid,
     input  logic [BKT_W-1:0]         scan_req_index,
     input  logic                     scan_grant,
@@ -32,13 +36,18 @@ module stl_ingress_chk #(
         .seen (reset_seen)
     );
 
+    // A setting of SCAN_INTVL or SCAN_FORCE is checked from the fourth edge on
+    localparam int SETTLE = 2;
+
     // ------------------------------------------------------------------------
     // Reference pipeline
     // ------------------------------------------------------------------------
-    logic [2:0]            issued;
-    logic [2:0]            scanned;
-    logic [BKT_W-1:0]      index_pipe [3];
-    logic [`STL_SEQ_W-1:0] next_seq;
+    logic [2:0]             issued;
+    logic [2:0]             scanned;
+    logic [BKT_W-1:0]       index_pipe [3];
+    logic [`STL_TICK_W-1:0] tick_pipe  [3];
+    logic [`STL_FTICK_W-1:0] ftick_pipe [3];
+    logic [`STL_SEQ_W-1:0]  next_seq;
 
     always_ff @(posedge clk) begin
         if (rst) begin
@@ -51,11 +60,55 @@ module stl_ingress_chk #(
             index_pipe[0] <= scan_req_index;
             index_pipe[1] <= index_pipe[0];
             index_pipe[2] <= index_pipe[1];
+            tick_pipe[0]  <= tick;
+            tick_pipe[1]  <= tick_pipe[0];
+            tick_pipe[2]  <= tick_pipe[1];
+            ftick_pipe[1] <= ftick;
+            ftick_pipe[2] <= ftick_pipe[1];
             if (out_valid && !out_ctx[`STL_CTX_SCAN]) begin
                 next_seq <= next_seq + 1'b1;
             end
         end
     end
+
+    // ------------------------------------------------------------------------
+    // Reference of the forced scan slots
+    // ------------------------------------------------------------------------
+    // quiet counts the edges since the last scan op. settled counts the
+    // edges since SCAN_INTVL or SCAN_FORCE last changed, and a change seen
+    // at this edge is caught by the compare in stable.
+    int unsigned quiet;
+    int unsigned settled;
+    logic [15:0] interval_seen;
+    logic [15:0] force_seen;
+    logic        init_seen;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            quiet         <= 32'hFFFF_FFFF;
+            settled       <= 0;
+            interval_seen <= scan_interval;
+            force_seen    <= scan_force;
+            init_seen     <= 1'b0;
+        end else begin
+            quiet         <= scan_grant ? 0 : (quiet == 32'hFFFF_FFFF ? quiet : quiet + 1);
+            interval_seen <= scan_interval;
+            force_seen    <= scan_force;
+            init_seen     <= init_done;
+            if (scan_interval != interval_seen || scan_force != force_seen) begin
+                settled <= 0;
+            end else if (settled < SETTLE) begin
+                settled <= settled + 1;
+            end
+        end
+    end
+
+    wire [15:0] span       = (scan_interval > scan_force) ? scan_interval : scan_force;
+    wire        stable     = (settled >= SETTLE) && reset_seen &&
+                             scan_interval == interval_seen && scan_force == force_seen;
+    wire        force_on   = (HAS_FTAB != 0) && scan_interval != 16'd0 && scan_force != 16'd0;
+    wire        forced     = force_on && init_seen && init_done && (quiet >= span - 1);
+    wire        held_off   = !rst && init_done && credit_ok && !s_lookup_tready;
 
     // ------------------------------------------------------------------------
     // Properties
@@ -70,7 +123,7 @@ module stl_ingress_chk #(
         lookup_accept == (s_lookup_tvalid && s_lookup_tready));
 
     grant_only_on_request: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        scan_grant |-> scan_req_valid && init_done && !lookup_accept);
+        scan_grant |-> init_done && !lookup_accept && (scan_req_valid || forced || !stable));
 
     init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ingress_init_done |=> ingress_init_done);
@@ -84,6 +137,7 @@ module stl_ingress_chk #(
     scan_context: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_ctx[`STL_CTX_SCAN] |->
             !out_ctx[`STL_CTX_PVALID] &&
+            out_ctx[`STL_CTX_GAP] == '0 &&
             out_ctx[`STL_CTX_BKT_A] == `STL_BKT_MAX_W'(index_pipe[2]) &&
             out_ctx[`STL_CTX_BKT_B] == `STL_BKT_MAX_W'(index_pipe[2]));
 
@@ -92,6 +146,28 @@ module stl_ingress_chk #(
 
     ram_valid_copies_agree: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_ram_valid == (HAS_FTAB != 0 ? {`STL_LOC_WAYS{out_valid}} : '0));
+
+    // The flowlet tick comes from stl_age one clock late
+    ticks_of_acceptance: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid |->
+            out_ctx[`STL_CTX_TICK]  == (HAS_FTAB != 0 ? tick_pipe[2]  : '0) &&
+            out_ctx[`STL_CTX_FTICK] == (HAS_FTAB != 0 ? ftick_pipe[2] : '0));
+
+    gap_needs_pool: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid && (!out_ctx[`STL_CTX_PVALID] || HAS_FTAB == 0) |-> out_ctx[`STL_CTX_GAP] == '0);
+
+    // Forced scan slots
+    forced_slot_taken: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && forced |-> !s_lookup_tready && scan_grant);
+
+    held_off_only_when_forced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && held_off |-> forced);
+
+    forced_never_twice: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && held_off && span != 16'd1 |=> !held_off || !stable);
+
+    no_force_without_setting: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && !force_on |-> s_lookup_tready == (init_done && credit_ok));
 
     // ------------------------------------------------------------------------
     // Coverage
@@ -103,5 +179,11 @@ module stl_ingress_chk #(
 
     credit_stall: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         init_done && s_lookup_tvalid && !credit_ok);
+
+    forced_slot_seen: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && forced && s_lookup_tvalid);
+
+    forced_without_request: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        held_off && scan_grant && !scan_req_valid);
 
 endmodule

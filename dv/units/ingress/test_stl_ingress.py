@@ -12,6 +12,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 CLOCK_NS = 2
+
+# A setting of SCAN_INTVL or SCAN_FORCE applies from the third clock on
+SETTLE_CLOCKS = 3
 DEFS = Path(__file__).resolve().parents[3] / "rtl" / "stl_defs.vh"
 
 
@@ -91,11 +94,20 @@ class Bench:
         self.has_ftab = int(dut.HAS_FTAB.value) != 0
         self.cycle = 0
         self.history = {}
+        self.ticks = {}
+        self.grants = set()
         self.expected = deque()
         self.seq = 0
         self.lookups = 0
         self.scans = 0
         self.checked = 0
+        self.scan_interval = 0
+        self.scan_force = 0
+        self.scan_setting = None
+        self.setting_cycle = 0
+        self.last_grant = None
+        self.forced = 0
+        self.forced_run = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
     def idle(self):
@@ -111,6 +123,10 @@ class Bench:
         dut.cfg_data.value = 0
         dut.scan_req_valid.value = 0
         dut.scan_req_index.value = 0
+        dut.tick.value = 0
+        dut.ftick.value = 0
+        dut.scan_interval.value = 0
+        dut.scan_force.value = 0
 
     async def reset(self):
         dut = self.dut
@@ -142,13 +158,16 @@ class Bench:
             assert clocks < (1 << self.pool_w) + 64, "initialization sweep too long"
         self.history = {pool: [(-1, 0)] for pool in range(1 << self.pool_w)}
         self.cycle = 0
+        self.setting_cycle = 0
+        self.last_grant = None
+        self.forced_run = 0
         self.seq = 0
         await RisingEdge(dut.clk)
         dut.init_done.value = 1
         dut.credit_ok.value = 1
 
     # Expected context of one lookup, read under one descriptor value
-    def lookup_ctx(self, key, flags, seq, descriptor):
+    def lookup_ctx(self, key, flags, seq, descriptor, ticks):
         pool = key & 0xFF
         proto = (key >> 296) & 0xFF
         tcp = proto == 6
@@ -165,7 +184,29 @@ class Bench:
         ctx = put_field(ctx, CTX, "FP", crc(key, KEY_W, 64, POLY_FP))
         ctx = put_field(ctx, CTX, "BKT_A", crc(key, KEY_W, 32, POLY_A) & bucket_mask)
         ctx = put_field(ctx, CTX, "BKT_B", crc(key, KEY_W, 32, POLY_B) & bucket_mask)
+        if self.has_ftab and get_field(descriptor, DESC, "VALID") and pool < (1 << self.pool_w):
+            ctx = put_field(ctx, CTX, "GAP", get_field(descriptor, DESC, "GAP"))
+        return self.tick_fields(ctx, ticks)
+
+    def tick_fields(self, ctx, ticks):
+        tick, ftick = ticks
+        if self.has_ftab:
+            ctx = put_field(ctx, CTX, "TICK", tick)
+            ctx = put_field(ctx, CTX, "FTICK", ftick)
         return ctx
+
+    def drive_ticks(self):
+        # The aging tick is taken at acceptance and the flowlet tick, which
+        # stl_age delivers one clock late, one clock after it
+        tick = self.rng.getrandbits(8)
+        ftick = self.rng.getrandbits(16)
+        self.dut.tick.value = tick
+        self.dut.ftick.value = ftick
+        self.ticks[self.cycle] = (tick, ftick)
+        self.ticks.pop(self.cycle - 8, None)
+
+    def op_ticks(self, cycle):
+        return self.ticks[cycle][0], self.ticks[cycle + 1][1]
 
     def descriptor_choices(self, pool, read_cycle):
         # A write in the clock of the read may or may not be seen
@@ -181,7 +222,7 @@ class Bench:
         return key
 
     def random_descriptor(self, valid):
-        descriptor = self.rng.getrandbits(146)
+        descriptor = self.rng.getrandbits(154)
         return put_field(descriptor, DESC, "VALID", int(valid))
 
     async def run(self, cycles, lookup_chance, scan_chance, credit_chance, write_chance, pools):
@@ -189,6 +230,7 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             self.cycle += 1
+            self.drive_ticks()
 
             valid = self.rng.random() < lookup_chance
             key = self.random_key(pools)
@@ -200,6 +242,7 @@ class Bench:
             scan_index = self.rng.getrandbits(self.bkt_w)
             dut.scan_req_valid.value = int(scan_valid)
             dut.scan_req_index.value = scan_index
+            self.drive_scan_setting()
 
             write = self.rng.random() < write_chance
             dut.cfg_valid.value = int(write)
@@ -208,7 +251,7 @@ class Bench:
             pool = self.rng.choice(pools)
             data = self.random_descriptor(self.rng.random() < 0.8)
             dut.cfg_addr.value = pool | (self.rng.getrandbits(8) << 8)
-            dut.cfg_data.value = data | (self.rng.getrandbits(14) << 146)
+            dut.cfg_data.value = data | (self.rng.getrandbits(6) << 154)
             if write and kind == 1:
                 self.history[pool].append((self.cycle, data))
 
@@ -218,19 +261,61 @@ class Bench:
             ready = int(dut.s_lookup_tready.value)
             accept = int(dut.lookup_accept.value)
             grant = int(dut.scan_grant.value)
-            assert ready == int(dut.credit_ok.value), "tready must follow credit_ok after init"
+            forced = self.forced_slot()
             assert accept == (valid and ready), "lookup_accept"
-            expected_grant = self.has_ftab and scan_valid and not accept
+            if forced is None:
+                # A forced slot may or may not be seen while a setting settles
+                assert ready <= int(dut.credit_ok.value), "tready high without credit"
+                self.forced_run = 0
+                if self.has_ftab and not accept and not scan_valid:
+                    expected_grant = grant
+                else:
+                    expected_grant = self.has_ftab and scan_valid and not accept
+            else:
+                credit = int(dut.credit_ok.value)
+                assert ready == int(credit and not forced), (
+                    f"tready {ready} in cycle {self.cycle}, credit {credit}, forced slot {int(forced)}")
+                expected_grant = self.has_ftab and (scan_valid or forced) and not accept
+                self.forced += int(forced)
+                self.forced_run = self.forced_run + 1 if forced else 0
+                assert self.forced_run < 2 or self.span() == 1, f"two forced slots in a row in cycle {self.cycle}"
             assert grant == expected_grant, f"scan_grant {grant}, expected {int(expected_grant)}"
+            if grant:
+                self.last_grant = self.cycle
 
             if accept:
                 # Read in the clock after acceptance, out two clocks after that
-                self.expected.append((self.cycle + 3, "lookup", (key, flags, self.seq, self.cycle + 1)))
+                self.expected.append((self.cycle + 3, "lookup", (key, flags, self.seq, self.cycle + 1,
+                                                                  self.cycle)))
                 self.seq = (self.seq + 1) & 0xFFFF
                 self.lookups += 1
             elif grant:
-                self.expected.append((self.cycle + 3, "scan", scan_index))
+                self.expected.append((self.cycle + 3, "scan", (scan_index, self.cycle)))
                 self.scans += 1
+
+    # ---- forced scan slots ----------------------------------------------
+
+    def set_scan(self, interval, force):
+        self.scan_setting = (interval, force)
+
+    def drive_scan_setting(self):
+        if self.scan_setting is not None:
+            self.scan_interval, self.scan_force = self.scan_setting
+            self.dut.scan_interval.value = self.scan_interval
+            self.dut.scan_force.value = self.scan_force
+            self.setting_cycle = self.cycle
+            self.scan_setting = None
+
+    def span(self):
+        return max(self.scan_interval, self.scan_force)
+
+    def forced_slot(self):
+        """Whether this clock is a forced slot, or None while a new setting settles."""
+        if self.cycle < self.setting_cycle + SETTLE_CLOCKS:
+            return None
+        if not (self.has_ftab and self.scan_interval and self.scan_force):
+            return False
+        return self.last_grant is None or self.cycle - self.last_grant >= self.span()
 
     def check_outputs(self):
         dut = self.dut
@@ -242,14 +327,19 @@ class Bench:
         _, kind, payload = self.expected.popleft()
         ctx = int(dut.out_ctx.value)
         if kind == "scan":
-            assert get_field(ctx, CTX, "SCAN") == 1
-            assert get_field(ctx, CTX, "PVALID") == 0
-            assert get_field(ctx, CTX, "BKT_A") == payload
-            assert get_field(ctx, CTX, "BKT_B") == payload
+            index, issue_cycle = payload
+            expected = put_field(0, CTX, "SCAN", 1)
+            expected = put_field(expected, CTX, "BKT_A", index)
+            expected = put_field(expected, CTX, "BKT_B", index)
+            expected = self.tick_fields(expected, self.op_ticks(issue_cycle))
+            if ctx != expected:
+                wrong = [name for name in CTX if get_field(ctx, CTX, name) != get_field(expected, CTX, name)]
+                raise AssertionError(f"scan ctx fields differ in cycle {self.cycle}: {wrong}")
         else:
-            key, flags, seq, read_cycle = payload
+            key, flags, seq, read_cycle, accept_cycle = payload
+            ticks = self.op_ticks(accept_cycle)
             choices = [
-                self.lookup_ctx(key, flags, seq, descriptor)
+                self.lookup_ctx(key, flags, seq, descriptor, ticks)
                 for descriptor in self.descriptor_choices(key & 0xFF, read_cycle)
             ]
             if ctx not in choices:
@@ -294,6 +384,7 @@ async def test_key_bits_one_at_a_time(dut):
     for position in range(KEY_W):
         await RisingEdge(dut.clk)
         bench.cycle += 1
+        bench.drive_ticks()
         key = 1 << position
         dut.s_lookup_tvalid.value = 1
         dut.s_lookup_tdata.value = key
@@ -301,7 +392,7 @@ async def test_key_bits_one_at_a_time(dut):
         await ReadOnly()
         bench.check_outputs()
         assert int(dut.lookup_accept.value) == 1
-        bench.expected.append((bench.cycle + 3, "lookup", (key, 0, bench.seq, bench.cycle + 1)))
+        bench.expected.append((bench.cycle + 3, "lookup", (key, 0, bench.seq, bench.cycle + 1, bench.cycle)))
         bench.seq = (bench.seq + 1) & 0xFFFF
     await bench.drain()
     assert bench.checked == KEY_W
@@ -329,3 +420,43 @@ async def test_reset_in_traffic(dut):
     assert int(dut.out_valid.value) == 0
     await bench.run(100, 0.9, 0.3, 1.0, 0.0, [5])
     await bench.drain()
+
+
+@cocotb.test()
+async def test_forced_slot_spacing(dut):
+    bench = Bench(dut, 15)
+    await bench.reset()
+    # A lookup offered in every clock leaves the scanner only the forced slots
+    for interval, force, span in ((3, 7, 7), (5, 2, 5), (16, 16, 16), (2, 1, 2), (1, 1, 1)):
+        bench.set_scan(interval, force)
+        await bench.run(SETTLE_CLOCKS + 2 * span, 1.0, 1.0, 1.0, 0.0, [4])
+        before = bench.forced
+        await bench.run(20 * span, 1.0, 1.0, 1.0, 0.0, [4])
+        slots = bench.forced - before
+        if bench.has_ftab:
+            assert slots == 20, f"{slots} forced slots in {20 * span} clocks with SCAN_INTVL {interval}, SCAN_FORCE {force}"
+        else:
+            assert slots == 0, "a build without the flow table forced a slot"
+    for interval, force in ((16, 0), (0, 16), (0, 0)):
+        bench.set_scan(interval, force)
+        await bench.run(SETTLE_CLOCKS, 1.0, 1.0, 1.0, 0.0, [4])
+        before = bench.forced
+        await bench.run(200, 1.0, 1.0, 1.0, 0.0, [4])
+        assert bench.forced == before, f"forced slot with SCAN_INTVL {interval}, SCAN_FORCE {force}"
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_forced_slot_random(dut):
+    bench = Bench(dut, 16)
+    await bench.reset()
+    rng = bench.rng
+    for _ in range(40):
+        interval = rng.choice((0, 1, 2, 3, 5, 9, 17))
+        force = rng.choice((0, 1, 2, 4, 6, 11, 30))
+        bench.set_scan(interval, force)
+        await bench.run(rng.randrange(20, 120), rng.choice((0.5, 0.9, 1.0)), rng.choice((0.0, 0.3, 1.0)),
+                        rng.choice((0.7, 1.0)), 0.02, [2, 6])
+    await bench.drain()
+    if bench.has_ftab:
+        assert bench.forced > 100, f"only {bench.forced} forced slots"
