@@ -11,12 +11,13 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 CMD_LO, CMD_HI, STATUS, ERR_INFO, ERR_COUNT, ERR_CLEAR, DONE_COUNT = 0x0C, 0x10, 0x08, 0x14, 0x18, 0x1C, 0x20
 ERR_CMD_LO, ERR_CMD_HI = 0x24, 0x28
+FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK = 0x68, 0x6C, 0xD4
 ABSENT, UP, DRAIN, DOWN = 0, 1, 2, 3
 DESC, SLOT, LIST, SRC, TSLOT, DIRTY = 1, 2, 3, 4, 5, 6
 
 
-def pool_set(pool, base, size_log, policy=0, dsel=0, weighted=0, alpha=2, hyst=1, stale=0):
-    return (1 << 60 | stale << 36 | hyst << 32 | alpha << 28 | weighted << 27 | dsel << 25 |
+def pool_set(pool, base, size_log, policy=0, dsel=0, weighted=0, alpha=2, hyst=1, stale=0, gap=0):
+    return (1 << 60 | gap << 52 | stale << 36 | hyst << 32 | alpha << 28 | weighted << 27 | dsel << 25 |
             policy << 24 | size_log << 20 | base << 8 | pool)
 
 
@@ -49,6 +50,8 @@ class Model:
         self.has_tree, self.has_weight, self.has_ftab = has_tree, has_weight, has_ftab
         self.shadow = {}
         self.active = {}
+        self.shadow_gap = {}
+        self.active_gap = {}
         self.epoch = {}
         self.admin = {}
         self.slot_pool = {}
@@ -79,7 +82,10 @@ class Model:
                         return 4
             policy, dsel = (word >> 24) & 1, (word >> 25) & 3
             weighted, stale = (word >> 27) & 1, (word >> 36) & 0xFFFF
+            gap = (word >> 52) & 0xFF
             if (policy and not self.has_tree) or (weighted and not self.has_weight) or dsel == 3 or stale > 32767:
+                return 5
+            if gap and not self.has_ftab:
                 return 5
             return 0
         if op == 5:
@@ -120,6 +126,7 @@ class Model:
         if op == 1:
             pool = word & 0xFF
             self.shadow[pool] = ((word >> 8) & 0xFFF, (word >> 20) & 0xF)
+            self.shadow_gap[pool] = (word >> 52) & 0xFF
         elif op == 2:
             slot, pool = word & 0xFFF, (word >> 12) & 0xFF
             self.admin[slot] = UP
@@ -156,6 +163,7 @@ class Model:
                     self.unmap(slot)
                 self.live[slot] = self.admin.get(slot) in (UP, DRAIN)
             self.active[pool] = new
+            self.active_gap[pool] = self.shadow_gap[pool]
             epoch = self.epoch.get(pool, 0) + 1
             self.epoch[pool] = epoch % 256
             for slot in range(new[0], new[0] + (1 << new[1])):
@@ -196,7 +204,7 @@ class Receiver:
             self.desc[addr] = dict(
                 valid=data & 1, epoch=(data >> 1) & 0xFF, base=(data >> 9) & 0xFFF,
                 size=(data >> 21) & 0xF, lens=[(data >> (53 + 10 * j)) & 0x3FF for j in range(8)],
-                upcnt=(data >> 133) & 0x1FFF)
+                upcnt=(data >> 133) & 0x1FFF, gap=(data >> 146) & 0xFF)
             self.epochs.append((addr, self.desc[addr]["epoch"]))
         elif kind == SLOT:
             self.admin[copy][addr] = data & 3
@@ -236,6 +244,9 @@ class Bench:
         self.cycle = 0
         self.pops = []
         self.dones = []
+        self.responses = []
+        self.restarts = []
+        self.bvalid = 0
         self.passes = 0
         self.hold_init = False
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -256,6 +267,12 @@ class Bench:
                 self.pops.append(self.cycle)
             if int(dut.u_engine.done_valid.value):
                 self.dones.append(self.cycle)
+            bvalid = int(dut.s_axil_bvalid.value)
+            if bvalid and not self.bvalid:
+                self.responses.append(self.cycle)
+            self.bvalid = bvalid
+            if int(dut.flowlet_restart.value):
+                self.restarts.append(self.cycle)
 
     async def peers(self):
         dut = self.dut
@@ -284,7 +301,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
-                     "tick", "scan_passes", "gcnt_flat"):
+                     "tick", "ftick", "scan_passes", "gcnt_flat"):
             getattr(dut, name).value = 0
         dut.rst.value = 1
         for _ in range(3):
@@ -347,6 +364,7 @@ class Bench:
         assert desc["valid"] == 1
         assert desc["epoch"] == self.model.epoch[pool], (desc["epoch"], self.model.epoch[pool])
         assert (desc["base"], desc["size"]) == self.model.active[pool]
+        assert desc["gap"] == self.model.active_gap[pool], (desc["gap"], self.model.active_gap[pool])
         up = {s for s, a in expect.items() if a == UP}
         copy = desc["epoch"] & 1
         assert self.rx.members(pool, copy) == up, (self.rx.members(pool, copy), up)
@@ -382,6 +400,32 @@ async def test_registers(dut):
     while not (await bench.read(STATUS)) & 1:
         pass
     dut._log.info("initialization ended at clock %d", bench.cycle)
+
+    # Flowlet registers, present only with the flow table
+    has_ftab = bench.model.has_ftab
+    for addr in (FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK):
+        assert await bench.read(addr) == 0, hex(addr)
+    dut.ftick.value = 0xBEEF
+    assert await bench.read(FTICK) == (0xBEEF if has_ftab else 0)
+    await bench.write(SCAN_FORCE, 0xFFFF1234)
+    assert await bench.read(SCAN_FORCE) == (0x1234 if has_ftab else 0)
+    assert int(dut.scan_force.value) == (0x1234 if has_ftab else 0)
+    await bench.write(FTICK, 0x5555)
+    assert await bench.read(FTICK) == (0xBEEF if has_ftab else 0)
+    assert bench.restarts == [], "restart strobe without a write of FLOWLET_TICK_PERIOD"
+
+    # The restart strobe is high exactly in the clock in which the write
+    # response rises
+    for value in (0xDEADBEEF, 1, 0):
+        bench.responses.clear()
+        await bench.write(FLOWLET_TICK_PERIOD, value)
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        assert len(bench.responses) == 1
+        assert bench.restarts == (bench.responses if has_ftab else []), (bench.restarts, bench.responses)
+        assert await bench.read(FLOWLET_TICK_PERIOD) == (value if has_ftab else 0)
+        assert int(dut.flowlet_tick_period.value) == (value if has_ftab else 0)
+        bench.restarts.clear()
 
 
 @cocotb.test()
@@ -471,6 +515,22 @@ async def test_commands(dut):
     note("EPOCH_COMMIT 128", await bench.run(commit(2)))
     bench.check_pool(2)
     bench.check_pool(1)
+
+    # The gap is checked among the UNSUPPORTED conditions, after OVERLAP
+    note("failed", await bench.run_error(pool_set(7, 64, 3, gap=5), 4))
+    note("failed", await bench.run_error(pool_set(7, 0, 4, dsel=3, gap=5), 5))
+    if bench.model.has_ftab:
+        note("POOL_SET", await bench.run(pool_set(7, 0, 4, gap=5), 0))
+        await bench.run(member_add(9, 7))
+        await bench.run(commit(7))
+        bench.check_pool(7)
+        await bench.run(pool_set(7, 0, 4, gap=0xFF), 0)
+        await bench.run(commit(7))
+        bench.check_pool(7)
+    else:
+        note("failed", await bench.run_error(pool_set(7, 0, 4, gap=5), 5))
+        note("failed", await bench.run_error(pool_set(7, 0, 4, gap=0x80), 5))
+        await bench.run(pool_set(7, 0, 4), 0)
 
     note("SNAPSHOT", await bench.run(6 << 60))
     for name, clocks in times.items():
