@@ -229,7 +229,8 @@ async def test_reset_values(dut):
     registers, fields = spec_maps()[:2]
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
-                 "tick", "scan_passes", "gcnt_flat", "s_axil_awprot", "s_axil_arprot", "s_axil_wstrb"):
+                 "tick", "ftick", "scan_passes", "gcnt_flat", "s_axil_awprot", "s_axil_arprot",
+                 "s_axil_wstrb"):
         getattr(dut, name).value = 0
     axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
 
@@ -269,6 +270,6 @@ async def test_reset_values(dut):
             got = await read(offset + 4 * index)
             assert got == expected, f"{name} at {offset + 4 * index:#05x} reads {got:#x}, reset is {expected:#x}"
             checked += 1
-    for offset in (0x02C, 0x068, 0x0D4, 0xFFC):
+    for offset in (0x02C, 0x070, 0x0D8, 0xFFC):
         assert await read(offset) == 0, f"unlisted address {offset:#05x} must read zero"
     dut._log.info("%d register reads match the spec", checked)
