@@ -51,6 +51,7 @@ def read_ctx_fields():
 
 
 CTX_FIELDS = read_ctx_fields()
+CTX_W = max(high for high, _ in CTX_FIELDS.values()) + 1
 
 
 def pack_ctx(**values):
@@ -70,15 +71,23 @@ def recip(weight):
     return 65536 // weight
 
 
-def seed(fp, i):
+def sampler_seed(fp, gap, ftick):
+    """The fingerprint, mixed with the flowlet tick in a pool in flowlet mode."""
+    if not gap:
+        return fp
+    rotated = ((ftick >> 5) | (ftick << 11)) & 0xFFFF
+    return fp ^ (rotated << 48 | ftick << 32 | ftick << 16 | ftick)
+
+
+def seed(value, i):
     shift = 8 * i
-    rotated = ((fp >> shift) | (fp << (64 - shift))) & ((1 << 64) - 1) if shift else fp
+    rotated = ((value >> shift) | (value << (64 - shift))) & ((1 << 64) - 1) if shift else value
     return rotated & 0xFFFF
 
 
-def draw(fp, lens, dsel):
-    """Candidate list of (i, bank) from the fingerprint and list lengths."""
-    order = [int(digit) for digit in BANK_ORDERS[fp >> 59]]
+def draw(value, lens, dsel):
+    """Candidate list of (i, bank) from the sampler seed and list lengths."""
+    order = [int(digit) for digit in BANK_ORDERS[value >> 59]]
     limit = 2 << dsel
     banks = [bank for bank in order if lens[bank] != 0][:limit]
     return list(enumerate(banks))
@@ -136,10 +145,12 @@ class MemberState:
 
 
 class Lookup:
-    def __init__(self, pool, epoch, fp, need_sel=1, scan=0, upcnt=None):
+    def __init__(self, pool, epoch, fp, need_sel=1, scan=0, upcnt=None, gap=0, ftick=0):
         self.pool = pool
         self.epoch = epoch
         self.fp = fp
+        self.gap = gap
+        self.ftick = ftick
         self.need_sel = need_sel
         self.scan = scan
         self.upcnt = upcnt
@@ -164,9 +175,10 @@ def predict(state, lookup, pend_shift, has_tree, has_weight):
     reads = {}
     state_reads = {}
     candidates = []
+    value = sampler_seed(lookup.fp, lookup.gap, lookup.ftick)
     if pool.policy == POLICY_P2C:
-        for i, bank in draw(lookup.fp, lens, pool.dsel):
-            index = (seed(lookup.fp, i) * lens[bank]) >> 16
+        for i, bank in draw(value, lens, pool.dsel):
+            index = (seed(value, i) * lens[bank]) >> 16
             row = base_row + index
             member_row = state.lists[copy][bank][row]
             slot = member_row * BANKS + bank
@@ -356,7 +368,8 @@ class Bench:
                         epoch=lookup.epoch, pvalid=1, base=pool.base, size_log=pool.size_log,
                         policy=pool.policy, dsel=pool.dsel, weighted=pool.weighted,
                         upcnt=lookup.upcnt, lens=packed_lens, fp=lookup.fp,
-                        bkt_a=self.rng.randrange(1 << 13), bkt_b=self.rng.randrange(1 << 13))
+                        bkt_a=self.rng.randrange(1 << 13), bkt_b=self.rng.randrange(1 << 13),
+                        tick=self.rng.randrange(1 << 8), ftick=lookup.ftick, gap=lookup.gap)
 
     async def run(self, lookups, gap_choices=(0,)):
         dut = self.dut
@@ -370,7 +383,7 @@ class Bench:
             await RisingEdge(dut.clk)
             dut.in_valid.value = 0
             dut.in_need_sel.value = self.rng.randrange(2)
-            dut.in_ctx.value = self.rng.randrange(1 << 240)
+            dut.in_ctx.value = self.rng.randrange(1 << CTX_W)
             for _ in range(self.rng.choice(gap_choices)):
                 await RisingEdge(dut.clk)
         await self.drain()
@@ -490,8 +503,11 @@ async def test_random_pools(dut):
         lookups = []
         for _ in range(300):
             pool = bench.rng.choice(pools)
+            flowlet = bench.rng.random() < 0.4
             lookups.append(Lookup(pool, bench.rng.randrange(1, 256), bench.random_fp(),
-                                  need_sel=int(bench.rng.random() < 0.8)))
+                                  need_sel=int(bench.rng.random() < 0.8),
+                                  gap=bench.rng.randrange(1, 256) if flowlet else 0,
+                                  ftick=bench.rng.randrange(1 << 16)))
         await bench.run(lookups, gap_choices=(0, 0, 0, 1, 3))
     dut._log.info("checked %d selections, statuses %s", bench.checked,
                   {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())})
@@ -595,3 +611,29 @@ async def test_empty_and_idle(dut):
     lookups += [Lookup(pool, 2, bench.random_fp(), need_sel=0, scan=1) for _ in range(5)]
     await bench.run(lookups)
     assert bench.statuses == {STS_EMPTY: 20}, f"statuses {bench.statuses}"
+
+
+@cocotb.test()
+async def test_flowlet_seed(dut):
+    """One flow in flowlet mode draws other candidates as the flowlet tick moves."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.set_pend_shift(2)
+    pool = Pool(21, 1536, 8, dsel=0)
+    members = [slot for slot in pool.slots if bench.rng.random() < 0.5]
+    bench.fill(pool, 0, members)
+    fps = [bench.random_fp() for _ in range(8)]
+    lookups = []
+    for fp in fps:
+        # The same flow in normal mode, then in flowlet mode over a run of ticks
+        lookups.append(Lookup(pool, 2, fp, ftick=bench.rng.randrange(1 << 16)))
+        for ftick in (0, 1, 31, 32, 0x8000, 0xFFFF, bench.rng.randrange(1 << 16)):
+            lookups.append(Lookup(pool, 2, fp, gap=bench.rng.randrange(1, 256), ftick=ftick))
+    draws = {}
+    for lookup in lookups:
+        value = sampler_seed(lookup.fp, lookup.gap, lookup.ftick)
+        draws.setdefault(lookup.fp, set()).add((value >> 59, seed(value, 0), seed(value, 1)))
+    await bench.run(lookups, gap_choices=(0, 1))
+    assert bench.statuses.get(STS_P2C, 0) == len(lookups), f"statuses {bench.statuses}"
+    # A flowlet tick of zero leaves the fingerprint as it is
+    assert all(len(found) == 7 for found in draws.values()), "flowlet ticks must change the draw"
