@@ -3,8 +3,9 @@
 // ============================================================================
 
 bind stl_csr stl_csr_chk #(
-    .SLOT_W (SLOT_W),
-    .POOL_W (POOL_W)
+    .HAS_FTAB (HAS_FTAB),
+    .SLOT_W   (SLOT_W),
+    .POOL_W   (POOL_W)
 ) u_csr_chk (
     .clk            (clk),
     .rst            (rst),

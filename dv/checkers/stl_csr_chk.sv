@@ -4,8 +4,9 @@
 `include "stl_defs.vh"
 
 module stl_csr_chk #(
-    parameter int SLOT_W = 12,
-    parameter int POOL_W = 8
+    parameter int HAS_FTAB = 1,
+    parameter int SLOT_W   = 12,
+    parameter int POOL_W   = 8
 ) (
     input  logic                        clk,
     input  logic                        rst,
@@ -154,6 +155,12 @@ module stl_csr_chk #(
 
     bus_pool_in_range: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC |-> cfg_addr < N_POOLS);
+
+    // Flowlet mode needs the flow table
+    descriptor_gap: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_DESC |->
+            cfg_data[`STL_CFG_DATA_W-1:`STL_DESC_W] == '0 &&
+            (HAS_FTAB != 0 || cfg_data[`STL_DESC_GAP] == '0));
 
     // Each commit moves the pool to the next epoch, modulo 256
     epoch_advances: assert property (@(posedge clk) disable iff (rst || !reset_seen)

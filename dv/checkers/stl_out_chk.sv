@@ -94,6 +94,9 @@ module stl_out_chk (
     credit_leaves_room: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         credit_ok |-> in_flight + queue_count + 1 <= DEPTH);
 
+    reserved_bits_zero: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_decision_tvalid |-> m_decision_tdata[`STL_DEC_W-1:`STL_DEC_FLOWLET+1] == '0);
+
     no_decision_lost: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pushed - sent == queue_count + dec_out_valid);
 
@@ -145,5 +148,8 @@ module stl_out_chk (
 
     decision_backpressure: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         m_decision_tvalid && !m_decision_tready);
+
+    new_flowlet_sent: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_decision_tvalid && m_decision_tready && m_decision_tdata[`STL_DEC_FLOWLET]);
 
 endmodule
