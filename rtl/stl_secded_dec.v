@@ -3,7 +3,7 @@
 // ============================================================================
 
 module stl_secded_dec #(
-    parameter DATA_W  = 86,
+    parameter DATA_W  = 103,
     parameter CHECK_W = 8
 ) (
     input  wire [CHECK_W+DATA_W-1:0] code,
