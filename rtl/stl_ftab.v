@@ -22,10 +22,6 @@ module stl_ftab #(
 
     input  wire [(1<<SLOT_W)-1:0]                    keep_map0,
     input  wire [(1<<SLOT_W)-1:0]                    keep_map1,
-    // The selector stamps entries, so the table itself keeps no time
-    // verilator lint_off UNUSEDSIGNAL
-    input  wire [`STL_TICK_W-1:0]                    tick,
-    // verilator lint_on UNUSEDSIGNAL
 
     input  wire                                      ecc_inject_arm,
     input  wire [6:0]                                ecc_inject_bit_a,
@@ -78,6 +74,9 @@ module stl_ftab #(
     localparam FP_W    = `STL_FP_W;
     localparam SLOT_F  = `STL_SLOT_MAX_W;
     localparam CTX_W   = `STL_CTX_W;
+    localparam TICK_W  = `STL_TICK_W;
+    localparam FTICK_W = `STL_FTICK_W;
+    localparam GAP_W   = `STL_GAP_W;
 
     // Older operations checked by the early hazard check, by clock distance
     localparam NEAR    = 11;
@@ -492,8 +491,9 @@ module stl_ftab #(
             end
 
             // A lost way reads as empty, and only its stored valid bit is kept
-            assign dec_data[way*ENT_W +: ENT_W] = dec_lost[way] ?
-                {1'b0, data[ENT_W-2:0]} : data;
+            wire [ENT_W-1:0] data_empty = data & ~({{(ENT_W-1){1'b0}}, 1'b1} << `STL_ENT_VALID);
+
+            assign dec_data[way*ENT_W +: ENT_W] = dec_lost[way] ? data_empty : data;
             assign dec_stored[way] = dec_lost[way] && raw_valid;
 
             // The early hit uses the stored fingerprint, and any ECC error
@@ -601,25 +601,44 @@ module stl_ftab #(
         end
     endgenerate
 
-    // Early hit and its member for the hazard check
-    reg  [STASH-1:0]  stash_hit5_reg;
-    reg  [SLOT_F-1:0] early_member_reg;
-    reg               early_hit_reg;
-    reg               ecc_any_reg;
+    // Early hit, its member and its flowlet state for the hazard check
+    reg  [STASH-1:0]   stash_hit5_reg;
+    reg  [SLOT_F-1:0]  early_member_reg;
+    reg                early_hit_reg;
+    reg                ecc_any_reg;
+    reg                early_mark_reg;
+    reg  [FTICK_W-1:0] early_flowlet_age_reg;
+    reg  [TICK_W-2:0]  early_coarse_high_reg;
 
-    reg  [STASH-1:0]  stash_hit5;
-    reg  [SLOT_F-1:0] early_member;
-    reg               way_new_here;
+    reg  [STASH-1:0]   stash_hit5;
+    reg  [SLOT_F-1:0]  early_member;
+    reg                early_mark;
+    reg  [FTICK_W-1:0] early_flowlet_age;
+    reg  [TICK_W-1:0]  early_coarse_age;
+    // Only the member and flowlet fields of a source entry are read
+    // verilator lint_off UNUSEDSIGNAL
+    reg  [ENT_W-1:0]   early_source;
+    // verilator lint_on UNUSEDSIGNAL
 
+    wire [TICK_W-1:0]  tick4  = ctx_reg[4][`STL_CTX_TICK];
+    wire [FTICK_W-1:0] ftick4 = ctx_reg[4][`STL_CTX_FTICK];
+
+    // Both ages are taken per location, beside the key compare, so that only
+    // the compare against the gap is left for L6.
     always @(*) begin
-        early_member = {SLOT_F{1'b0}};
+        early_member      = {SLOT_F{1'b0}};
+        early_mark        = 1'b0;
+        early_flowlet_age = {FTICK_W{1'b0}};
+        early_coarse_age  = {TICK_W{1'b0}};
         for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-            way_new_here = wb_new[way_index] &&
-                           ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq12_reg : bkt_b_eq12_reg);
+            early_source = (wb_new[way_index] &&
+                            ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq12_reg : bkt_b_eq12_reg)) ?
+                           wb_entry : code_reg[way_index][ENT_W-1:0];
             if (merge_hit[5][way_index]) begin
-                early_member = early_member |
-                    (way_new_here ? wb_entry[`STL_ENT_SLOT] :
-                                    code_reg[way_index][`STL_ENT_SLOT]);
+                early_member      = early_member | early_source[`STL_ENT_SLOT];
+                early_mark        = early_mark | early_source[`STL_ENT_MARK];
+                early_flowlet_age = early_flowlet_age | (ftick4 - early_source[`STL_ENT_FSTAMP]);
+                early_coarse_age  = early_coarse_age | (tick4 - early_source[`STL_ENT_TICK]);
             end
         end
         for (entry = 0; entry < STASH; entry = entry + 1) begin
@@ -629,20 +648,25 @@ module stl_ftab #(
             end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
                 stash_hit5[entry] = 1'b0;
             end
+            early_source = wb_new[`STL_LOC_STASH_LSB+entry] ? wb_entry : stash_reg[entry];
             if (stash_hit5[entry]) begin
-                early_member = early_member |
-                    (wb_new[`STL_LOC_STASH_LSB+entry] ? wb_entry[`STL_ENT_SLOT] :
-                                                         stash_reg[entry][`STL_ENT_SLOT]);
+                early_member      = early_member | early_source[`STL_ENT_SLOT];
+                early_mark        = early_mark | early_source[`STL_ENT_MARK];
+                early_flowlet_age = early_flowlet_age | (ftick4 - early_source[`STL_ENT_FSTAMP]);
+                early_coarse_age  = early_coarse_age | (tick4 - early_source[`STL_ENT_TICK]);
             end
         end
     end
 
     always @(posedge clk) begin
         if (valid_reg[4]) begin
-            stash_hit5_reg   <= stash_hit5;
-            early_member_reg <= early_member;
-            early_hit_reg    <= (|merge_hit[5]) || (|stash_hit5);
-            ecc_any_reg      <= (|merge_corr[5]) || (|merge_lost[5]);
+            stash_hit5_reg        <= stash_hit5;
+            early_member_reg      <= early_member;
+            early_hit_reg         <= (|merge_hit[5]) || (|stash_hit5);
+            ecc_any_reg           <= (|merge_corr[5]) || (|merge_lost[5]);
+            early_mark_reg        <= early_mark;
+            early_flowlet_age_reg <= early_flowlet_age;
+            early_coarse_high_reg <= early_coarse_age[TICK_W-1:1];
         end
     end
 
@@ -658,6 +682,18 @@ module stl_ftab #(
                                   keep_map1[early_member_reg[SLOT_W-1:0]] :
                                   keep_map0[early_member_reg[SLOT_W-1:0]];
 
+    // Flowlet boundary of a marked early hit
+    wire [GAP_W-1:0]  gap5      = ctx_reg[5][`STL_CTX_GAP];
+    wire              flowlet5  = (gap5 != {GAP_W{1'b0}}) &&
+                                  !ctx_reg[5][`STL_CTX_FIN] && !ctx_reg[5][`STL_CTX_RST];
+    wire              boundary  = (early_flowlet_age_reg > {{(FTICK_W-GAP_W){1'b0}}, gap5}) ||
+                                  (early_coarse_high_reg != {(TICK_W-1){1'b0}});
+    wire              new_flowlet = flowlet5 && early_mark_reg && boundary;
+
+    // In a flowlet pool every older lookup of the key is a hazard. One that
+    // keeps its member still rewrites the stamps and can set the mark, and
+    // with a short flowlet tick period this lookup can then meet a boundary
+    // that the early view did not show.
     reg [STASH-1:0] scan_entry;
     reg             hazard;
 
@@ -667,7 +703,7 @@ module stl_ftab #(
             scan_entry = {{(STASH-1){1'b0}}, 1'b1} << bkt_a_reg[5+distance][`STL_STASH_W-1:0];
             if (valid_reg[5+distance]) begin
                 if (active_reg[5+distance] && key_eq_reg[5][distance-1] &&
-                    (rst_reg[5+distance] || need_reg[5+distance])) begin
+                    (rst_reg[5+distance] || need_reg[5+distance] || flowlet5)) begin
                     hazard = 1'b1;
                 end
                 if (active_reg[5+distance] && need_reg[5+distance] &&
@@ -684,7 +720,7 @@ module stl_ftab #(
     end
 
     assign need_sel = active_reg[5] &&
-                    (!early_hit_reg || !keep || !in_range || ecc_any_reg || hazard);
+                    (!early_hit_reg || !keep || !in_range || ecc_any_reg || hazard || new_flowlet);
 
     assign out_valid    = valid_reg[6];
     assign out_ctx      = ctx_reg[6];
