@@ -27,7 +27,6 @@ module stl_sel #(
 
     input  wire [(1<<SLOT_W)-1:0]                    keep_map0,
     input  wire [(1<<SLOT_W)-1:0]                    keep_map1,
-    input  wire [`STL_TICK_W-1:0]                    tick,
     input  wire [`STL_TICK_W-1:0]                    idle_timeout,
     input  wire [`STL_TICK_W-1:0]                    close_timeout,
 
@@ -87,6 +86,8 @@ module stl_sel #(
     localparam ENT_W   = `STL_ENT_W;
     localparam CHK_W   = `STL_ENT_CHECK_W;
     localparam TICK_W  = `STL_TICK_W;
+    localparam FTICK_W = `STL_FTICK_W;
+    localparam GAP_W   = `STL_GAP_W;
     localparam SLOT_F  = `STL_SLOT_MAX_W;
     localparam FP_W    = `STL_FP_W;
     localparam FTAB    = (HAS_FTAB != 0);
@@ -105,7 +106,6 @@ module stl_sel #(
     wire [2:0]              v_sel_status;
     wire [SLOT_W-1:0]       v_sel_slot;
     wire [1:0]              v_sel_keep;
-    wire [TICK_W-1:0]       v_tick;
     wire [LOCS*ENT_W-1:0]   v_entry;
     wire [LOCS-1:0]         v_hit;
     wire [WAYS-1:0]         v_corr;
@@ -114,9 +114,12 @@ module stl_sel #(
     wire [WAYS*CHK_W-1:0]   v_syndrome;
     wire                    v_hit_closing;
     wire [SLOT_F-1:0]       v_hit_member;
-    wire [TICK_W-1:0]       v_hit_tick;
+    wire                    v_hit_mark;
+    wire [TICK_W-1:0]       v_hit_age;
+    wire [FTICK_W-1:0]      v_hit_flowlet_age;
     wire [LOCS*TICK_W-1:0]  v_age;
     wire [TICK_W-1:0]       v_age_new;
+    wire [FTICK_W-1:0]      v_flowlet_age_new;
     wire                    v_key_eq;
     wire                    v_bkt_a_eq;
     wire                    v_bkt_b_eq;
@@ -134,7 +137,6 @@ module stl_sel #(
         .in_sel_slot       (in_sel_slot),
         .keep_map0         (keep_map0),
         .keep_map1         (keep_map1),
-        .tick              (tick),
         .view_way_data     (view_way_data),
         .view_way_hit      (view_way_hit),
         .view_way_corr     (view_way_corr),
@@ -159,7 +161,6 @@ module stl_sel #(
         .out_sel_status    (v_sel_status),
         .out_sel_slot      (v_sel_slot),
         .out_sel_keep      (v_sel_keep),
-        .out_tick          (v_tick),
         .out_entry         (v_entry),
         .out_hit           (v_hit),
         .out_corr          (v_corr),
@@ -168,9 +169,12 @@ module stl_sel #(
         .out_syndrome      (v_syndrome),
         .out_hit_closing   (v_hit_closing),
         .out_hit_member    (v_hit_member),
-        .out_hit_tick      (v_hit_tick),
+        .out_hit_mark      (v_hit_mark),
+        .out_hit_age       (v_hit_age),
+        .out_hit_flowlet_age (v_hit_flowlet_age),
         .out_age           (v_age),
         .out_age_new       (v_age_new),
+        .out_flowlet_age_new (v_flowlet_age_new),
         .out_key_eq        (v_key_eq),
         .out_bkt_a_eq      (v_bkt_a_eq),
         .out_bkt_b_eq      (v_bkt_b_eq)
@@ -189,6 +193,9 @@ module stl_sel #(
     wire [3:0]              size_log  = v_ctx[`STL_CTX_SIZE_LOG];
     wire [12:0]             upcnt     = v_ctx[`STL_CTX_UPCNT];
     wire [FP_W-1:0]         fp        = v_ctx[`STL_CTX_FP];
+    wire [TICK_W-1:0]       op_tick   = v_ctx[`STL_CTX_TICK];
+    wire [FTICK_W-1:0]      op_ftick  = v_ctx[`STL_CTX_FTICK];
+    wire [GAP_W-1:0]        gap       = v_ctx[`STL_CTX_GAP];
     // Bucket indices use the low BKT_W bits of their context fields
     // verilator lint_off UNUSEDSIGNAL
     wire [`STL_BKT_MAX_W-1:0] bkt_a_field = v_ctx[`STL_CTX_BKT_A];
@@ -254,7 +261,9 @@ module stl_sel #(
     wire              hit_any     = |loc_hit;
     wire [SLOT_F-1:0] hit_member  = hit_by_near ? wb_entry[`STL_ENT_SLOT] : v_hit_member;
     wire              hit_closing = hit_by_near ? wb_entry[`STL_ENT_CLOSING] : v_hit_closing;
-    wire [TICK_W-1:0] hit_tick    = hit_by_near ? wb_entry[`STL_ENT_TICK] : v_hit_tick;
+    wire              hit_mark    = hit_by_near ? wb_entry[`STL_ENT_MARK] : v_hit_mark;
+    wire [TICK_W-1:0] hit_age     = hit_by_near ? v_age_new : v_hit_age;
+    wire [FTICK_W-1:0] hit_flowlet_age = hit_by_near ? v_flowlet_age_new : v_hit_flowlet_age;
     wire [1:0]        view_keep   = {keep_map1[v_hit_member[SLOT_W-1:0]],
                                      keep_map0[v_hit_member[SLOT_W-1:0]]};
     wire [1:0]        hit_keep    = hit_by_near ? wb_keep_reg : view_keep;
@@ -265,20 +274,31 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Rules
     // ------------------------------------------------------------------------
+    wire flowlet_mode = FTAB && (gap != {GAP_W{1'b0}});
+    wire boundary     = (hit_flowlet_age > {{(FTICK_W-GAP_W){1'b0}}, gap}) ||
+                        (hit_age[TICK_W-1:1] != {(TICK_W-1){1'b0}});
+    wire sel_empty    = (upcnt == 13'd0) || (v_sel_status == `STL_STS_EMPTY);
+
     wire rule_hit    = resolved && hit_any && member_ok;
     wire rule_rehome = resolved && hit_any && !member_ok;
     wire rule_miss   = resolved && !hit_any;
-    wire empty       = (rule_rehome || rule_miss) &&
-                       ((upcnt == 13'd0) || (v_sel_status == `STL_STS_EMPTY));
+    wire empty       = (rule_rehome || rule_miss) && sel_empty;
     wire selected    = (rule_rehome || rule_miss) && !empty;
+    wire flowlet     = rule_hit && flowlet_mode && hit_mark && !fin && !reset_bit &&
+                       boundary && !sel_empty;
+    wire kept        = rule_hit && !flowlet;
     wire delete      = (rule_hit || (rule_rehome && selected)) && reset_bit;
     wire rehome      = rule_rehome && selected && !reset_bit;
     wire insert      = FTAB && rule_miss && selected && !fin && !reset_bit;
 
+    // A kept entry is rewritten to set its mark and stamp in a flowlet pool,
+    // and to clear its mark in a normal pool
     wire closing_old = hit_closing;
     wire closing_new = fin ? 1'b1 : (syn ? 1'b0 : closing_old);
-    wire refresh     = rule_hit && !reset_bit &&
-                       ((closing_new != closing_old) || (hit_tick != v_tick));
+    wire stale_mark  = flowlet_mode ? (!hit_mark || (hit_flowlet_age != {FTICK_W{1'b0}})) :
+                                      hit_mark;
+    wire refresh     = kept && !reset_bit &&
+                       ((closing_new != closing_old) || (hit_age != {TICK_W{1'b0}}) || stale_mark);
 
     wire [SLOT_F-1:0] sel_member = {{(SLOT_F-SLOT_W){1'b0}}, v_sel_slot};
 
@@ -407,15 +427,16 @@ module stl_sel #(
     // Table writes
     // ------------------------------------------------------------------------
     wire [LOCS-1:0] hit_loc   = lowest(loc_hit);
-    wire            write_new = refresh || rehome || insert;
+    wire            write_new = refresh || rehome || insert || flowlet;
     wire [LOCS-1:0] new_loc   = !write_new ? {LOCS{1'b0}} : (insert ? place_loc : hit_loc);
     wire [LOCS-1:0] inv_loc   = ((delete ? hit_loc : {LOCS{1'b0}}) | scan_delete |
                                  {8'd0, ecc_lost}) & ~new_loc;
     wire [WAYS-1:0] scrub     = scan_op ? (ecc_corr & ~inv_loc[WAYS-1:0]) : {WAYS{1'b0}};
 
-    wire [SLOT_F-1:0] new_member = rule_hit ? hit_member : sel_member;
-    wire [ENT_W-1:0]  new_entry  = {1'b1, (insert ? 1'b0 : closing_new), fp, new_member, v_tick};
-    wire [1:0]        new_keep   = rule_hit ? hit_keep : v_sel_keep;
+    wire [SLOT_F-1:0] new_member = kept ? hit_member : sel_member;
+    wire [ENT_W-1:0]  new_entry  = {flowlet_mode, op_ftick, 1'b1, (insert ? 1'b0 : closing_new),
+                                    fp, new_member, op_tick};
+    wire [1:0]        new_keep   = kept ? hit_keep : v_sel_keep;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -483,11 +504,11 @@ module stl_sel #(
     // Decision, events and counts
     // ------------------------------------------------------------------------
     wire [2:0] status = !pvalid    ? `STL_STS_NOPOOL :
-                        rule_hit   ? `STL_STS_HIT :
+                        kept       ? `STL_STS_HIT :
                         empty      ? `STL_STS_EMPTY :
                                      v_sel_status;
-    wire [SLOT_F-1:0] member = rule_hit ? hit_member :
-                               selected ? sel_member : {SLOT_F{1'b0}};
+    wire [SLOT_F-1:0] member = kept ? hit_member :
+                               (selected || flowlet) ? sel_member : {SLOT_F{1'b0}};
     wire has_member = rule_hit || selected;
 
     always @(posedge clk) begin
@@ -507,7 +528,7 @@ module stl_sel #(
         end else begin
             dec_valid      <= lookup;
             ev_valid       <= rehome || (insert && evict) || empty_event;
-            pend_inc_valid <= selected;
+            pend_inc_valid <= selected || flowlet;
             cnt_valid      <= lookup;
             gcnt_inserted  <= insert;
             gcnt_aged      <= count16(aged);
@@ -524,7 +545,7 @@ module stl_sel #(
         if (lookup) begin
             dec_data                   <= {`STL_DEC_W{1'b0}};
             dec_data[`STL_DEC_MEMBER]  <= member;
-            dec_data[`STL_DEC_HIT]     <= rule_hit;
+            dec_data[`STL_DEC_HIT]     <= kept;
             dec_data[`STL_DEC_STATUS]  <= status;
             dec_data[`STL_DEC_EPOCH]   <= pvalid ? epoch : {`STL_EPOCH_W{1'b0}};
             dec_data[`STL_DEC_POOL]    <= pool;
@@ -533,16 +554,18 @@ module stl_sel #(
             dec_data[`STL_DEC_INSERT]  <= insert;
             dec_data[`STL_DEC_DELETE]  <= delete;
             dec_data[`STL_DEC_CLOSING] <= (rule_hit || rehome) && fin && !reset_bit;
+            dec_data[`STL_DEC_FLOWLET] <= flowlet;
 
             pend_inc_slot <= v_sel_slot;
             cnt_pool      <= pool_index;
             cnt_slot      <= member[SLOT_W-1:0];
-            cnt_flags     <= {has_member,
+            cnt_flags     <= {flowlet,
+                              has_member,
                               status == `STL_STS_EMPTY,
                               status == `STL_STS_FALLBACK,
                               rehome,
                               insert,
-                              rule_hit,
+                              kept,
                               1'b1};
 
             ev_data <= {`STL_EV_W{1'b0}};

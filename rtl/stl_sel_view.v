@@ -17,7 +17,6 @@ module stl_sel_view #(
     input  wire [SLOT_W-1:0]                         in_sel_slot,
     input  wire [(1<<SLOT_W)-1:0]                    keep_map0,
     input  wire [(1<<SLOT_W)-1:0]                    keep_map1,
-    input  wire [`STL_TICK_W-1:0]                    tick,
 
     input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       view_way_data,
     input  wire [`STL_LOC_WAYS-1:0]                  view_way_hit,
@@ -45,7 +44,6 @@ module stl_sel_view #(
     output wire [2:0]                                out_sel_status,
     output wire [SLOT_W-1:0]                         out_sel_slot,
     output wire [1:0]                                out_sel_keep,
-    output wire [`STL_TICK_W-1:0]                    out_tick,
     output wire [`STL_LOC_N*`STL_ENT_W-1:0]          out_entry,
     output wire [`STL_LOC_N-1:0]                     out_hit,
     output wire [`STL_LOC_WAYS-1:0]                  out_corr,
@@ -54,20 +52,27 @@ module stl_sel_view #(
     output wire [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] out_syndrome,
     output wire                                      out_hit_closing,
     output wire [`STL_SLOT_MAX_W-1:0]                out_hit_member,
-    output wire [`STL_TICK_W-1:0]                    out_hit_tick,
+    output wire                                      out_hit_mark,
+    output wire [`STL_TICK_W-1:0]                    out_hit_age,
+    output wire [`STL_FTICK_W-1:0]                   out_hit_flowlet_age,
     output wire [`STL_LOC_N*`STL_TICK_W-1:0]         out_age,
     output wire [`STL_TICK_W-1:0]                    out_age_new,
+    output wire [`STL_FTICK_W-1:0]                   out_flowlet_age_new,
     output wire                                      out_key_eq,
     output wire                                      out_bkt_a_eq,
     output wire                                      out_bkt_b_eq
 );
 
-    localparam WAYS   = `STL_LOC_WAYS;
-    localparam STASH  = `STL_STASH;
-    localparam LOCS   = `STL_LOC_N;
-    localparam ENT_W  = `STL_ENT_W;
-    localparam CHK_W  = `STL_ENT_CHECK_W;
-    localparam TICK_W = `STL_TICK_W;
+    localparam WAYS    = `STL_LOC_WAYS;
+    localparam STASH   = `STL_STASH;
+    localparam LOCS    = `STL_LOC_N;
+    localparam ENT_W   = `STL_ENT_W;
+    localparam CHK_W   = `STL_ENT_CHECK_W;
+    localparam TICK_W  = `STL_TICK_W;
+    localparam FTICK_W = `STL_FTICK_W;
+
+    wire [TICK_W-1:0]  tick  = in_ctx[`STL_CTX_TICK];
+    wire [FTICK_W-1:0] ftick = in_ctx[`STL_CTX_FTICK];
 
     // ------------------------------------------------------------------------
     // Ways, with the write of two ahead
@@ -137,29 +142,42 @@ module stl_sel_view #(
     wire [LOCS*ENT_W-1:0] loc_entry = {stash_data, way_data};
     wire [LOCS-1:0]       loc_hit   = {stash_hit, way_hit};
 
-    // A key is stored at most once, so the hit entry is an OR of the hits
+    // A key is stored at most once, so the hit entry is an OR of the hits.
+    // The flowlet age is taken per location beside the key compare, so the
+    // selector is left with the compare against the gap.
     reg  [ENT_W-1:0]        hit_entry;
+    reg  [FTICK_W-1:0]      hit_flowlet_age;
+    reg  [TICK_W-1:0]       hit_age;
     reg  [LOCS*TICK_W-1:0]  age;
     reg  [ENT_W-1:0]        one_entry;
 
     integer location;
     always @(*) begin
-        hit_entry = {ENT_W{1'b0}};
+        hit_entry       = {ENT_W{1'b0}};
+        hit_flowlet_age = {FTICK_W{1'b0}};
+        hit_age         = {TICK_W{1'b0}};
         for (location = 0; location < LOCS; location = location + 1) begin
             one_entry = loc_entry[location*ENT_W +: ENT_W];
-            if (loc_hit[location]) begin
-                hit_entry = hit_entry | one_entry;
-            end
             age[location*TICK_W +: TICK_W] = tick - one_entry[`STL_ENT_TICK];
+            if (loc_hit[location]) begin
+                hit_entry       = hit_entry | one_entry;
+                hit_flowlet_age = hit_flowlet_age | (ftick - one_entry[`STL_ENT_FSTAMP]);
+                hit_age         = hit_age | age[location*TICK_W +: TICK_W];
+            end
         end
     end
+
+    // Ages of the entry that the operation one ahead may write, which holds
+    // that operation's own ticks
+    wire [TICK_W-1:0]  ahead_tick  = out_ctx[`STL_CTX_TICK];
+    wire [FTICK_W-1:0] ahead_ftick = out_ctx[`STL_CTX_FTICK];
 
     // ------------------------------------------------------------------------
     // L15 register
     // ------------------------------------------------------------------------
-    localparam L15_W   = `STL_CTX_W + 1 + 3 + SLOT_W + 2 + TICK_W + LOCS*ENT_W + LOCS +
-                         3*WAYS + WAYS*CHK_W + 1 + `STL_SLOT_MAX_W + TICK_W +
-                         LOCS*TICK_W + TICK_W + 3;
+    localparam L15_W   = `STL_CTX_W + 1 + 3 + SLOT_W + 2 + LOCS*ENT_W + LOCS +
+                         3*WAYS + WAYS*CHK_W + 1 + `STL_SLOT_MAX_W + 1 + TICK_W + FTICK_W +
+                         LOCS*TICK_W + TICK_W + FTICK_W + 3;
     localparam COPIES  = `STL_VIEW_COPIES;
     localparam GROUP_W = (L15_W + COPIES - 1) / COPIES;
 
@@ -172,7 +190,6 @@ module stl_sel_view #(
                        in_sel_slot,
                        keep_map1[in_sel_slot],
                        keep_map0[in_sel_slot],
-                       tick,
                        loc_entry,
                        loc_hit,
                        way_corr,
@@ -181,9 +198,12 @@ module stl_sel_view #(
                        way_syndrome,
                        hit_entry[`STL_ENT_CLOSING],
                        hit_entry[`STL_ENT_SLOT],
-                       hit_entry[`STL_ENT_TICK],
+                       hit_entry[`STL_ENT_MARK],
+                       hit_age,
+                       hit_flowlet_age,
                        age,
-                       tick - out_tick,
+                       tick - ahead_tick,
+                       ftick - ahead_ftick,
                        view_key_eq[0],
                        view_bkt_a_eq[0],
                        view_bkt_b_eq[0]};
@@ -221,7 +241,6 @@ module stl_sel_view #(
             out_sel_status,
             out_sel_slot,
             out_sel_keep,
-            out_tick,
             out_entry,
             out_hit,
             out_corr,
@@ -230,9 +249,12 @@ module stl_sel_view #(
             out_syndrome,
             out_hit_closing,
             out_hit_member,
-            out_hit_tick,
+            out_hit_mark,
+            out_hit_age,
+            out_hit_flowlet_age,
             out_age,
             out_age_new,
+            out_flowlet_age_new,
             out_key_eq,
             out_bkt_a_eq,
             out_bkt_b_eq} = l15_reg;
