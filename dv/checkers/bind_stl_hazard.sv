@@ -16,7 +16,6 @@ bind stl_sel stl_hazard_chk #(
     .in_sel_slot      (in_sel_slot),
     .keep_map0        (keep_map0),
     .keep_map1        (keep_map1),
-    .tick             (tick),
     .idle_timeout     (idle_timeout),
     .close_timeout    (close_timeout),
     .view_stash       (view_stash),

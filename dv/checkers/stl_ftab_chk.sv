@@ -181,4 +181,7 @@ module stl_ftab_chk #(
     speculative_selection: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel);
 
+    flowlet_pool_selection: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid && out_need_sel && out_ctx[`STL_CTX_GAP] != '0);
+
 endmodule

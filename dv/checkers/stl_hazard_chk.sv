@@ -17,7 +17,6 @@ module stl_hazard_chk #(
     input  logic [SLOT_W-1:0]                   in_sel_slot,
     input  logic [(1<<SLOT_W)-1:0]              keep_map0,
     input  logic [(1<<SLOT_W)-1:0]              keep_map1,
-    input  logic [`STL_TICK_W-1:0]              tick,
     input  logic [`STL_TICK_W-1:0]              idle_timeout,
     input  logic [`STL_TICK_W-1:0]              close_timeout,
     input  logic [`STL_STASH*`STL_ENT_W-1:0]    view_stash,
@@ -65,6 +64,7 @@ module stl_hazard_chk #(
             logic                        exp_insert;
             logic                        exp_delete;
             logic                        exp_closing;
+            logic                        exp_flowlet;
             logic [LOCS-1:0]             exp_new;
             logic [ENT_W-1:0]            exp_entry;
             logic [LOCS-1:0]             exp_inv;
@@ -81,7 +81,6 @@ module stl_hazard_chk #(
                 .in_need_sel   (in_need_sel),
                 .in_sel_status (in_sel_status),
                 .in_sel_slot   (in_sel_slot),
-                .tick          (tick),
                 .keep_map0     (keep_map0),
                 .keep_map1     (keep_map1),
                 .idle_timeout  (idle_timeout),
@@ -98,6 +97,7 @@ module stl_hazard_chk #(
                 .exp_insert    (exp_insert),
                 .exp_delete    (exp_delete),
                 .exp_closing   (exp_closing),
+                .exp_flowlet   (exp_flowlet),
                 .exp_new       (exp_new),
                 .exp_entry     (exp_entry),
                 .exp_inv       (exp_inv),
@@ -116,7 +116,8 @@ module stl_hazard_chk #(
                                 dec_data[`STL_DEC_REHOME]  == exp_rehome &&
                                 dec_data[`STL_DEC_INSERT]  == exp_insert &&
                                 dec_data[`STL_DEC_DELETE]  == exp_delete &&
-                                dec_data[`STL_DEC_CLOSING] == exp_closing;
+                                dec_data[`STL_DEC_CLOSING] == exp_closing &&
+                                dec_data[`STL_DEC_FLOWLET] == exp_flowlet;
                 scrub_same = 1'b1;
                 for (int way = 0; way < WAYS; way++) begin
                     if (wb_scrub[way] && wb_scrub_data[way*ENT_W +: ENT_W] != exp_ways[way*ENT_W +: ENT_W]) begin
@@ -173,6 +174,8 @@ module stl_hazard_chk #(
             // ----------------------------------------------------------------
             // Last flow given a new member
             // ----------------------------------------------------------------
+            // The next lookup of the flow keeps that member unless it meets a
+            // flowlet boundary of its own.
             logic                        last_new;
             logic [`STL_FP_W-1:0]        last_fp;
             logic [`STL_SLOT_MAX_W-1:0]  last_member;
@@ -185,7 +188,8 @@ module stl_hazard_chk #(
                     last_new <= 1'b0;
                 end else if (exp_valid) begin
                     last_new <= dec_valid && !dec_data[`STL_DEC_DELETE] &&
-                                (dec_data[`STL_DEC_INSERT] || dec_data[`STL_DEC_REHOME]) &&
+                                (dec_data[`STL_DEC_INSERT] || dec_data[`STL_DEC_REHOME] ||
+                                 dec_data[`STL_DEC_FLOWLET]) &&
                                 !view_inject_lost;
                 end
                 if (exp_valid) begin
@@ -221,13 +225,21 @@ module stl_hazard_chk #(
 
             same_flow_same_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && last_usable |->
-                dec_data[`STL_DEC_HIT] && dec_data[`STL_DEC_MEMBER] == last_member);
+                dec_data[`STL_DEC_FLOWLET] ||
+                (dec_data[`STL_DEC_HIT] && dec_data[`STL_DEC_MEMBER] == last_member));
 
             // ----------------------------------------------------------------
             // Cover points
             // ----------------------------------------------------------------
             new_flow_hit_next: cover property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && dec_data[`STL_DEC_HIT]);
+
+            flowlet_started: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+                dec_valid && dec_data[`STL_DEC_FLOWLET]);
+
+            flowlet_kept_next: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+                dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && dec_data[`STL_DEC_HIT] &&
+                exp_ctx[`STL_CTX_GAP] != '0);
 
             lost_way_dropped: cover property (@(posedge clk) disable iff (rst || !reset_seen)
                 (wb_inv[WAYS-1:0] & ~exp_new[WAYS-1:0]) != '0 && exp_lookup && !exp_delete);

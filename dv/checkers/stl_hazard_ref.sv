@@ -16,7 +16,6 @@ module stl_hazard_ref #(
     input  logic                                in_need_sel,
     input  logic [2:0]                          in_sel_status,
     input  logic [SLOT_W-1:0]                   in_sel_slot,
-    input  logic [`STL_TICK_W-1:0]              tick,
 
     // Configuration as the operation decides (L15)
     input  logic [(1<<SLOT_W)-1:0]              keep_map0,
@@ -37,6 +36,7 @@ module stl_hazard_ref #(
     output logic                                exp_insert,
     output logic                                exp_delete,
     output logic                                exp_closing,
+    output logic                                exp_flowlet,
     output logic [`STL_LOC_N-1:0]               exp_new,
     output logic [`STL_ENT_W-1:0]               exp_entry,
     output logic [`STL_LOC_N-1:0]               exp_inv,
@@ -50,6 +50,8 @@ module stl_hazard_ref #(
     localparam ENT_W   = `STL_ENT_W;
     localparam ROW_W   = 4 * ENT_W;
     localparam TICK_W  = `STL_TICK_W;
+    localparam FTICK_W = `STL_FTICK_W;
+    localparam GAP_W   = `STL_GAP_W;
     localparam SLOT_F  = `STL_SLOT_MAX_W;
     localparam FP_W    = `STL_FP_W;
 
@@ -61,7 +63,6 @@ module stl_hazard_ref #(
     logic                op_need;
     logic [2:0]          op_status;
     logic [SLOT_W-1:0]   op_slot;
-    logic [TICK_W-1:0]   op_tick;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -74,7 +75,6 @@ module stl_hazard_ref #(
             op_need   <= in_need_sel;
             op_status <= in_sel_status;
             op_slot   <= in_sel_slot;
-            op_tick   <= tick;
         end
     end
 
@@ -91,6 +91,9 @@ module stl_hazard_ref #(
     logic [BKT_W-1:0]   bkt_a;
     logic [BKT_W-1:0]   bkt_b;
     logic [`STL_STASH_W-1:0] scan_stash;
+    logic [TICK_W-1:0]  op_tick;
+    logic [FTICK_W-1:0] op_ftick;
+    logic [GAP_W-1:0]   gap;
 
     always @(*) begin
         scan       = op_ctx[`STL_CTX_SCAN];
@@ -106,6 +109,9 @@ module stl_hazard_ref #(
         bkt_a      = op_ctx[`STL_CTX_BKT_A] & {BKT_W{1'b1}};
         bkt_b      = op_ctx[`STL_CTX_BKT_B] & {BKT_W{1'b1}};
         scan_stash = op_ctx[`STL_CTX_BKT_A] & {`STL_STASH_W{1'b1}};
+        op_tick    = op_ctx[`STL_CTX_TICK];
+        op_ftick   = op_ctx[`STL_CTX_FTICK];
+        gap        = op_ctx[`STL_CTX_GAP];
     end
 
     // ------------------------------------------------------------------------
@@ -256,6 +262,14 @@ module stl_hazard_ref #(
     logic              insert;
     logic              delete;
     logic              closing_new;
+    logic              flowlet_pool;
+    logic              marked;
+    logic              at_boundary;
+    logic              new_flowlet;
+    logic              keep_hit;
+    logic              rewrite;
+    logic [FTICK_W-1:0] flowlet_age;
+    logic [TICK_W-1:0] coarse_age;
     logic [LOCS-1:0]   new_loc;
     logic [LOCS-1:0]   inv_loc;
     logic [ENT_W-1:0]  new_entry;
@@ -269,28 +283,50 @@ module stl_hazard_ref #(
         sel_member  = {{(SLOT_F-SLOT_W){1'b0}}, op_slot};
         empty       = (upcnt == 13'd0) || (op_status == `STL_STS_EMPTY);
         rule_hit    = resolved && hit && member_ok;
-        select      = resolved && !rule_hit;
-        rehome      = select && hit && !empty && !reset_bit;
-        insert      = select && !hit && !empty && !fin && !reset_bit;
-        delete      = reset_bit && (rule_hit || (select && hit && !empty));
         closing_new = fin ? 1'b1 : (syn ? 1'b0 : hit_entry[`STL_ENT_CLOSING]);
+
+        // Flowlet rules of a kept member, in order: RST, no mark, boundary
+        flowlet_pool = gap != '0;
+        marked       = hit_entry[`STL_ENT_MARK];
+        flowlet_age  = op_ftick - hit_entry[`STL_ENT_FSTAMP];
+        coarse_age   = op_tick - hit_entry[`STL_ENT_TICK];
+        at_boundary  = rule_hit && flowlet_pool && !reset_bit && marked && !fin &&
+                       (flowlet_age > FTICK_W'(gap) || coarse_age >= TICK_W'(2));
+        new_flowlet  = at_boundary && !empty;
+        keep_hit     = rule_hit && !new_flowlet;
+
+        select      = resolved && (!rule_hit || at_boundary);
+        rehome      = resolved && hit && !rule_hit && !empty && !reset_bit;
+        insert      = resolved && !hit && !empty && !fin && !reset_bit;
+        delete      = reset_bit && (rule_hit || (resolved && hit && !empty));
+
+        if (flowlet_pool) begin
+            rewrite = !marked || closing_new != hit_entry[`STL_ENT_CLOSING] ||
+                      op_tick != hit_entry[`STL_ENT_TICK] || op_ftick != hit_entry[`STL_ENT_FSTAMP];
+        end else begin
+            rewrite = marked || closing_new != hit_entry[`STL_ENT_CLOSING] ||
+                      op_tick != hit_entry[`STL_ENT_TICK];
+        end
 
         new_loc   = {LOCS{1'b0}};
         inv_loc   = {LOCS{1'b0}};
         new_entry = {ENT_W{1'b0}};
         if (delete) begin
             inv_loc = hit_loc;
-        end else if (rule_hit) begin
-            if (closing_new != hit_entry[`STL_ENT_CLOSING] || op_tick != hit_entry[`STL_ENT_TICK]) begin
+        end else if (new_flowlet) begin
+            new_loc   = hit_loc;
+            new_entry = {1'b1, op_ftick, 1'b1, closing_new, fp, sel_member, op_tick};
+        end else if (keep_hit) begin
+            if (rewrite) begin
                 new_loc   = hit_loc;
-                new_entry = {1'b1, closing_new, fp, hit_member, op_tick};
+                new_entry = {flowlet_pool, op_ftick, 1'b1, closing_new, fp, hit_member, op_tick};
             end
         end else if (rehome) begin
             new_loc   = hit_loc;
-            new_entry = {1'b1, closing_new, fp, sel_member, op_tick};
+            new_entry = {flowlet_pool, op_ftick, 1'b1, closing_new, fp, sel_member, op_tick};
         end else if (insert) begin
             new_loc   = place;
-            new_entry = {1'b1, 1'b0, fp, sel_member, op_tick};
+            new_entry = {flowlet_pool, op_ftick, 1'b1, 1'b0, fp, sel_member, op_tick};
         end
 
         // A lost way is dropped by the lookup or scan op that reads it
@@ -302,10 +338,10 @@ module stl_hazard_ref #(
         end
         inv_loc = inv_loc & ~new_loc;
 
-        dec_member = rule_hit ? hit_member :
+        dec_member = keep_hit ? hit_member :
                      (select && !empty) ? sel_member : {SLOT_F{1'b0}};
         dec_status = !pvalid ? `STL_STS_NOPOOL :
-                     rule_hit ? `STL_STS_HIT :
+                     keep_hit ? `STL_STS_HIT :
                      empty ? `STL_STS_EMPTY : op_status;
     end
 
@@ -325,13 +361,14 @@ module stl_hazard_ref #(
         exp_ctx     <= op_ctx;
         exp_need    <= op_need;
         exp_select  <= select;
-        exp_hit     <= rule_hit;
+        exp_hit     <= keep_hit;
         exp_member  <= dec_member;
         exp_status  <= dec_status;
         exp_rehome  <= rehome;
         exp_insert  <= insert;
         exp_delete  <= delete;
         exp_closing <= (rule_hit || rehome) && fin && !reset_bit;
+        exp_flowlet <= new_flowlet;
         exp_entry   <= new_entry;
         exp_ways    <= entry[WAYS*ENT_W-1:0];
     end

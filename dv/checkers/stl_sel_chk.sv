@@ -76,6 +76,7 @@ module stl_sel_chk #(
     logic                       in_pool;
     logic                       kept;
     logic [3:0]                 event_type;
+    logic                       flowlet;
 
     always_comb begin
         op         = flight[1];
@@ -86,6 +87,7 @@ module stl_sel_chk #(
         kept       = op.ctx[`STL_CTX_EPOCH] & 8'd1 ? keep_map1[member[SLOT_W-1:0]] :
                                                      keep_map0[member[SLOT_W-1:0]];
         event_type = ev_data[`STL_EV_TYPE];
+        flowlet    = dec_data[`STL_DEC_FLOWLET];
     end
 
     // ------------------------------------------------------------------------
@@ -102,22 +104,39 @@ module stl_sel_chk #(
         dec_valid && selected |-> op.need && status == op.status && member == op.slot);
 
     reserved_zero: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        dec_valid |-> dec_data[`STL_DEC_W-1:52] == '0);
+        dec_valid |-> dec_data[`STL_DEC_W-1:53] == '0);
 
     no_pool: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && !op.ctx[`STL_CTX_PVALID] |->
         status == `STL_STS_NOPOOL && member == '0 && dec_data[`STL_DEC_EPOCH] == '0 &&
-        dec_data[51:48] == '0 && wb_new == '0);
+        dec_data[52:48] == '0 && wb_new == '0);
 
     hit_member_kept: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_HIT] |-> status == `STL_STS_HIT && in_pool && kept);
 
     hit_only_with_table: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        dec_valid |-> HAS_FTAB != 0 || (!dec_data[`STL_DEC_HIT] && dec_data[51:48] == '0));
+        dec_valid |-> HAS_FTAB != 0 || (!dec_data[`STL_DEC_HIT] && dec_data[52:48] == '0));
 
     empty_changes_nothing: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && status == `STL_STS_EMPTY |->
-        member == '0 && dec_data[51:48] == '0 && wb_new == '0 && !pend_inc_valid);
+        member == '0 && dec_data[52:48] == '0 && wb_new == '0 && !pend_inc_valid);
+
+    // Every decision that takes a new member, a new flowlet included, must
+    // have had the sampler started at L6
+    new_member_was_sampled: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && (flowlet || dec_data[`STL_DEC_REHOME] || dec_data[`STL_DEC_INSERT]) |->
+        op.need);
+
+    flowlet_decision: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && flowlet |->
+        HAS_FTAB != 0 && op.ctx[`STL_CTX_GAP] != '0 && selected && !dec_data[`STL_DEC_HIT] &&
+        dec_data[51:48] == '0 && !op.ctx[`STL_CTX_FIN] && !op.ctx[`STL_CTX_RST] &&
+        wb_new != '0 && !wb_new_flow && !ev_valid);
+
+    flowlet_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cnt_valid |-> cnt_flags[`STL_CF_FLOWLET] == dec_data[`STL_DEC_FLOWLET] &&
+        (!cnt_flags[`STL_CF_FLOWLET] || (cnt_flags[`STL_CF_MEMBER] && !cnt_flags[`STL_CF_NEW] &&
+                                         !cnt_flags[`STL_CF_REHOME])));
 
     pending_per_selection: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid == (dec_valid && selected) &&
@@ -155,6 +174,13 @@ module stl_sel_chk #(
 
     pool_empty: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid && event_type == `STL_EVT_POOL_EMPTY);
+
+    flowlet_started: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && flowlet);
+
+    flowlet_kept_at_empty: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && dec_data[`STL_DEC_HIT] && op.ctx[`STL_CTX_GAP] != '0 && op.need &&
+        (op.status == `STL_STS_EMPTY || op.ctx[`STL_CTX_UPCNT] == '0));
 
     closing_marked: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_CLOSING]);
