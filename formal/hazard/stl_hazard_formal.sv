@@ -19,6 +19,7 @@ module stl_hazard_formal (
     input  wire [1:0]             op_base,
     input  wire [1:0]             op_size_log,
     input  wire                   op_upcnt,
+    input  wire [1:0]             op_gap,
     input  wire [2:0]             scan_index,
 
     // Bucket of each key, chosen in reset and held
@@ -34,6 +35,8 @@ module stl_hazard_formal (
     input  wire [3:0]             keep_map1,
     input  wire [`STL_TICK_W-1:0] tick_free,
     input  wire                   tick_step,
+    input  wire [`STL_FTICK_W-1:0] ftick_free,
+    input  wire [1:0]             ftick_step,
     input  wire [`STL_TICK_W-1:0] idle_free,
     input  wire [`STL_TICK_W-1:0] close_free
 );
@@ -63,13 +66,16 @@ module stl_hazard_formal (
     end
 
     // ------------------------------------------------------------------------
-    // Held choices, timeouts and tick
+    // Held choices, timeouts and ticks
     // ------------------------------------------------------------------------
-    reg [15:0]            hash_a;
-    reg [15:0]            hash_b;
-    reg [`STL_TICK_W-1:0] idle_timeout;
-    reg [`STL_TICK_W-1:0] close_timeout;
-    reg [`STL_TICK_W-1:0] tick;
+    // The flowlet tick may move by up to three in a clock, so that a short
+    // flowlet tick period meets the lookups in flight.
+    reg [15:0]             hash_a;
+    reg [15:0]             hash_b;
+    reg [`STL_TICK_W-1:0]  idle_timeout;
+    reg [`STL_TICK_W-1:0]  close_timeout;
+    reg [`STL_TICK_W-1:0]  tick;
+    reg [`STL_FTICK_W-1:0] ftick;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -78,8 +84,10 @@ module stl_hazard_formal (
             idle_timeout  <= idle_free;
             close_timeout <= close_free;
             tick          <= tick_free;
+            ftick         <= ftick_free;
         end else begin
             tick          <= tick + {{(`STL_TICK_W-1){1'b0}}, tick_step};
+            ftick         <= ftick + {{(`STL_FTICK_W-2){1'b0}}, ftick_step};
         end
     end
 
@@ -91,7 +99,9 @@ module stl_hazard_formal (
 
     always @(*) begin
         op_ctx = {CTX_W{1'b0}};
-        op_ctx[`STL_CTX_SCAN] = op_scan;
+        op_ctx[`STL_CTX_SCAN]  = op_scan;
+        op_ctx[`STL_CTX_TICK]  = tick;
+        op_ctx[`STL_CTX_FTICK] = ftick;
         if (op_scan) begin
             op_ctx[`STL_CTX_BKT_A] = {10'd0, scan_index};
             op_ctx[`STL_CTX_BKT_B] = {10'd0, scan_index};
@@ -104,6 +114,7 @@ module stl_hazard_formal (
             op_ctx[`STL_CTX_BASE]     = {10'd0, op_base};
             op_ctx[`STL_CTX_SIZE_LOG] = {2'd0, op_size_log};
             op_ctx[`STL_CTX_UPCNT]    = {12'd0, op_upcnt};
+            op_ctx[`STL_CTX_GAP]      = {6'd0, op_gap};
             op_ctx[`STL_CTX_FP]       = {op_key, 56'd0, op_key};
             op_ctx[`STL_CTX_BKT_A]    = {12'd0, hash_a[op_key]};
             op_ctx[`STL_CTX_BKT_B]    = {12'd0, hash_b[op_key]};
@@ -193,7 +204,6 @@ module stl_hazard_formal (
         .in_ctx            (op_ctx),
         .keep_map0         (keep_map0),
         .keep_map1         (keep_map1),
-        .tick              (tick),
         .ecc_inject_arm    (1'b0),
         .ecc_inject_bit_a  (7'd0),
         .ecc_inject_bit_b  (7'd0),
@@ -315,7 +325,6 @@ module stl_hazard_formal (
         .in_sel_slot       (sel_slot),
         .keep_map0         (keep_map0),
         .keep_map1         (keep_map1),
-        .tick              (tick),
         .idle_timeout      (idle_timeout),
         .close_timeout     (close_timeout),
         .view_way_data     (view_way_data),
@@ -419,6 +428,7 @@ module stl_hazard_formal (
     wire                        exp_insert;
     wire                        exp_delete;
     wire                        exp_closing;
+    wire                        exp_flowlet;
     wire [LOCS-1:0]             exp_new;
     wire [ENT_W-1:0]            exp_entry;
     wire [LOCS-1:0]             exp_inv;
@@ -435,7 +445,6 @@ module stl_hazard_formal (
         .in_need_sel   (sel_need),
         .in_sel_status (sel_status),
         .in_sel_slot   (sel_slot),
-        .tick          (tick),
         .keep_map0     (keep_map0),
         .keep_map1     (keep_map1),
         .idle_timeout  (idle_timeout),
@@ -452,6 +461,7 @@ module stl_hazard_formal (
         .exp_insert    (exp_insert),
         .exp_delete    (exp_delete),
         .exp_closing   (exp_closing),
+        .exp_flowlet   (exp_flowlet),
         .exp_new       (exp_new),
         .exp_entry     (exp_entry),
         .exp_inv       (exp_inv),
@@ -465,7 +475,8 @@ module stl_hazard_formal (
                          dec_data[`STL_DEC_REHOME]  == exp_rehome &&
                          dec_data[`STL_DEC_INSERT]  == exp_insert &&
                          dec_data[`STL_DEC_DELETE]  == exp_delete &&
-                         dec_data[`STL_DEC_CLOSING] == exp_closing;
+                         dec_data[`STL_DEC_CLOSING] == exp_closing &&
+                         dec_data[`STL_DEC_FLOWLET] == exp_flowlet;
 
     reg     scrub_same;
     integer way;
@@ -538,7 +549,8 @@ module stl_hazard_formal (
             last_new <= 1'b0;
         end else if (exp_valid) begin
             last_new <= dec_valid && !dec_data[`STL_DEC_DELETE] &&
-                        (dec_data[`STL_DEC_INSERT] || dec_data[`STL_DEC_REHOME]) &&
+                        (dec_data[`STL_DEC_INSERT] || dec_data[`STL_DEC_REHOME] ||
+                         dec_data[`STL_DEC_FLOWLET]) &&
                         !view_inject_lost;
         end
         if (exp_valid) begin
@@ -564,7 +576,7 @@ module stl_hazard_formal (
             scrub_matches_reference: assert (!exp_valid || scrub_same);
             selection_ready: assert (!(exp_lookup && exp_select) || exp_need);
             one_key_one_entry: assert (wb_new == {LOCS{1'b0}} || !duplicate);
-            same_flow_same_member: assert (!(same_flow && last_usable) ||
+            same_flow_same_member: assert (!(same_flow && last_usable) || dec_data[`STL_DEC_FLOWLET] ||
                                            (dec_data[`STL_DEC_HIT] && dec_data[`STL_DEC_MEMBER] == last_member));
         end
     end
@@ -607,6 +619,8 @@ module stl_hazard_formal (
                                           wb_bkt_a == last_bkt_a);
             scan_deletes: cover (exp_valid && exp_ctx[`STL_CTX_SCAN] && exp_inv != {LOCS{1'b0}});
             stash_written: cover (exp_new[LOCS-1:WAYS] != 8'd0);
+            flowlet_started: cover (dec_valid && dec_data[`STL_DEC_FLOWLET]);
+            flowlet_after_hit: cover (same_flow && distance == 5'd1 && dec_data[`STL_DEC_FLOWLET]);
         end
     end
 `endif
