@@ -19,7 +19,7 @@ LOCS = 16
 NEAR = 11
 PIPE_VIEW = 12
 PIPE_DECIDE = 14
-CODE_BITS = 94
+CHECK_BITS = 8
 
 OK = 0
 CORR = 1
@@ -45,6 +45,7 @@ def read_fields(path, prefix):
 CTX = read_fields(RTL / "stl_defs.vh", "STL_CTX_")
 ENT = read_fields(RTL / "stl_defs.vh", "STL_ENT_")
 ENT_W = ENT["W"][0]
+VALID_BIT = ENT["VALID"][0]
 
 
 def get_field(value, fields, name):
@@ -59,12 +60,14 @@ def put_field(value, fields, name, field):
     return (value & ~(mask << low)) | (field << low)
 
 
-def pack_entry(valid, closing, fp, slot, tick):
+def pack_entry(valid, closing, fp, slot, tick, stamp, mark):
     entry = put_field(0, ENT, "VALID", valid)
     entry = put_field(entry, ENT, "CLOSING", closing)
     entry = put_field(entry, ENT, "FP", fp)
     entry = put_field(entry, ENT, "SLOT", slot)
-    return put_field(entry, ENT, "TICK", tick)
+    entry = put_field(entry, ENT, "TICK", tick)
+    entry = put_field(entry, ENT, "FSTAMP", stamp)
+    return put_field(entry, ENT, "MARK", mark)
 
 
 def entry_field(entry, name):
@@ -90,8 +93,11 @@ class Cell:
 
 class Op:
     def __init__(self, scan, fp, bkt_a, bkt_b, fin=0, syn=0, rst=0, pvalid=1, parity=0,
-                 size_log=12, index=0):
+                 size_log=12, index=0, tick=0, ftick=0, gap=0):
         self.scan = scan
+        self.tick = tick
+        self.ftick = ftick
+        self.gap = gap
         self.fp = fp
         self.bkt_a = bkt_a
         self.bkt_b = bkt_b
@@ -122,7 +128,19 @@ class Op:
         ctx = put_field(ctx, CTX, "UPCNT", 1)
         ctx = put_field(ctx, CTX, "FP", self.fp)
         ctx = put_field(ctx, CTX, "BKT_A", self.bkt_a)
+        ctx = put_field(ctx, CTX, "TICK", self.tick)
+        ctx = put_field(ctx, CTX, "FTICK", self.ftick)
+        ctx = put_field(ctx, CTX, "GAP", self.gap)
         return put_field(ctx, CTX, "BKT_B", self.bkt_b)
+
+    def ages(self, entry):
+        """Flowlet age and coarse age of an entry under this operation's ticks."""
+        return ((self.ftick - entry_field(entry, "FSTAMP")) % 65536,
+                (self.tick - entry_field(entry, "TICK")) % 256)
+
+    def boundary(self, entry):
+        flowlet_age, coarse_age = self.ages(entry)
+        return flowlet_age > self.gap or coarse_age >= 2
 
 
 class Table:
@@ -136,17 +154,17 @@ class Table:
                [self.ways[1][op.bkt_b][way] for way in range(4)]
 
     def early(self, op):
-        """Hit, member, stash entry and ECC flag as the hazard check sees them."""
+        """Hit entry, stash entry and ECC flag as the hazard check sees them."""
         cells = self.cells(op)
         ecc = any(cell.error != OK for cell in cells)
         for cell in cells:
             entry = cell.entry
             if cell.error != LOST and entry_field(entry, "VALID") and entry_field(entry, "FP") == op.fp:
-                return True, entry_field(entry, "SLOT"), None, ecc
+                return entry, None, ecc
         for number, entry in enumerate(self.stash):
             if entry_field(entry, "VALID") and entry_field(entry, "FP") == op.fp:
-                return True, entry_field(entry, "SLOT"), number, ecc
-        return False, 0, None, ecc
+                return entry, number, ecc
+        return None, None, ecc
 
 
 # ----------------------------------------------------------------------------
@@ -167,6 +185,7 @@ class Bench:
         self.ops = {}
         self.cycle = 0
         self.tick = 0
+        self.ftick = 0
         self.idle_timeout = 3
         self.close_timeout = 1
         self.arm = None
@@ -174,7 +193,8 @@ class Bench:
         self.inject_expected = None
         self.counts = {"lookups": 0, "scans": 0, "inserts": 0, "evictions": 0, "stash": 0,
                        "rehomes": 0, "deletes": 0, "scan_deletes": 0, "lost": 0, "corr": 0,
-                       "views": 0, "hazards": 0, "injections": 0}
+                       "views": 0, "hazards": 0, "injections": 0, "flowlets": 0,
+                       "flowlet_kept": 0, "boundaries_early": 0, "flowlet_hazards": 0}
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
     def random_map(self, chance):
@@ -197,7 +217,6 @@ class Bench:
         dut.in_ctx.value = 0
         dut.keep_map0.value = self.keep[0]
         dut.keep_map1.value = self.keep[1]
-        dut.tick.value = 0
         dut.ecc_inject_arm.value = 0
         dut.ecc_inject_bit_a.value = 0
         dut.ecc_inject_bit_b.value = 0
@@ -258,7 +277,9 @@ class Bench:
         if not op.scan and not op.pvalid:
             return write
         cells = table.cells(op)
-        tick = self.tick
+        tick = op.tick
+        ftick = op.ftick
+        mark = int(op.gap != 0)
 
         # ECC handling
         lost = [cell.error == LOST for cell in cells]
@@ -316,25 +337,43 @@ class Bench:
                 in_range = (old >> op.size_log) == 0
                 closing = entry_field(entry, "CLOSING")
                 closing = 1 if op.fin else (0 if op.syn else closing)
+                marked = entry_field(entry, "MARK")
+                changed = (closing != entry_field(entry, "CLOSING") or
+                           entry_field(entry, "TICK") != tick)
                 if self.kept(old, op.parity) and in_range:
                     select = False
                     if op.rst:
                         inv.add(hit)
                         self.counts["deletes"] += 1
-                    elif closing != entry_field(entry, "CLOSING") or entry_field(entry, "TICK") != tick:
+                    elif not op.gap:
+                        if changed or marked:
+                            new_loc = hit
+                            new_entry = pack_entry(1, closing, op.fp, old, tick, ftick, 0)
+                    elif not marked:
                         new_loc = hit
-                        new_entry = pack_entry(1, closing, op.fp, old, tick)
+                        new_entry = pack_entry(1, closing, op.fp, old, tick, ftick, 1)
+                    elif not op.fin and op.boundary(entry):
+                        # The unit's selection always gives a member
+                        select = True
+                        new_loc = hit
+                        new_entry = pack_entry(1, closing, op.fp, member, tick, ftick, 1)
+                        self.counts["flowlets"] += 1
+                    else:
+                        if changed or entry_field(entry, "FSTAMP") != ftick:
+                            new_loc = hit
+                            new_entry = pack_entry(1, closing, op.fp, old, tick, ftick, 1)
+                        self.counts["flowlet_kept"] += 1
                 elif op.rst:
                     inv.add(hit)
                     self.counts["deletes"] += 1
                 else:
                     new_loc = hit
-                    new_entry = pack_entry(1, closing, op.fp, member, tick)
+                    new_entry = pack_entry(1, closing, op.fp, member, tick, ftick, mark)
                     new_flow = 1
                     self.counts["rehomes"] += 1
             elif not op.fin and not op.rst:
                 new_loc, evict = self.place(op, cells, lost)
-                new_entry = pack_entry(1, 0, op.fp, member, tick)
+                new_entry = pack_entry(1, 0, op.fp, member, tick, ftick, mark)
                 new_flow = 1
                 self.counts["inserts"] += 1
                 self.counts["evictions"] += int(evict)
@@ -392,8 +431,8 @@ class Bench:
                 return WAYS + number, False
         best = 0
         for location in range(1, WAYS):
-            age = (self.tick - entry_field(cells[location].entry, "TICK")) % 256
-            if age > (self.tick - entry_field(cells[best].entry, "TICK")) % 256:
+            age = (op.tick - entry_field(cells[location].entry, "TICK")) % 256
+            if age > (op.tick - entry_field(cells[best].entry, "TICK")) % 256:
                 best = location
         return best, True
 
@@ -408,7 +447,7 @@ class Bench:
         if double:
             flips.add(bit_b)
         cell.error = LOST if len(flips) == 2 else CORR
-        cell.stored = int(entry_field(cell.entry, "VALID") and (ENT_W - 1) not in flips)
+        cell.stored = int(entry_field(cell.entry, "VALID") and VALID_BIT not in flips)
 
     # ------------------------------------------------------------------
     # Checks
@@ -458,9 +497,17 @@ class Bench:
     def expected_need(self, op):
         if not op.active:
             return 0
-        hit, member, stash_entry, ecc = op.early
+        entry, stash_entry, ecc = op.early
+        hit = entry is not None
+        member = entry_field(entry, "SLOT") if hit else 0
         reason = (not hit) or ecc or not self.kept(member, op.parity) or (member >> op.size_log) != 0
+        watch = op.gap != 0 and not op.fin and not op.rst
+        boundary = hit and watch and entry_field(entry, "MARK") and op.boundary(entry)
+        if boundary and not reason:
+            self.counts["boundaries_early"] += 1
+        reason = reason or boundary
         hazard = False
+        flowlet_hazard = False
         for distance in range(1, NEAR + 1):
             older = self.ops.get(op.index - distance)
             if older is None:
@@ -468,40 +515,52 @@ class Bench:
             same_bucket = older.bkt_a == op.bkt_a or older.bkt_b == op.bkt_b
             if older.active and older.fp == op.fp and (older.rst or older.need_sel):
                 hazard = True
+            # A lookup of the key still in flight can mark or stamp the entry
+            if older.active and older.fp == op.fp and watch:
+                flowlet_hazard = True
             if older.active and older.need_sel and same_bucket:
                 hazard = True
             if older.scan and (same_bucket or stash_entry == older.bkt_a % STASH):
                 hazard = True
         if hazard and not reason:
             self.counts["hazards"] += 1
-        return int(reason or hazard)
+        if flowlet_hazard and not hazard and not reason:
+            self.counts["flowlet_hazards"] += 1
+        return int(reason or hazard or flowlet_hazard)
 
     # ------------------------------------------------------------------
     # Traffic
     # ------------------------------------------------------------------
-    def make_keys(self, count, crowded):
+    def make_keys(self, count, crowded, flowlet=0.0):
+        """Keys with their buckets and the gap of their pool (zero in normal mode)."""
         keys = []
         for number in range(count):
             fp = self.rng.getrandbits(64)
+            gap = self.rng.choice((1, 2, 3, 5)) if self.rng.random() < flowlet else 0
             if number < crowded:
-                keys.append((fp, 3, 7))
+                keys.append((fp, 3, 7, gap))
             else:
-                keys.append((fp, self.rng.randrange(self.buckets), self.rng.randrange(self.buckets)))
+                keys.append((fp, self.rng.randrange(self.buckets), self.rng.randrange(self.buckets), gap))
         return keys
 
     def random_op(self, keys, index, scan_chance):
         rng = self.rng
         if rng.random() < scan_chance:
             bucket = rng.choice((3, 7, rng.randrange(self.buckets)))
-            return Op(1, rng.getrandbits(64), bucket, bucket, index=index)
-        fp, bkt_a, bkt_b = rng.choice(keys)
+            return Op(1, rng.getrandbits(64), bucket, bucket, index=index,
+                      tick=self.tick, ftick=self.ftick)
+        fp, bkt_a, bkt_b, gap = rng.choice(keys)
+        # An epoch of the other mode now and then
+        if rng.random() < 0.04:
+            gap = 0 if gap else 2
         flags = rng.random()
         return Op(0, fp, bkt_a, bkt_b,
                   fin=int(flags < 0.05), syn=int(0.05 <= flags < 0.1), rst=int(0.1 <= flags < 0.13),
                   pvalid=int(rng.random() > 0.03), parity=rng.getrandbits(1),
-                  size_log=self.slot_w if rng.random() > 0.1 else self.slot_w - 1, index=index)
+                  size_log=self.slot_w if rng.random() > 0.1 else self.slot_w - 1, index=index,
+                  tick=self.tick, ftick=self.ftick, gap=gap)
 
-    async def run(self, cycles, keys, load, scan_chance, tick_every, inject_every):
+    async def run(self, cycles, keys, load, scan_chance, tick_every, inject_every, ftick_every=0):
         dut = self.dut
         end = self.cycle + cycles
         while self.cycle < end + PIPE_DECIDE + 2:
@@ -536,10 +595,11 @@ class Bench:
 
             # Injection arm, set before the decision that may use it
             if inject_every and self.arm is None and cycle % inject_every == 0:
-                bit_a = self.rng.randrange(CODE_BITS)
-                bit_b = self.rng.randrange(CODE_BITS)
+                code_bits = ENT_W + CHECK_BITS
+                bit_a = self.rng.randrange(code_bits)
+                bit_b = self.rng.randrange(code_bits)
                 double = self.rng.getrandbits(1)
-                if double and (ENT_W - 1) in (bit_a, bit_b):
+                if double and VALID_BIT in (bit_a, bit_b):
                     double = 0
                 self.arm = (bit_a, bit_b, double)
                 self.armed_used = False
@@ -573,6 +633,8 @@ class Bench:
 
             if tick_every and cycle % tick_every == 0:
                 self.tick = (self.tick + 1) % 256
+            if ftick_every and cycle % ftick_every == 0:
+                self.ftick = (self.ftick + 1) % 65536
 
             await ReadOnly()
             seen_any = int(dut.way_write_any.value)
@@ -624,6 +686,28 @@ async def test_ecc_injection(dut):
     assert bench.counts["injections"] > 10, "too few injections"
     if bench.has_ecc:
         assert bench.counts["corr"] > 0 and bench.counts["lost"] > 0, "no corrected or lost reads"
+
+
+@cocotb.test()
+async def test_flowlet_boundaries(dut):
+    bench = Bench(dut, 6)
+    await bench.reset()
+    keys = bench.make_keys(24, 8, flowlet=0.8)
+    await bench.run(3000, keys, 0.9, 0.02, 50, 0, ftick_every=3)
+    dut._log.info(f"counts {bench.counts}")
+    for name in ("flowlets", "flowlet_kept", "boundaries_early", "flowlet_hazards"):
+        assert bench.counts[name] > 0, f"no {name} in the run"
+
+
+@cocotb.test()
+async def test_flowlet_tick_every_clock(dut):
+    bench = Bench(dut, 7)
+    await bench.reset()
+    keys = bench.make_keys(5, 2, flowlet=1.0)
+    await bench.run(1500, keys, 1.0, 0.02, 7, 0, ftick_every=1)
+    dut._log.info(f"counts {bench.counts}")
+    for name in ("flowlets", "flowlet_hazards"):
+        assert bench.counts[name] > 0, f"no {name} in the run"
 
 
 @cocotb.test()
