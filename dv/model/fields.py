@@ -83,6 +83,7 @@ CG_POOL_NEW = 4
 CG_POOL_REHOME = 5
 CG_POOL_FALLBK = 6
 CG_POOL_EMPTY = 7
+CG_POOL_FLOWLT = 8
 
 # Registers
 REG_ID = 0x000
@@ -106,12 +107,15 @@ REG_TPEND_SHIFT = 0x058
 REG_STALE_RATE = 0x05C
 REG_EVENT_MASK = 0x060
 REG_ECC_INJECT = 0x064
+REG_FLOWLET_TICK_PERIOD = 0x068
+REG_SCAN_FORCE = 0x06C
 REG_GCNT_BASE = 0x080
 REG_CNT_SELECT = 0x0C0
 REG_CNT_DATA = 0x0C4
 REG_SNAP_COUNT = 0x0C8
 REG_SCAN_PASSES = 0x0CC
 REG_TICK = 0x0D0
+REG_FTICK = 0x0D4
 
 ID_VALUE = 0x53544C42
 
@@ -125,7 +129,7 @@ LATENCY = {"default": 19, "minimal": 15, "layout": 19}
 
 class Decision:
     __slots__ = ("member", "hit", "status", "epoch", "pool", "seq", "rehome", "insert",
-                 "delete", "closing", "reserved", "raw")
+                 "delete", "closing", "flowlet", "reserved", "raw")
 
     def __init__(self, raw):
         self.raw = raw
@@ -139,11 +143,13 @@ class Decision:
         self.insert = (raw >> 49) & 1
         self.delete = (raw >> 50) & 1
         self.closing = (raw >> 51) & 1
-        self.reserved = raw >> 52
+        self.flowlet = (raw >> 52) & 1
+        self.reserved = raw >> 53
 
     def __str__(self):
         flags = "".join(name for name, bit in (("H", self.hit), ("R", self.rehome), ("I", self.insert),
-                                               ("D", self.delete), ("C", self.closing)) if bit)
+                                               ("D", self.delete), ("C", self.closing),
+                                               ("F", self.flowlet)) if bit)
         return (f"seq={self.seq} pool={self.pool} epoch={self.epoch} "
                 f"{STATUS_NAMES.get(self.status, self.status)} member={self.member} [{flags}]")
 
@@ -176,7 +182,7 @@ def event_name(value):
 # Commands
 # ----------------------------------------------------------------------------
 
-def cmd_pool_set(pool, base, size_log, policy=0, d_code=0, weighted=0, alpha=0, hyst=0, stale=0):
+def cmd_pool_set(pool, base, size_log, policy=0, d_code=0, weighted=0, alpha=0, hyst=0, stale=0, gap=0):
     return (
         OP_POOL_SET << 60
         | (pool & 0xFF)
@@ -188,6 +194,7 @@ def cmd_pool_set(pool, base, size_log, policy=0, d_code=0, weighted=0, alpha=0, 
         | (alpha & 0xF) << 28
         | (hyst & 0xF) << 32
         | (stale & 0xFFFF) << 36
+        | (gap & 0xFF) << 52
     )
 
 

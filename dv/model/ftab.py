@@ -10,10 +10,14 @@ CORRECTABLE = 1
 LOST = 2
 
 # SECDED code word
-DATA_BITS = 86
+DATA_BITS = 103
 CHECK_BITS = 7
-PARITY_BIT = 93
+PARITY_BIT = 110
+CODE_BITS = 111
 VALID_BIT = 85
+CLOSING_BIT = 84
+STAMP_LOW = 86
+MARK_BIT = 102
 DATA_POSITIONS = [position for position in range(3, 128) if position & (position - 1)][:DATA_BITS]
 
 
@@ -33,8 +37,24 @@ def syndrome(flips):
     return (len(flips) & 1) << 7 | position
 
 
+def encode(data):
+    word = data & ((1 << DATA_BITS) - 1)
+    for check in range(CHECK_BITS):
+        parity = 0
+        for bit in range(DATA_BITS):
+            if DATA_POSITIONS[bit] >> check & 1:
+                parity ^= (data >> bit) & 1
+        word |= parity << (DATA_BITS + check)
+    return word | (bin(word).count("1") & 1) << PARITY_BIT
+
+
+def decode_syndrome(word):
+    position = (encode(word) ^ word) >> DATA_BITS & ((1 << CHECK_BITS) - 1)
+    return (bin(word).count("1") & 1) << 7 | position
+
+
 class Entry:
-    __slots__ = ("valid", "closing", "fp", "member", "last_seen", "error", "flips")
+    __slots__ = ("valid", "closing", "fp", "member", "last_seen", "stamp", "mark", "error", "flips")
 
     def __init__(self):
         self.valid = 0
@@ -42,17 +62,25 @@ class Entry:
         self.fp = 0
         self.member = 0
         self.last_seen = 0
+        self.stamp = 0
+        self.mark = 0
         self.error = OK
         self.flips = ()
 
-    def write(self, fp, member, last_seen, closing=0):
+    def write(self, fp, member, last_seen, closing=0, stamp=0, mark=0):
         self.valid = 1
         self.closing = closing
         self.fp = fp
         self.member = member
         self.last_seen = last_seen
+        self.stamp = stamp & 0xFFFF
+        self.mark = mark
         self.error = OK
         self.flips = ()
+
+    def data_word(self):
+        return (self.last_seen & 0xFF | (self.member & 0xFFF) << 8 | (self.fp & ((1 << 64) - 1)) << 20
+                | self.closing << 84 | self.valid << 85 | self.stamp << STAMP_LOW | self.mark << MARK_BIT)
 
     def clear(self):
         self.valid = 0

@@ -36,6 +36,8 @@ REG_RESET = {
     F.REG_STALE_RATE: 0x10,
     F.REG_EVENT_MASK: 0x3E,
     F.REG_ECC_INJECT: 0,
+    F.REG_FLOWLET_TICK_PERIOD: 0,
+    F.REG_SCAN_FORCE: 0,
     F.REG_CNT_SELECT: 0,
 }
 REG_MASK = {
@@ -49,6 +51,12 @@ REG_MASK = {
     F.REG_STALE_RATE: 0xFFFF,
     F.REG_EVENT_MASK: 0x3F,
     F.REG_CNT_SELECT: 0xFFFF,
+}
+
+# Registers that a build without the flow table reads as zero
+FTAB_REG_MASK = {
+    F.REG_FLOWLET_TICK_PERIOD: 0xFFFFFFFF,
+    F.REG_SCAN_FORCE: 0xFFFF,
 }
 
 
@@ -121,6 +129,7 @@ class PoolDesc:
         self.alpha = (command >> 28) & 0xF
         self.hyst = (command >> 32) & 0xF
         self.stale = (command >> 36) & 0xFFFF
+        self.gap = (command >> 52) & 0xFF
 
     @property
     def size(self):
@@ -265,6 +274,7 @@ class StlModel:
         self.last_cycle = -INFINITY
         self.stale_rates = [(-INFINITY, REG_RESET[F.REG_STALE_RATE])]
         self.tick = 0
+        self.flowlet_writes = []
         self.scan_passes = 0
         self.shadow_desc = {}
         self.slots = [SlotShadow() for _ in range(build.slots)]
@@ -324,7 +334,10 @@ class StlModel:
     def write_register(self, address, value):
         address &= 0xFFC
         self.tel_version += 1
-        if address in REG_MASK:
+        if address in FTAB_REG_MASK:
+            if self.build.has_ftab:
+                self.regs[address] = value & FTAB_REG_MASK[address]
+        elif address in REG_MASK:
             self.regs[address] = value & REG_MASK[address]
             # Register writes carry no cycle, so a new rate is taken from the
             # last operation seen, which can only make the sweep look slower
@@ -336,6 +349,37 @@ class StlModel:
             self.err_info = 0
             self.err_cmd = 0
             self.err_count = 0
+
+    def flowlet_period_write(self, edge, value):
+        """A write of FLOWLET_TICK_PERIOD whose response rose at this edge."""
+        if self.build.has_ftab:
+            self.flowlet_writes.append((edge, value & 0xFFFFFFFF))
+            self.flowlet_writes.sort(key=lambda write: write[0])
+
+    def flowlet_tick(self, cycle):
+        """Flowlet tick carried by an operation accepted at this edge."""
+        value = 0
+        edge = 0
+        period = 0
+        for written, new_period in self.flowlet_writes:
+            if written > cycle:
+                break
+            if period:
+                value += (written - edge) // period
+            edge = written
+            period = new_period
+        if period:
+            value += (cycle - edge) // period
+        return value % 65536
+
+    def register_value(self, address, cycle=None):
+        """Value a read of a control or tick register returns."""
+        address &= 0xFFC
+        if address == F.REG_FTICK:
+            return self.flowlet_tick(cycle) if self.build.has_ftab else 0
+        if address == F.REG_TICK:
+            return self.tick
+        return self.regs.get(address, 0)
 
     def slot_dynamics(self, slot):
         state = self.dynamics.get(slot)
@@ -373,6 +417,8 @@ class StlModel:
             if desc.weighted and not build.has_weight:
                 return F.ERR_UNSUPPORTED
             if desc.d_code == 3 or desc.stale > 32767:
+                return F.ERR_UNSUPPORTED
+            if desc.gap and not build.has_ftab:
                 return F.ERR_UNSUPPORTED
             return F.ERR_NONE
 
@@ -894,9 +940,9 @@ class StlModel:
                           index=location.index, syndrome=value)
                 break
 
-    def write_way(self, location, fp, member, closing, new_flow):
+    def write_way(self, location, fp, member, closing, new_flow, stamp=0, mark=0):
         entry = self.table.entry(location)
-        entry.write(fp, member, self.tick, closing)
+        entry.write(fp, member, self.tick, closing, stamp, mark)
         inject = self.regs[F.REG_ECC_INJECT]
         if new_flow and not location.stash and inject & 1 and self.build.has_ecc:
             flips = {(inject >> 8) & 0x7F}
@@ -923,11 +969,12 @@ class StlModel:
         key = flow_key(data)
         flags = lookup_flags(data)
         digest = flow_hash(key, self.build.bkt_w)
+        ftick = self.flowlet_tick(cycle)
         self.count(F.GC_LOOKUPS)
         self.snap_count_up(F.CG_POOL_LOOKUP, pool)
 
         expect = {"member": 0, "hit": 0, "status": None, "epoch": 0, "pool": pool, "rehome": 0,
-                  "insert": 0, "delete": 0, "closing": 0, "reserved": 0}
+                  "insert": 0, "delete": 0, "closing": 0, "flowlet": 0, "reserved": 0}
 
         # Epoch
         possible = self.possible_epochs(pool, cycle)
@@ -994,8 +1041,8 @@ class StlModel:
                         expect["closing"] = 1
                     elif syn:
                         closing = 0
-                    if closing != entry.closing or entry.last_seen != self.tick:
-                        entry.write(entry.fp, entry.member, self.tick, closing)
+                    if closing != entry.closing or entry.last_seen != self.tick or entry.mark:
+                        entry.write(entry.fp, entry.member, self.tick, closing, ftick, 0)
                 self.pool_had_member[pool] = True
                 self.count_decision(pool, expect)
                 return self.compare(decision, expect, problems)
@@ -1028,7 +1075,7 @@ class StlModel:
                 elif syn:
                     closing = 0
                 self.emit(F.EV_REHOMED, pool=pool, slot=old_member, slot2=member, fp=digest.fp)
-                self.write_way(match, digest.fp, member, closing, True)
+                self.write_way(match, digest.fp, member, closing, True, ftick)
                 expect["rehome"] = 1
         elif self.table is not None and not fin and not rst:
             location, victim = self.table.place(digest.bucket_a, digest.bucket_b, self.tick)
@@ -1038,7 +1085,7 @@ class StlModel:
                           way=victim.way, index=victim.index, fp=old.fp)
                 self.count(F.GC_EVICTED)
                 self.count(F.GC_LIVE, -1)
-            self.write_way(location, digest.fp, member, 0, True)
+            self.write_way(location, digest.fp, member, 0, True, ftick)
             self.count(F.GC_INSERTED)
             self.count(F.GC_LIVE)
             expect["insert"] = 1
@@ -1111,6 +1158,8 @@ class StlModel:
             self.snap_count_up(F.CG_POOL_FALLBK, pool)
         if status == F.EMPTY:
             self.snap_count_up(F.CG_POOL_EMPTY, pool)
+        if expect["flowlet"]:
+            self.snap_count_up(F.CG_POOL_FLOWLT, pool)
 
     @staticmethod
     def compare(decision, expect, problems):

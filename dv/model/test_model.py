@@ -3,6 +3,7 @@
 # ============================================================================
 
 from model import fields as F
+from model.ftab import CODE_BITS, DATA_POSITIONS, decode_syndrome, encode, hamming_position, syndrome
 from model.hashes import crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, keys_for_buckets, pack_lookup
 from model.stl_model import Build, StlModel
 
@@ -20,6 +21,7 @@ class FakeDecision:
         self.insert = 0
         self.delete = 0
         self.closing = 0
+        self.flowlet = 0
         self.reserved = 0
         self.__dict__.update(values)
 
@@ -53,6 +55,36 @@ def test_keys_for_buckets():
     for key in keys:
         digest = flow_hash(key, 13)
         assert (digest.bucket_a, digest.bucket_b) == (77, 4000)
+
+
+# ----------------------------------------------------------------------------
+# SECDED code word
+# ----------------------------------------------------------------------------
+
+def test_secded_positions():
+    assert DATA_POSITIONS[:6] == [3, 5, 6, 7, 9, 10]
+    assert hamming_position(102) == 110
+    assert [hamming_position(bit) for bit in range(103, 110)] == [1, 2, 4, 8, 16, 32, 64]
+    assert hamming_position(110) == 0
+    # Fields that were placed after the valid bit
+    assert syndrome((86,)) == 0xDE
+    assert syndrome((101,)) == 0xED
+    assert syndrome((102,)) == 0xEE
+    assert syndrome((109,)) == 0xC0
+    assert syndrome((110,)) == 0x80
+    assert syndrome((0, 110)) == 0x03
+
+
+def test_secded_matches_encoder():
+    data = 0x5A5A_0123_4567_89AB_CDEF_1234_5 | 1 << 102 | 1 << 85
+    word = encode(data)
+    assert word >> CODE_BITS == 0
+    assert decode_syndrome(word) == 0
+    for bit in range(CODE_BITS):
+        assert decode_syndrome(word ^ 1 << bit) == syndrome((bit,)), bit
+    for first in range(0, CODE_BITS, 7):
+        for second in range(first + 1, CODE_BITS, 5):
+            assert decode_syndrome(word ^ 1 << first ^ 1 << second) == syndrome((first, second))
 
 
 # ----------------------------------------------------------------------------
@@ -95,8 +127,25 @@ def test_command_errors():
     minimal = StlModel(Build(0, 0, 0, 0))
     assert minimal.command(F.cmd_pool_set(1, 0, 4, policy=1), 0) == F.ERR_UNSUPPORTED
     assert minimal.command(F.cmd_pool_set(1, 0, 4, weighted=1), 0) == F.ERR_UNSUPPORTED
+    assert minimal.command(F.cmd_pool_set(1, 0, 4, gap=1), 0) == F.ERR_UNSUPPORTED
+    assert model.command(F.cmd_pool_set(5, 64, 4, gap=255), 0) == F.ERR_NONE
+    assert model.shadow_desc[5].gap == 255
     assert model.err_count == 14
+    assert minimal.err_count == 3
     assert model.err_info == (1 << 31) | (0 << 8) | F.ERR_OPCODE
+
+
+def test_flowlet_registers_by_build():
+    for build, written in ((Build(), True), (Build(0, 0, 0, 0), False)):
+        model = StlModel(build)
+        for address in (F.REG_FLOWLET_TICK_PERIOD, F.REG_SCAN_FORCE, F.REG_FTICK):
+            assert model.register_value(address, 0) == 0
+        model.write_register(F.REG_FLOWLET_TICK_PERIOD, 0xFFFFFFFF)
+        model.write_register(F.REG_SCAN_FORCE, 0x12345)
+        assert model.register_value(F.REG_FLOWLET_TICK_PERIOD) == (0xFFFFFFFF if written else 0)
+        assert model.register_value(F.REG_SCAN_FORCE) == (0x2345 if written else 0)
+        model.flowlet_period_write(10, 4)
+        assert model.register_value(F.REG_FTICK, 30) == (5 if written else 0)
 
 
 # ----------------------------------------------------------------------------
