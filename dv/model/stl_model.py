@@ -64,11 +64,23 @@ def sat16(value):
     return min(value, 0xFFFF)
 
 
-def sampler_seed(fp, index):
-    """Bits 15:0 of the fingerprint rotated right by 8 x index bits."""
+def sampler_seed(seed, index):
+    """Bits 15:0 of the 64-bit seed rotated right by 8 x index bits."""
     shift = 8 * index
-    rotated = ((fp >> shift) | (fp << (64 - shift))) & ((1 << 64) - 1) if shift else fp
+    rotated = ((seed >> shift) | (seed << (64 - shift))) & ((1 << 64) - 1) if shift else seed
     return rotated & 0xFFFF
+
+
+def flowlet_seed(fp, ftick):
+    """Sampler seed of a selection in a pool in flowlet mode."""
+    ftick &= 0xFFFF
+    spread = (ftick & 0x1F) << 59 | (ftick >> 5) << 48 | ftick << 32 | ftick << 16 | ftick
+    return fp ^ spread
+
+
+def flowlet_boundary(gap, stamp, ftick, last_seen, tick):
+    """True when a hit in a pool with this gap starts a new flowlet."""
+    return (ftick - stamp) % 65536 > gap or (tick - last_seen) % 256 >= 2
 
 
 def weigh(key, weighted, weight):
@@ -832,17 +844,17 @@ class StlModel:
     # ------------------------------------------------------------------
     # Selection
     # ------------------------------------------------------------------
-    def candidate_banks(self, epoch, fp):
-        order = BANK_ORDERS[fp >> 59]
+    def candidate_banks(self, epoch, seed):
+        order = BANK_ORDERS[seed >> 59]
         banks = [bank for bank in order if epoch.lists[bank]]
         return banks[:min(epoch.desc.d, len(banks))]
 
-    def candidates(self, epoch, fp):
+    def candidates(self, epoch, seed):
         """Candidate slots in draw order, one per candidate bank."""
         slots = []
-        for index, bank in enumerate(self.candidate_banks(epoch, fp)):
+        for index, bank in enumerate(self.candidate_banks(epoch, seed)):
             members = epoch.lists[bank]
-            slots.append(members[(sampler_seed(fp, index) * len(members)) >> 16])
+            slots.append(members[(sampler_seed(seed, index) * len(members)) >> 16])
         return slots
 
     def ring(self, epoch, fp):
@@ -873,13 +885,14 @@ class StlModel:
         bound = min(high.values())
         return {slot for slot in slots if low[slot] <= bound}
 
-    def selection(self, pool, epoch, fp, cycle):
+    def selection(self, pool, epoch, fp, cycle, seed=None):
         """Possible outcomes of a selection: (P2C winners, root winners, ring member or None)."""
         desc = epoch.desc
+        seed = fp if seed is None else seed
         p2c = set()
         to_root = True
         if desc.policy == 0:
-            candidates = self.candidates(epoch, fp)
+            candidates = self.candidates(epoch, seed)
             low = {}
             high = {}
             for slot in candidates:
@@ -1000,7 +1013,6 @@ class StlModel:
         expect["epoch"] = epoch.value
         fin = bool(flags & F.FIN)
         rst = bool(flags & F.RST)
-        syn = bool(flags & F.SYN)
 
         match = None
         if self.table is not None:
@@ -1017,17 +1029,23 @@ class StlModel:
         if match is not None and self.scan_unknown:
             counter = self.removal_reason(self.table.entry(match))
             if counter is not None and (decision.insert or (not decision.hit and not decision.rehome
+                                                             and not decision.flowlet
                                                              and not (rst and decision.delete))):
                 self.table.entry(match).clear()
                 self.count(counter)
                 self.count(F.GC_LIVE, -1)
                 match = None
 
+        seed = self.sampler_seed_of(epoch, digest.fp, ftick)
+
         # Rule 2
         if match is not None:
             entry = self.table.entry(match)
             old_member = entry.member
             if desc.contains(old_member) and epoch.state(old_member) in (F.UP, F.DRAIN):
+                if desc.gap and not rst:
+                    return self.flowlet_hit(pool, epoch, entry, digest.fp, seed, ftick, flags, cycle,
+                                            decision, expect, problems)
                 expect.update(status=F.HIT, member=old_member, hit=1)
                 if rst:
                     entry.clear()
@@ -1035,12 +1053,7 @@ class StlModel:
                     self.count(F.GC_LIVE, -1)
                     expect["delete"] = 1
                 else:
-                    closing = entry.closing
-                    if fin:
-                        closing = 1
-                        expect["closing"] = 1
-                    elif syn:
-                        closing = 0
+                    closing = self.closing_after(entry.closing, flags, expect)
                     if closing != entry.closing or entry.last_seen != self.tick or entry.mark:
                         entry.write(entry.fp, entry.member, self.tick, closing, ftick, 0)
                 self.pool_had_member[pool] = True
@@ -1056,7 +1069,7 @@ class StlModel:
             self.count_decision(pool, expect)
             return self.compare(decision, expect, problems)
 
-        member = self.select(pool, epoch, digest.fp, cycle, decision, expect, problems)
+        member = self.select(pool, epoch, digest.fp, cycle, decision, expect, problems, seed)
         self.raise_pending(member, cycle)
         self.pool_had_member[pool] = True
 
@@ -1068,14 +1081,9 @@ class StlModel:
                 self.count(F.GC_LIVE, -1)
                 expect["delete"] = 1
             else:
-                closing = entry.closing
-                if fin:
-                    closing = 1
-                    expect["closing"] = 1
-                elif syn:
-                    closing = 0
+                closing = self.closing_after(entry.closing, flags, expect)
                 self.emit(F.EV_REHOMED, pool=pool, slot=old_member, slot2=member, fp=digest.fp)
-                self.write_way(match, digest.fp, member, closing, True, ftick)
+                self.write_way(match, digest.fp, member, closing, True, ftick, int(bool(desc.gap)))
                 expect["rehome"] = 1
         elif self.table is not None and not fin and not rst:
             location, victim = self.table.place(digest.bucket_a, digest.bucket_b, self.tick)
@@ -1085,15 +1093,53 @@ class StlModel:
                           way=victim.way, index=victim.index, fp=old.fp)
                 self.count(F.GC_EVICTED)
                 self.count(F.GC_LIVE, -1)
-            self.write_way(location, digest.fp, member, 0, True, ftick)
+            self.write_way(location, digest.fp, member, 0, True, ftick, int(bool(desc.gap)))
             self.count(F.GC_INSERTED)
             self.count(F.GC_LIVE)
             expect["insert"] = 1
         self.count_decision(pool, expect)
         return self.compare(decision, expect, problems)
 
-    def select(self, pool, epoch, fp, cycle, decision, expect, problems):
-        p2c, roots, ring = self.selection(pool, epoch, fp, cycle)
+    def sampler_seed_of(self, epoch, fp, ftick):
+        return flowlet_seed(fp, ftick) if epoch.desc.gap else fp
+
+    @staticmethod
+    def closing_after(closing, flags, expect):
+        """Closing mark of a kept or rewritten entry: set by FIN, cleared by SYN without FIN."""
+        if flags & F.FIN:
+            expect["closing"] = 1
+            return 1
+        if flags & F.SYN:
+            return 0
+        return closing
+
+    def flowlet_hit(self, pool, epoch, entry, fp, seed, ftick, flags, cycle, decision, expect, problems):
+        """Hit on a usable member in a pool in flowlet mode, without RST."""
+        self.pool_had_member[pool] = True
+        boundary = flowlet_boundary(epoch.desc.gap, entry.stamp, ftick, entry.last_seen, self.tick)
+
+        # New flowlet
+        if entry.mark and boundary and not flags & F.FIN and epoch.up_count:
+            member = self.select(pool, epoch, fp, cycle, decision, expect, problems, seed)
+            self.raise_pending(member, cycle)
+            closing = self.closing_after(entry.closing, flags, expect)
+            entry.write(entry.fp, member, self.tick, closing, ftick, 1)
+            expect["flowlet"] = 1
+            self.count_decision(pool, expect)
+            return self.compare(decision, expect, problems)
+
+        # Member kept
+        expect.update(status=F.HIT, member=entry.member, hit=1)
+        closing = self.closing_after(entry.closing, flags, expect)
+        if (not entry.mark or closing != entry.closing or entry.last_seen != self.tick
+                or entry.stamp != ftick):
+            entry.write(entry.fp, entry.member, self.tick, closing, ftick, 1)
+        self.count_decision(pool, expect)
+        return self.compare(decision, expect, problems)
+
+    def select(self, pool, epoch, fp, cycle, decision, expect, problems, seed=None):
+        seed = fp if seed is None else seed
+        p2c, roots, ring = self.selection(pool, epoch, fp, cycle, seed)
         allowed = {}
         for slot in p2c:
             allowed[(F.P2C, slot)] = True
@@ -1112,19 +1158,19 @@ class StlModel:
                 f"selection {F.STATUS_NAMES.get(decision.status, decision.status)}/{decision.member} "
                 f"not among {[(F.STATUS_NAMES[s], m) for s, m in options]}")
             if decision.status == F.P2C and epoch.desc.policy == 0:
-                candidates = self.candidates(epoch, fp)
+                candidates = self.candidates(epoch, seed)
                 if decision.member not in candidates:
                     problems.append(f"member {decision.member} is not one of the candidates {candidates}")
-            problems.append(self.explain(epoch, fp, cycle, decision.member))
+            problems.append(self.explain(epoch, seed, cycle, decision.member))
             status, member = options[0]
         expect["status"] = status
         expect["member"] = member
         return member
 
-    def explain(self, epoch, fp, cycle, member):
+    def explain(self, epoch, seed, cycle, member):
         """Key bounds of the candidate banks and recent history of their slots, for failure reports."""
-        banks = self.candidate_banks(epoch, fp) if epoch.desc.policy == 0 else []
-        candidates = self.candidates(epoch, fp) if banks else []
+        banks = self.candidate_banks(epoch, seed) if epoch.desc.policy == 0 else []
+        candidates = self.candidates(epoch, seed) if banks else []
         parts = [f"banks {banks} candidates {candidates}"]
         future = self.future_effects()
         keys = {slot: self.sampler_key(epoch, slot, cycle) for slot in candidates}

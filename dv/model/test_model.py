@@ -2,10 +2,12 @@
 # test_model.py : unit checks of the reference model (pytest)
 # ============================================================================
 
+import copy
+
 from model import fields as F
 from model.ftab import CODE_BITS, DATA_POSITIONS, decode_syndrome, encode, hamming_position, syndrome
 from model.hashes import crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, keys_for_buckets, pack_lookup
-from model.stl_model import Build, StlModel
+from model.stl_model import Build, StlModel, flowlet_boundary, flowlet_seed
 
 CHECK_STRING = int.from_bytes(b"123456789", "big")
 
@@ -298,3 +300,157 @@ def test_stale_record_clears_both():
     assert dynamics.pend == 0
     model.raise_pending(2, quiet + 1)
     assert dynamics.pend == 1
+
+
+# ----------------------------------------------------------------------------
+# Flowlet mode
+# ----------------------------------------------------------------------------
+
+def test_flowlet_seed():
+    assert flowlet_seed(0, 0) == 0
+    assert flowlet_seed(0, 0x1234) == 0xA091_1234_1234_1234
+    assert flowlet_seed(0, 0xFFFF) == (1 << 64) - 1
+    fp = 0x0123_4567_89AB_CDEF
+    assert flowlet_seed(fp, 0x0001) == fp ^ (1 << 59 | 1 << 32 | 1 << 16 | 1)
+    assert flowlet_seed(fp, 0x0020) == fp ^ (1 << 48 | 0x20 << 32 | 0x20 << 16 | 0x20)
+
+
+def test_flowlet_boundary():
+    assert not flowlet_boundary(4, 100, 104, 7, 7)
+    assert flowlet_boundary(4, 100, 105, 7, 7)
+    assert not flowlet_boundary(4, 65534, 2, 7, 8)
+    assert flowlet_boundary(4, 65534, 3, 7, 8)
+    assert flowlet_boundary(255, 10, 10, 7, 9)
+    assert flowlet_boundary(255, 10, 10, 255, 1)
+    assert not flowlet_boundary(255, 10, 10, 255, 0)
+
+
+def test_flowlet_tick_restart():
+    model = StlModel(Build())
+    assert model.flowlet_tick(5000) == 0
+    model.flowlet_period_write(100, 10)
+    assert [model.flowlet_tick(cycle) for cycle in (99, 100, 109, 110, 195)] == [0, 0, 0, 1, 9]
+    model.flowlet_period_write(205, 4)
+    assert [model.flowlet_tick(cycle) for cycle in (205, 208, 209)] == [10, 10, 11]
+    model.flowlet_period_write(300, 0)
+    assert model.flowlet_tick(300) == 33
+    assert model.flowlet_tick(10 ** 6) == 33
+    model.flowlet_period_write(400, 1)
+    assert model.flowlet_tick(400 + 65536 + 7) == 40
+    minimal = StlModel(Build(0, 0, 0, 0))
+    minimal.flowlet_period_write(0, 1)
+    assert minimal.flowlet_tick(100) == 0
+
+
+def resolve(model, cycle, key):
+    """Run a lookup on a copy of the model to learn its decision, then on the model itself."""
+    trial = copy.deepcopy(model)
+    _, expect = trial.lookup(cycle, key, FakeDecision())
+    decision = FakeDecision(**expect)
+    problems, _ = model.lookup(cycle, key, decision)
+    assert not problems, problems
+    return decision
+
+
+def flowlet_pool(gap, members=(256, 257, 258, 259, 260, 261, 262, 263)):
+    model = StlModel(Build())
+    commands = [F.cmd_pool_set(12, 256, 4, gap=gap)]
+    commands += [F.cmd_member_add(slot, 12, 1) for slot in members]
+    commands.append(F.cmd_epoch_commit(12))
+    for number, command in enumerate(commands):
+        assert model.command(command, number * 10) == F.ERR_NONE
+        model.command_done(number * 10 + 5)
+    model.flowlet_period_write(200, 100)
+    return model
+
+
+def test_flowlet_rules():
+    model = flowlet_pool(gap=2)
+    key = pack_lookup(12, 0x11, 0x22, 1000, 80, 6)
+    fp = flow_hash(key, 13).fp
+    epoch = model.epochs[12][-1]
+
+    first = resolve(model, 1200, key)
+    assert first.insert == 1 and first.flowlet == 0 and first.status == F.P2C
+    assert first.member in model.candidates(epoch, flowlet_seed(fp, 10))
+
+    # Flowlet age equal to the gap keeps the member and restamps the entry
+    kept = resolve(model, 1450, key)
+    assert (kept.status, kept.hit, kept.member, kept.flowlet) == (F.HIT, 1, first.member, 0)
+
+    # One tick more starts a flowlet on a member drawn with the new seed
+    moved = resolve(model, 1750, key)
+    assert (moved.hit, moved.flowlet, moved.insert, moved.rehome) == (0, 1, 0, 0)
+    assert moved.status == F.P2C
+    assert moved.member in model.candidates(epoch, flowlet_seed(fp, 15))
+    assert model.active_bank[(F.CG_POOL_FLOWLT, 12)] == 1
+    new_counts = {key: value for key, value in model.active_bank.items() if key[0] == F.CG_SLOT_NEW}
+    assert new_counts == {(F.CG_SLOT_NEW, first.member): 1}
+    assert sum(value for key, value in model.active_bank.items() if key[0] == F.CG_SLOT_DEC) == 3
+    assert model.slot_dynamics(moved.member).select_cycles[-1] == 1750
+
+    # The second packet of the same flowlet keeps the new member
+    again = resolve(model, 1751, key)
+    assert (again.status, again.member) == (F.HIT, moved.member)
+
+    # FIN at a boundary keeps the member and marks the entry closing
+    closing = resolve(model, 2200, key | F.FIN << 304)
+    assert (closing.status, closing.member, closing.closing, closing.flowlet) == (F.HIT, moved.member, 1, 0)
+
+    # RST at a boundary deletes the entry
+    reset = resolve(model, 2700, key | F.RST << 304)
+    assert (reset.status, reset.delete, reset.flowlet) == (F.HIT, 1, 0)
+    assert model.gcnt[F.GC_LIVE] == 0 and model.gcnt[F.GC_RESET] == 1
+    assert not model.events
+
+
+def test_flowlet_mark_across_modes():
+    model = flowlet_pool(gap=0)
+    key = pack_lookup(12, 0x31, 0x42, 999, 443, 6)
+    first = resolve(model, 1200, key)
+    assert first.insert == 1
+
+    # Normal mode entry has no mark, so the first flowlet-mode hit keeps it
+    model.command(F.cmd_pool_set(12, 256, 4, gap=1), 1300)
+    model.command_done(1305)
+    model.command(F.cmd_epoch_commit(12), 1310)
+    model.command_done(1315)
+    kept = resolve(model, 2500, key)
+    assert (kept.status, kept.member, kept.flowlet) == (F.HIT, first.member, 0)
+    moved = resolve(model, 2800, key)
+    assert moved.flowlet == 1
+
+    # A normal-mode hit clears the mark again
+    model.command(F.cmd_pool_set(12, 256, 4, gap=0), 2900)
+    model.command_done(2905)
+    model.command(F.cmd_epoch_commit(12), 2910)
+    model.command_done(2915)
+    resolve(model, 3000, key)
+    location = next(location for location, entry in model.table.valid_entries())
+    assert model.table.entry(location).mark == 0
+
+
+def test_flowlet_drain_and_empty():
+    model = flowlet_pool(gap=1, members=(256, 257))
+    key = pack_lookup(12, 0x51, 0x62, 777, 80, 6)
+    first = resolve(model, 1200, key)
+    other = 257 if first.member == 256 else 256
+
+    # A draining member keeps its flowlet and loses it at the boundary
+    model.command(F.cmd_member_drain(first.member), 1300)
+    model.command_done(1305)
+    model.command(F.cmd_epoch_commit(12), 1310)
+    model.command_done(1315)
+    assert resolve(model, 1320, key).member == first.member
+    moved = resolve(model, 1700, key)
+    assert (moved.flowlet, moved.member) == (1, other)
+
+    # With every member drained the boundary keeps the member, with no event
+    model.command(F.cmd_member_drain(other), 1800)
+    model.command_done(1805)
+    model.command(F.cmd_epoch_commit(12), 1810)
+    model.command_done(1815)
+    kept = resolve(model, 2500, key)
+    assert (kept.status, kept.hit, kept.member, kept.flowlet) == (F.HIT, 1, other, 0)
+    assert not model.events
+    assert model.active_bank[(F.CG_POOL_FLOWLT, 12)] == 1
