@@ -74,6 +74,10 @@ class Monitor:
         self.stall_limit = 20000
         self.progress_cycle = 0
         self.on_cycle = []
+        self.write_addresses = []
+        self.write_data = []
+        self.response_open = False
+        self.flowlet_period_edges = []
 
         # STL_PORT_TRACE names a file that gets every port at every clock
         # edge, for a replay on a netlist
@@ -93,6 +97,34 @@ class Monitor:
         self.bench.scoreboard.fail(f"{name} at cycle {cycle} has unknown bits: {text}")
         return int("".join(char if char in "01" else "0" for char in text), 2)
 
+    def watch_write_responses(self, cycle):
+        """Pair AXI4-Lite writes with their responses and time FLOWLET_TICK_PERIOD writes.
+
+        A sample taken at an edge holds the values from before that edge, so
+        a response seen first at this edge rose at the edge before it.
+        """
+        dut = self.bench.dut
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            self.write_addresses.append(int(dut.s_axil_awaddr.value) & 0xFFC)
+        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+            self.write_data.append(int(dut.s_axil_wdata.value))
+        if not int(dut.s_axil_bvalid.value):
+            return
+        if not self.response_open:
+            self.response_open = True
+            if not self.write_addresses or not self.write_data:
+                self.bench.scoreboard.fail(f"write response at cycle {cycle} without a write")
+                return
+            address = self.write_addresses.pop(0)
+            value = self.write_data.pop(0)
+            model = self.bench.model
+            if address == F.REG_FLOWLET_TICK_PERIOD:
+                self.flowlet_period_edges.append((cycle - 1, value))
+                if model is not None:
+                    model.flowlet_period_write(cycle - 1, value)
+        if int(dut.s_axil_bready.value):
+            self.response_open = False
+
     async def run(self):
         dut = self.bench.dut
         scoreboard = self.bench.scoreboard
@@ -106,7 +138,12 @@ class Monitor:
                 self.trace.flush()
             if int(dut.rst.value):
                 self.decision_ready.append(0)
+                self.write_addresses.clear()
+                self.write_data.clear()
+                self.response_open = False
                 continue
+
+            self.watch_write_responses(cycle)
 
             # Telemetry goes ahead of a lookup of the same edge
             if int(dut.s_tel_tvalid.value) and int(dut.s_tel_tready.value):
@@ -421,8 +458,8 @@ class Bench:
             await self.command(command)
 
     async def pool(self, pool, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
-                   stale=0, weights=None, sources=None, commit=True):
-        await self.command(F.cmd_pool_set(pool, base, size_log, policy, d_code, weighted, alpha, hyst, stale))
+                   stale=0, weights=None, sources=None, commit=True, gap=0):
+        await self.command(F.cmd_pool_set(pool, base, size_log, policy, d_code, weighted, alpha, hyst, stale, gap))
         for number, slot in enumerate(members):
             weight = weights[number] if weights else 1
             source = sources[number] if sources else None
