@@ -273,3 +273,207 @@ def random_connections(plant, traffic, seed):
     rng = random.Random(seed)
     members = range(plant.members)
     return replay(plant, traffic, lambda: rng.choices(members, weights=plant.rates)[0])
+
+
+# ----------------------------------------------------------------------------
+# Fabric paths
+# ----------------------------------------------------------------------------
+
+class Fabric:
+    """Paths that each queue packets in a FIFO server and then hold them for a fixed delay."""
+
+    def __init__(self, delays, service, packet_bytes, period, delay, warmup, window):
+        self.delays = list(delays)
+        self.paths = len(self.delays)
+        self.service = service
+        self.packet_bytes = packet_bytes
+        self.stride = period // self.paths
+        self.delay = delay
+        self.warmup = warmup
+        self.window = window
+        self.clock = 0
+        self.free = [0] * self.paths
+        self.leaving = [deque() for _ in range(self.paths)]
+        self.reports = deque()
+
+        # Delivery order per flow
+        self.delivered = {}
+        self.reorders = []
+        self.packets = 0
+        self.sojourn_low = float("inf")
+        self.sojourn_high = 0
+
+        # Path statistics
+        self.sent = [0] * self.paths
+        self.windows = 0
+        self.sum_busiest = 0.0
+        self.sum_sent = 0.0
+        self.samples = 0
+        self.sum_deepest = 0.0
+        self.sum_depth = 0.0
+
+    def send(self, path, flow, number):
+        """Queue packet number of a flow on a path at the current clock."""
+        start = max(self.clock, self.free[path])
+        self.free[path] = start + self.service
+        self.leaving[path].append(start + self.service)
+        arrival = start + self.service + self.delays[path]
+        sojourn = arrival - self.clock
+        self.sojourn_low = min(self.sojourn_low, sojourn)
+        self.sojourn_high = max(self.sojourn_high, sojourn)
+        self.packets += 1
+
+        # Packets on one path stay in order, so only a change of path can overtake
+        last = self.delivered.get(flow)
+        if last is not None and arrival <= last[0]:
+            self.reorders.append((flow, number, last[2], last[1], path, last[0], arrival))
+        self.delivered[flow] = (arrival, path, number)
+        if self.clock >= self.warmup:
+            self.sent[path] += 1
+
+    def depth(self, path):
+        return len(self.leaving[path])
+
+    def step(self):
+        """Advance one clock and return the (path, depth in bytes) reports due now."""
+        clock = self.clock
+        self.clock += 1
+
+        # Server departures
+        for queue in self.leaving:
+            while queue and queue[0] <= clock:
+                queue.popleft()
+
+        # Sample one path per stride, deliver after the delay
+        if clock % self.stride == 0:
+            path = (clock // self.stride) % self.paths
+            self.reports.append((clock + self.delay, path, self.depth(path) * self.packet_bytes))
+        due = []
+        while self.reports and self.reports[0][0] <= clock:
+            _, path, depth = self.reports.popleft()
+            due.append((path, depth))
+
+        if clock < self.warmup:
+            return due
+
+        # Statistics
+        depths = [self.depth(path) for path in range(self.paths)]
+        self.samples += 1
+        self.sum_deepest += max(depths)
+        self.sum_depth += sum(depths) / self.paths
+        if (clock + 1 - self.warmup) % self.window == 0:
+            self.windows += 1
+            self.sum_busiest += max(self.sent)
+            self.sum_sent += sum(self.sent) / self.paths
+            self.sent = [0] * self.paths
+        return due
+
+    @property
+    def busiest(self):
+        return self.sum_busiest / self.sum_sent if self.sum_sent else float("inf")
+
+    @property
+    def deepest(self):
+        return self.sum_deepest / self.sum_depth if self.sum_depth else float("inf")
+
+    @property
+    def mean_depth(self):
+        return self.sum_depth / self.samples if self.samples else 0.0
+
+    @property
+    def spread(self):
+        """Largest difference in path delay, queueing included, seen by any two packets."""
+        return self.sojourn_high - self.sojourn_low if self.packets else 0
+
+
+class Bursts:
+    """Long flows that send bursts of evenly spaced packets between idle gaps."""
+
+    def __init__(self, pool, flows, burst, spacing, idle, clocks, seed):
+        self.pool = pool
+        self.flows = flows
+        rng = random.Random(seed)
+        wanted = []
+        for flow in range(flows):
+            start = rng.randrange(spacing * burst + idle[1])
+            while start < clocks:
+                wanted += [(start + spacing * number, flow) for number in range(burst)]
+                start += spacing * (burst - 1) + rng.randint(*idle)
+        wanted.sort()
+
+        # The port takes one lookup a clock, so packets that want one clock go out in turn
+        self.packets = []
+        last = -1
+        for clock, flow in wanted:
+            clock = max(clock, last + 1)
+            if clock >= clocks:
+                break
+            self.packets.append((clock, flow))
+            last = clock
+
+        # Shortest idle time between bursts as sent
+        previous = {}
+        self.shortest_idle = None
+        for clock, flow in self.packets:
+            if flow in previous and clock - previous[flow] > spacing * 4:
+                idle_time = clock - previous[flow]
+                if self.shortest_idle is None or idle_time < self.shortest_idle:
+                    self.shortest_idle = idle_time
+            previous[flow] = clock
+
+    def lookup(self, flow):
+        return pack_lookup(self.pool, 0x0D000000 << 32 | self.pool << 24 | flow, 0x0A000009,
+                           20000 + flow, 443, 6)
+
+    def lookups(self):
+        return [self.lookup(flow) for _, flow in self.packets]
+
+    def pauses(self):
+        """Pause pattern that sends each packet in its clock, counted from the first."""
+        yield False
+        previous = self.packets[0][0] - 1
+        for clock, _ in self.packets:
+            for _ in range(clock - previous - 1):
+                yield True
+            yield False
+            previous = clock
+        while True:
+            yield False
+
+    @property
+    def load(self):
+        return len(self.packets) / (self.packets[-1][0] + 1)
+
+
+def connect_fabric(bench, fabric, slots, sources, traffic):
+    """Send the packets of each decision down the path its member names."""
+    index = {slot: number for number, slot in enumerate(slots)}
+    flow_of = {traffic.lookup(flow): flow for flow in range(traffic.flows)}
+    outcomes = bench.scoreboard.outcomes
+    seen = len(outcomes)
+    state = {"matched": 0, "flowlets": 0, "moves": 0, "member": {}, "problems": []}
+
+    def on_cycle(cycle):
+        nonlocal seen
+        while seen < len(outcomes):
+            _, lookup, decision = outcomes[seen]
+            seen += 1
+            flow = flow_of.get(lookup)
+            if flow is None:
+                state["problems"].append(f"decision {decision} for a lookup of no flow")
+                continue
+            if decision.member not in index or decision.status not in (F.HIT, F.P2C, F.ROOT, F.FALLBACK):
+                state["problems"].append(f"packet {state['matched']} of flow {flow}: {decision}")
+                continue
+            state["flowlets"] += decision.flowlet
+            previous = state["member"].get(flow)
+            if previous is not None and previous != decision.member:
+                state["moves"] += 1
+            state["member"][flow] = decision.member
+            fabric.send(index[decision.member], flow, state["matched"])
+            state["matched"] += 1
+        for path, depth in fabric.step():
+            bench.send_telemetry(sources[path], depth)
+
+    bench.monitor.on_cycle.append(on_cycle)
+    return on_cycle, state
