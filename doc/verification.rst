@@ -306,6 +306,20 @@ test_evict_every_distance       default  an insert evicts the oldest way, the ev
                                          EVICTED event, EVICTED count and flow count
 test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
                                          1 to 16 clocks later, syndrome of the event
+test_flowlet_mode_switch        default  flowlet mode switched on and off by commits     6.3, 6.10
+                                         under busy flows, marks cleared by writes in
+                                         normal mode (3.5)
+test_flowlet_stash              default  flowlet boundaries of way and stash entries     6.4, 6.10
+                                         with both buckets full, the same key 1 to 14
+                                         clocks behind (3.5)
+test_flowlet_ecc                default  single-bit and double-bit errors on the stamp   6.4, 6.10
+                                         and mark of a new flow, read by its next
+                                         packet (3.5)
+test_fabric                     default  flowlet and normal mode over eight paths of     6.10
+                                         different delays, packets of every flow in
+                                         order (3.6)
+test_flowlet_throughput         both     50,000 lookups to a flowlet pool, no stall      throughput
+                                         (3.7)
 ==============================  =======  ==============================================  ==============
 
 3.1 Closed-loop balance
@@ -599,6 +613,154 @@ first clock after reset. The lookups and records of the two runs must be equal,
 which shows that the stimulus itself was replayed. The decisions and events
 must then be equal in value and clock, and both runs must pass the
 scoreboard.
+
+3.5 Flowlet table
+-----------------
+
+The flowlet table tests use one P2C pool of eight slots, one in each bank,
+with FLOWLET_TICK_PERIOD 16 and a gap of 4 ticks. A flow seen again within 64
+clocks therefore never starts a flowlet, and a flow idle for 80 clocks or more
+always starts one. TICK_PERIOD stays at zero, so the coarse age never starts a
+flowlet, and the tests wait 160 clocks wherever they need a real idle gap.
+Each test checks every decision, event and counter against the model and then
+checks that its stimulus reached the outcomes listed below.
+
+==========================  ====================================================
+Test                        Stimulus and outcome
+==========================  ====================================================
+test_flowlet_mode_switch    24 flows are placed in normal mode. Twelve busy
+                            flows are sent in turn at one lookup per clock
+                            while EPOCH_COMMIT turns flowlet mode on, and no
+                            flow moves, including the twelve idle flows looked
+                            up once in the new epoch. After an idle gap every
+                            busy flow starts a flowlet. A second commit turns
+                            flowlet mode off under the busy flows, and six of
+                            the idle flows are looked up in normal mode. With
+                            flowlet mode on again and after an idle gap, only
+                            the six flows that no normal-mode write reached
+                            still carry the mark and start a flowlet. After a
+                            second idle gap all 24 do.
+test_flowlet_stash          14 flows of one bucket pair fill both buckets and
+                            six stash entries. After an idle gap each starts a
+                            flowlet, and the same key follows 1 to 14 clocks
+                            later and keeps the new member. Two more flows
+                            then take the last two stash entries and a third
+                            evicts a way, which shows that every flowlet
+                            rewrote its entry in place. FIN and RST at a
+                            boundary start no flowlet. POOL_FLOWLT, POOL_HIT
+                            and POOL_NEW are compared after a SNAPSHOT.
+test_flowlet_ecc            A new flow is written with an injected error and
+                            read by its next packet 1 or 6 clocks later, or
+                            after an idle gap. Single-bit errors are placed on
+                            stamp bits 86, 93 and 101 and on the mark bit 102.
+                            Double-bit errors are placed on the pairs (86,
+                            102), (94, 101), (102, 110) and (90, 106). Events
+                            and syndromes of each case must equal the model's.
+==========================  ====================================================
+
+A single-bit error on the mark or a high stamp bit would change the decision
+if it were not corrected, because a cleared mark keeps a flow past its gap and
+a high stamp bit makes the flowlet age look far beyond the gap.
+
+3.6 Fabric loop
+---------------
+
+The fabric test closes a loop through paths of a fabric
+(``dv/env/plant.py``). Each member of one flowlet pool is a path. A packet
+enters its path when the decision leaves the block, waits in the path's FIFO
+server, and arrives after the path's fixed delay. Each path reports the depth
+of its server as telemetry. The traffic is long flows that send bursts of
+packets with idle gaps between them, so flowlet mode can move a flow at every
+burst while normal mode keeps it on its first path.
+
+The settings are listed below with the reason for each.
+
+===================  ===================================  ==========================================
+Setting              Value                                Reason
+===================  ===================================  ==========================================
+paths                8 slots of one P2C pool, ``d = 2``,  every draw compares two different paths
+                     one slot in each bank
+path delays          100 to 310 clocks in steps of 30     the largest difference in path delay is
+                                                          210 clocks
+path servers         one packet every 8 clocks            the eight paths carry one packet per clock
+                                                          together, the rate of the lookup port
+flows                32 long flows                        about ten bursts per flow in the measured
+                                                          part
+bursts               32 packets, 24 clocks apart          a burst takes a third of one path
+idle gaps            uniform, 900 to 1,300 clocks         above the 576 clocks that always start a
+                                                          flowlet, so every burst starts one
+offered load         0.54 lookups per clock               follows from the flows, leaving the paths
+                                                          room so that queues stay short
+flowlet tick period  64 clocks                            the idle time that starts a flowlet is
+                                                          known to within an eighth of the gap
+gap                  8 ticks (512 to 576 clocks of idle   more than twice the largest difference in
+                     time)                                path delay, leaving room for queueing
+telemetry            server depth at 1,500 bytes per      one record every 16 clocks at the port,
+                     packet, each path every 128 clocks,  late by less than one report period
+                     100 clocks late
+TEL_SCALE            4                                    one packet is about 94 load units
+PEND_SHIFT           8                                    a pending selection counts as about three
+                                                          packets
+alpha, hyst          0, 0                                 every report is used as it is
+TICK_PERIOD          0                                    the coarse age stays at zero and the
+                                                          flowlet tick does not wrap in the run, so
+                                                          the flowlet age alone starts flowlets
+run                  4,000 clocks of warm-up and 20,000   once in flowlet mode and once in normal
+                     measured                             mode (gap 0) on a second pool
+===================  ===================================  ==========================================
+
+The test fails when a packet of a flow arrives no later than an earlier packet
+of the same flow. Packets on one path stay in order, so only a flow that moves
+too early can be overtaken. The check holds only while the paths keep the
+premise of flowlet mode, so the test also fails when the largest difference in
+the time from entry to arrival, queueing included, is not below the 512 clocks
+of the gap, and when fewer than 100 flows moved to another path in flowlet
+mode. Normal mode must give no flowlet.
+
+Two figures are printed for each mode. The busiest-path figure takes, in each
+window of 256 clocks, the packets sent to the busiest path and the mean over
+the paths, and divides the sum of the first by the sum of the second. The
+deepest-queue figure is the time-averaged deepest server over the
+time-averaged mean server depth.
+
+3.7 Flowlet pools in the other tests
+------------------------------------
+
+Flowlet pools are also part of the random soak, the replay, the throughput and
+the power tests. Each addition runs where the build has the flow table.
+
+=======================  ======================================================
+Test                     Flowlet pool
+=======================  ======================================================
+test_soak                The first pool of the run is a flowlet pool. The seed
+                         draws FLOWLET_TICK_PERIOD from 2, 4 or 8 clocks and a
+                         gap of 2 to 6 ticks, and one POOL_SET of the pool in
+                         five gives gap 0, so its commits switch the mode under
+                         traffic. Each round adds bursts of four to eight
+                         packets for six flows of the pool. A packet of a burst
+                         follows the one before it after 1 to 3 x gap x
+                         FLOWLET_TICK_PERIOD lookups, so flows are both kept
+                         and moved. POOL_FLOWLT of the pool is compared in each
+                         snapshot. The addition draws from a generator of its
+                         own, so the rest of each seed's stimulus is as before.
+test_replay              A sixth pool, P2C with ten members in 16 slots, has a
+                         gap of 8 ticks at FLOWLET_TICK_PERIOD 16. About one
+                         lookup in nine goes to 16 hot flows of the pool, so
+                         flows are both kept and moved, and its members receive
+                         records as well. A member of the pool is drained
+                         between the first two phases. The first run must give
+                         flowlet decisions and kept hits in the pool.
+test_flowlet_throughput  50,000 lookups to a flowlet pool of 64 slots with a gap
+                         of 8 ticks at FLOWLET_TICK_PERIOD 8, a quarter new, a
+                         quarter to 16 hot flows and half to 2,000 known flows,
+                         with one record per four clocks. SCAN_FORCE is 0, and
+                         the port must not stall. In the minimal build the test
+                         checks that a gap is refused with UNSUPPORTED.
+test_power               A third run on a flowlet P2C pool with a gap of 4 ticks
+                         at FLOWLET_TICK_PERIOD 64 prints its enable rates
+                         beside the P2C and least-loaded runs. Only the two
+                         runs in normal mode are held to 10%.
+=======================  ======================================================
 
 4 Cover points
 ==============
