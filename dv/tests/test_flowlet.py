@@ -235,9 +235,9 @@ async def test_idle_past_wrap(dut):
 
     # A coarse age of 1 keeps the flow, 2 starts a flowlet
     for age in (1, 2):
-        await bench.advance_tick(1)
-        if (bench.model.tick - tick) % 256 != age:
-            raise BenchError(f"aging tick moved from {tick} to {bench.model.tick}, {age} expected")
+        now = await bench.advance_tick(1)
+        if (now - tick) % 256 != age:
+            raise BenchError(f"aging tick moved from {tick} to {now}, {age} expected")
         if age == 1:
             decisions = await bench.run_lookups([active])
             assert_kept(decisions[0][2], members[active], "coarse age 1")
