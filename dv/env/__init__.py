@@ -3,3 +3,4 @@
 # ============================================================================
 
 from .bench import Bench, BenchError, burst_pause, random_pause  # noqa: F401
+from .scan import ScanStream, stream_with_scan  # noqa: F401

@@ -1209,6 +1209,8 @@ class StlModel:
             self.count(counter)
             self.count(F.GC_LIVE, -1)
         self.count(F.GC_SCAN_OPS)
+        if index == self.table.buckets - 1:
+            self.scan_passes += 1
 
     def scan_pass(self):
         """A whole scanner pass with nothing else in between."""
