@@ -123,7 +123,7 @@ class ScanStream:
             self.stalls.append(cycle)
             self.queue_stalls += queue_full
         if not accepted and gap >= self.interval:
-            self.take(cycle, stalled, "forced" if forced_now else "free", uncertain)
+            self.take(cycle, stalled, "forced" if forced_now and stalled else "free", uncertain)
 
     def take(self, cycle, stalled, kind, uncertain=False):
         if kind == "forced" or (kind == "first" and stalled):

@@ -58,6 +58,14 @@ async def stalls_in_stream(bench, lookups):
     return bench.monitor.lookup_stalls - before
 
 
+def check_stalls(stream):
+    """With a free decision sink the lookup port stalls in the forced slots and nowhere else."""
+    stalls = set(stream.stalls)
+    forced = set(stream.forced)
+    assert stalls == forced, (f"stalls outside forced slots at {sorted(stalls - forced)[:8]}, "
+                              f"forced slots without a stall at {sorted(forced - stalls)[:8]}")
+
+
 def check_spacing(stream, interval, period, exact):
     """Scan ops at least SCAN_INTVL and at most M apart, exactly M while lookups flow when exact."""
     gaps = stream.spacing(busy_only=exact)
@@ -90,7 +98,7 @@ async def test_scan_force_register(dut):
     if build.has_ftab:
         stream = await stream_with_scan(bench, frames, 3, 16)
         check_spacing(stream, 3, 16, exact=True)
-        assert stream.stalls == stream.forced, "the lookup port stalled outside the forced slots"
+        check_stalls(stream)
         assert len(stream.forced) >= len(frames) // 16 - 1, f"{len(stream.forced)} forced slots in {len(frames)} lookups"
     else:
         await bench.write(F.REG_SCAN_FORCE, 16)
@@ -178,7 +186,6 @@ async def test_forced_slot_under_load(dut):
         while (await bench.read(F.REG_SCAN_PASSES) - reference) % (1 << 32) < 2:
             if bench.cycle - done > bound:
                 raise BenchError(f"SCAN_PASSES moved less than two in {bound} clocks after the commit")
-            await bench.clocks(8)
         results["retire"] = bench.cycle - done
         await command_in_stream(bench, F.cmd_member_add(34, POOL))
         await command_in_stream(bench, F.cmd_member_add(33, POOL))
@@ -244,11 +251,20 @@ async def test_forced_slot_spacing(dut):
             place = (step + 1) * (period - 1) - 11 + bench.rng.randrange(-period, period + 1)
             frames += bench.filler(max(0, place - len(frames)))
             frames.append(key)
+        first = len(bench.scoreboard.outcomes)
         stream = await stream_with_scan(bench, frames, interval, force)
         check_spacing(stream, interval, period, exact=True)
-        assert stream.stalls == stream.forced, "the lookup port stalled outside the forced slots"
+        check_stalls(stream)
         assert len(stream.forced) >= count, f"{len(stream.forced)} forced slots for {count} aged flows"
-        dut._log.info("SCAN_INTVL %d, SCAN_FORCE %d: %d scan ops %d apart", interval, force, len(stream.ops), period)
+
+        # Some flows came ahead of their scan op and were kept, the others were inserted again
+        wanted = set(keys)
+        decisions = [decision for _, data, decision in bench.scoreboard.outcomes[first:] if data in wanted]
+        kept = sum(decision.hit for decision in decisions)
+        again = sum(decision.insert for decision in decisions)
+        dut._log.info("SCAN_INTVL %d, SCAN_FORCE %d: %d scan ops %d apart, %d flows kept, %d inserted again",
+                      interval, force, len(stream.ops), period, kept, again)
+        assert kept and again, "every aged flow fell on the same side of its scan op"
         await bench.check_counters(exact_scan_ops=True)
     await bench.write(F.REG_SCAN_FORCE, 0)
     await bench.finish()
