@@ -46,6 +46,11 @@ async def test_throughput(dut):
     for number in range(count // 4):
         bench.send_telemetry(0x100 + number % 16, bench.rng.randrange(1 << 16))
 
+    # The scanner runs with SCAN_FORCE at its reset value of zero, so no slot
+    # is forced. Its scan ops in idle clocks remove nothing, as the tick stands.
+    assert await bench.read(F.REG_SCAN_FORCE) == 0, "SCAN_FORCE is not zero after reset"
+    await bench.write(F.REG_SCAN_INTVL, 1)
+
     stalls_before = bench.monitor.lookup_stalls
     valid_before = bench.monitor.lookup_valid_cycles
     start = bench.cycle
@@ -54,6 +59,7 @@ async def test_throughput(dut):
         bench.send_lookup(lookup)
     await bench.lookups.wait()
     clocks = bench.cycle - start
+    await bench.write(F.REG_SCAN_INTVL, 0)
     await bench.settle()
     stalls = bench.monitor.lookup_stalls - stalls_before
     valid = bench.monitor.lookup_valid_cycles - valid_before
