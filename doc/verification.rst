@@ -98,6 +98,20 @@ op, of index SCAN_OPS mod 2^BKT_W, and the model applies it at that place in
 acceptance order. The test checks that SCAN_OPS moved by the number of idle
 clocks.
 
+Under a full stream the scan ops come from forced slots (Stilton-LB Interface
+Specification, section 6.7). The scan stream (``env.ScanStream``) offers a
+lookup in every clock and applies a scan op of the next index at every edge
+that takes no lookup and lies at least SCAN_INTVL edges after the previous
+scan op, whether the clock was idle, forced or held by the decision queue.
+The edge M clocks after a scan op must take no lookup. Any other stall must
+come with at least 28 lookups in flight, where the decision queue can be the
+cause. The first clock without a lookup after SCAN_INTVL is written holds
+the first scan op. The stream stops by letting its lookups drain before
+SCAN_INTVL is written to zero, so the scan ops that may still fall before
+the write takes effect lie in idle clocks behind the last lookup, and their
+number is read from SCAN_OPS. SCAN_OPS must then match the scan ops placed.
+The model counts a scanner pass at the scan op of the last index.
+
 2 Running
 =========
 
@@ -107,6 +121,8 @@ four-state start with every register at X (``start=x``) in both builds.
 Modules that need the tree, the flow table or SECDED run in the default build
 only. The smoke, throughput, power and soak tests also run in the layout build
 (256 slots and 4,096 table entries), because that build is the one laid out.
+The forced scan slot tests run there as well, because a pass of 512 indices
+is short.
 ``TEST_FILTER`` selects
 lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
 The model's own checks run under pytest from a list line whose toplevel is
@@ -118,7 +134,7 @@ The model's own checks run under pytest from a list line whose toplevel is
 The top-level tests are listed below with what each checks and what it
 covers. Requirement items are named as in the requirements (corner cases C1
 to C6 in their order there, invariants I1 to I3), and review findings as R1
-to R22 as in the Stilton-LB Design Review Findings.
+to R22 and F3 as in the Stilton-LB Design Review Findings.
 
 ==============================  =======  ==============================================  ==============
 Test                            Builds   Checks                                          Covers
@@ -266,7 +282,8 @@ test_reset_mid_traffic          both     reset with lookups, records and command
 test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, sweep     reset
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
-                                         four clocks, no stall, rate printed             latency
+                                         four clocks, the scanner on with SCAN_FORCE at  latency, F3
+                                         zero, no stall, rate printed
 test_replay                     both     one random stream of commands, records and      replay
                                          lookups run twice, each after a reset, with
                                          identical decisions and events cycle for
@@ -306,7 +323,37 @@ test_evict_every_distance       default  an insert evicts the oldest way, the ev
                                          EVICTED event, EVICTED count and flow count
 test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
                                          1 to 16 clocks later, syndrome of the event
+test_scan_force_register        all      SCAN_FORCE reset value and bits 15:0, then      6.7, F3
+                                         2,000 lookups at SCAN_INTVL 3 and SCAN_FORCE
+                                         16 stall in the forced slots only, 16 clocks
+                                         apart
+test_forced_slot_under_load     all      a lookup in every clock at M 2 (8 in the        6.7, 6.9, F3
+                                         layout build) with bursts of decision
+                                         backpressure: aged, closing and purged entries
+                                         all removed within one pass of 2^BKT_W x M
+                                         clocks, a slot taken down under load refused
+                                         with RETIRING, then added again once
+                                         SCAN_PASSES has moved by two within
+                                         (2 x 2^BKT_W + 1) x M + 2L clocks of its commit
+test_forced_slot_spacing        all      SCAN_INTVL and SCAN_FORCE of 12 and 5, 7 and    6.7, F3
+                                         7, 3 and 10, scan ops exactly M apart, one aged
+                                         flow per bucket the scanner reaches looked up
+                                         within M clocks of its scan op, some kept and
+                                         some inserted again
+test_interval_zero              all      SCAN_FORCE 5 at SCAN_INTVL 0 gives no stall     6.2, 6.7, F3
+                                         and no scan op in 3,000 lookups, SCAN_FORCE 0
+                                         with the scanner on gives no stall and scan
+                                         ops in idle clocks only
+test_reset_in_forced_slot       all      rst raised for the edge of a forced slot under  reset, 6.7
+                                         backpressure, outputs quiet in reset, a read
+                                         of SCAN_FORCE, a write and a lookup at the
+                                         first edge after reset, no decision or event
+                                         from before it, then forced slots again
 ==============================  =======  ==============================================  ==============
+
+In the minimal build SCAN_FORCE reads zero, so the forced scan slot tests
+check there that it stays zero and that the same streams run with the
+scanner on and no stall.
 
 3.1 Closed-loop balance
 -----------------------
@@ -636,6 +683,8 @@ MEMBER_ADD of a slot live in its epoch    test_add_of_live_slot
 sweep step just before MEMBER_ADD         test_stale_mark_after_add
 OVERLAP with an active range              test_range_ownership
 commit takeover of a shadow member        test_range_ownership
+forced scan slots under backpressure      test_forced_slot_under_load
+reset in a forced scan slot               test_reset_in_forced_slot
 ========================================  ==============================================
 
 4.1 Line and branch coverage
@@ -841,7 +890,8 @@ The model takes the readings below where the specification leaves a choice.
   unrelated records of other pools would make that bound useless under
   traffic.
 * A scan op covers index SCAN_OPS mod 2^BKT_W, because the scanner starts at
-  index 0 after reset and takes one index per scan op.
+  index 0 after reset and takes one index per scan op. A pass ends with the
+  scan op of index 2^BKT_W - 1.
 * A double-bit injection with both positions equal inverts that one bit.
 * A lost way whose stored valid bit reads zero is neither counted in ECC_LOST
   nor taken off LIVE. The specification does not say how LIVE counts such a

@@ -210,7 +210,7 @@ async def test_forced_slot_under_load(dut):
         bench.scoreboard.expect_equal(f"GCNT {F.GCNT_NAMES[index]} after one pass", value, results["model"][index])
     assert not results["left"], f"entries left for the scanner after one pass: {results['left']}"
     await bench.finish()
-    reached("forced scan slots under decision backpressure")
+    reached("forced scan slots under backpressure")
 
 
 # ----------------------------------------------------------------------------
