@@ -19,6 +19,10 @@ R17, R19 and R20 are part of the specification, the model and the RTL, and
 R18 has no fix in the block. Section numbers in these rows refer
 to Stilton-LB Interface Specification.
 
+The forced scan slot was reviewed against the specification before its RTL.
+F3 holds the case where SCAN_FORCE could stall the lookup port without end,
+and its fix is part of the specification and the RTL.
+
 2 Findings
 ==========
 
@@ -269,3 +273,23 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        outside ``make test``),
        ``test_counters.test_reset_mid_traffic``,
        ``test_pending.test_pending_saturates``
+   * - F3
+     - SCAN_FORCE set while SCAN_INTVL is 0, or in the build without the
+       flow table, where no scan op is ever issued. A force that lasts until
+       the next scan op never clears, so ``s_lookup_tready`` stays low for
+       good. With SCAN_FORCE below SCAN_INTVL a slot is forced before the
+       interval allows a scan op, so either the port stalls for nothing or
+       the scan op breaks SCAN_INTVL.
+     - high
+     - A slot is forced only while SCAN_INTVL and SCAN_FORCE are both not
+       zero, after ``M = max(SCAN_INTVL, SCAN_FORCE)`` edges without a scan
+       op, and it always holds a scan op. SCAN_FORCE reads zero and ignores
+       writes in the build without the flow table. Section 6.7 states the
+       stall rate of one clock in M, the pass and retirement bounds, and the
+       line rate that a value below 19 costs.
+     - ``test_scan_force.test_interval_zero``,
+       ``test_scan_force.test_scan_force_register``,
+       ``test_scan_force.test_forced_slot_spacing``,
+       ``test_scan_force.test_forced_slot_under_load``,
+       ``test_scan_force.test_reset_in_forced_slot``, in the default, minimal
+       and layout builds, and ``test_throughput.test_throughput``
