@@ -330,7 +330,8 @@ Code  Name          Condition
 6     SLOT_RANGE    slot not below 2^SLOT_W, or (MEMBER_ADD) slot outside the
                     named pool's shadow range
 7     WEIGHT        MEMBER_ADD with weight 0
-8     SOURCE_FULL   MEMBER_ADD with a source that already maps four slots
+8     SOURCE_FULL   MEMBER_ADD with a source that already maps four slots,
+                    whether or not the named slot is one of them
 9     NOT_MEMBER    MEMBER_DRAIN or MEMBER_DOWN of a slot that is absent or
                     already down in the shadow state
 10    RETIRING      MEMBER_ADD of a slot that is down and still retiring (6.9)
@@ -856,6 +857,11 @@ every command that writes its state, and by a selection only when the
 selection changes ``pend >> TPEND_SHIFT``. A slot that is queued again
 before its update has been sent is updated once.
 
+A write of TPEND_SHIFT queues no slot. Each slot's tree key takes the new
+shift at the slot's next update, so until then a root can compare keys formed
+under the old and the new shift. A commit updates every slot of its new range
+(5.5), which brings the whole pool to the new shift.
+
 8 Telemetry
 ===========
 
@@ -909,6 +915,13 @@ for a few clocks while a record or a slot reset is applied. A stale limit must
 stay below 32,768 units, and a slot must be visited before 65,536 units have
 passed since its stamp, so ``2^SLOT_W x STALE_RATE`` must be below
 ``(65536 - limit) x 64`` clocks.
+
+A mark is cleared only by an accepted record of the slot (8.1), by
+MEMBER_ADD and by reset. A commit that changes the pool's stale limit clears
+no mark. Visits after the commit mark the slot under the new limit, and a
+visit may keep or clear a mark that the new limit does not call for. A slot
+marked under an old limit can therefore stay stale under a larger limit, or a
+limit of zero, until its next accepted record.
 
 9 Visibility
 ============
