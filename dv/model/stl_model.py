@@ -273,6 +273,7 @@ class StlModel:
         self.regs = dict(REG_RESET)
         self.last_cycle = -INFINITY
         self.stale_rates = [(-INFINITY, REG_RESET[F.REG_STALE_RATE])]
+        self.tree_shifts = [(-INFINITY, REG_RESET[F.REG_TPEND_SHIFT])]
         self.tick = 0
         self.flowlet_writes = []
         self.scan_passes = 0
@@ -343,6 +344,8 @@ class StlModel:
             # last operation seen, which can only make the sweep look slower
             if address == F.REG_STALE_RATE:
                 self.stale_rates.append((self.last_cycle, self.regs[address]))
+            if address == F.REG_TPEND_SHIFT:
+                self.tree_shifts.append((self.last_cycle, self.regs[address]))
         elif address == F.REG_ECC_INJECT:
             self.regs[address] = value & 0x17F7F01
         elif address == F.REG_ERR_CLEAR:
@@ -636,20 +639,48 @@ class StlModel:
     # ------------------------------------------------------------------
     # Stale marks
     # ------------------------------------------------------------------
+    def stale_limits(self, slot, since, cycle, epoch_desc=None):
+        """Stale limits that may have applied to a slot from since to cycle.
+
+        Each is given with the last cycle at which it may apply. Every epoch
+        of the slot's pool that may have been active in that time counts,
+        because a commit clears no mark. A slot that a commit has moved out
+        of its pool's range has no pool in the model, while an earlier epoch
+        still in flight holds it, and the descriptor of that epoch counts.
+        """
+        shadow = self.slots[slot]
+        if shadow.pool is None:
+            return [(epoch_desc.stale, cycle)] if epoch_desc is not None else []
+        history = self.epochs.get(shadow.pool)
+        if not history:
+            desc = self.shadow_desc.get(shadow.pool)
+            return [(desc.stale, cycle)] if desc is not None else []
+        limits = []
+        for index, epoch in enumerate(history):
+            if epoch.issue > cycle:
+                break
+            following = history[index + 1] if index + 1 < len(history) else None
+            last = cycle if following is None else min(cycle, following.done)
+            if last >= since:
+                limits.append((epoch.desc.stale, last))
+        return limits
+
+    @staticmethod
+    def may_mark(limits, stamp):
+        return any(limit and last >= stamp + limit * 64 - 64 for limit, last in limits)
+
     def stale_range(self, slot, cycle, window=0, epoch_desc=None):
         """Return (surely stale, possibly stale) for the sampler at this cycle.
 
-        A slot that a commit has moved out of its pool's range has no pool in
-        the model, while an earlier epoch still in flight holds it. The
-        descriptor of that epoch then gives the stale limit.
+        A mark set under one stale limit may outlive a commit to another, so
+        the slot may be stale under any limit in effect since its stamp, and
+        it is surely stale only while one limit has held all along.
         """
-        shadow = self.slots[slot]
-        desc = self.pool_desc_now(shadow.pool) if shadow.pool is not None else epoch_desc
-        if desc is None or desc.stale == 0:
-            return 0, 0
         dynamics = self.slot_dynamics(slot)
-        limit = desc.stale * 64
         stamps = [stamp for stamp in dynamics.stamps if stamp[0] <= cycle]
+        limits = self.stale_limits(slot, stamps[-1][0] if stamps else -INFINITY, cycle, epoch_desc)
+        if not any(limit for limit, _ in limits):
+            return 0, 0
         if not stamps:
             return 0, 1
         start, end = stamps[-1]
@@ -657,14 +688,19 @@ class StlModel:
         rate = self.sweep_rate(start, cycle)
         sweep = self.build.slots * rate if rate else INFINITY
 
-        possible = cycle >= start + limit - 64
-        sure = cycle - window >= end + limit + 128 + sweep + STALE_VISIBLE and start <= cycle - window - TEL_VISIBLE
+        possible = self.may_mark(limits, start)
+        values = {limit for limit, _ in limits}
+        sure = False
+        if len(values) == 1:
+            limit = values.pop() * 64
+            sure = (cycle - window >= end + limit + 128 + sweep + STALE_VISIBLE
+                    and start <= cycle - window - TEL_VISIBLE)
         # A MEMBER_ADD clears the mark in the order of the telemetry unit,
         # so a record after it never finds a mark from the previous stamp
         settled = window == 0 and start in dynamics.add_starts
         if start > cycle - window - TEL_VISIBLE and len(stamps) > 1 and not settled:
             previous_start = stamps[-2][0]
-            if start >= previous_start + limit - 64:
+            if self.may_mark(self.stale_limits(slot, previous_start, start, epoch_desc), previous_start):
                 possible = True
         return int(sure), int(possible or sure)
 
@@ -809,21 +845,47 @@ class StlModel:
         high = weigh(sat16(load_high + (pend_high << shift)), weighted, weight)
         return low, high
 
+    def tree_shift_range(self, epochs, slot, cycle):
+        """TPEND_SHIFT values that the tree key of a slot may still be formed with.
+
+        A new shift reaches a key only at the slot's next tree update, so every
+        value in effect since the last update that has surely reached the
+        root counts. Records, MEMBER_ADD and commits of the slot's range update
+        it. Selections are left out, which only widens the range.
+        """
+        if len(self.tree_shifts) == 1:
+            return [self.tree_shifts[0][1]]
+        settled = cycle - self.tree_window
+        since = -INFINITY
+        for _, end in reversed(self.slot_dynamics(slot).stamps):
+            if end is not None and end <= settled:
+                since = end
+                break
+        for epoch in epochs:
+            if epoch.desc.contains(slot) and since < epoch.done <= settled:
+                since = epoch.done
+        shifts = []
+        for number, (changed, value) in enumerate(self.tree_shifts):
+            following = self.tree_shifts[number + 1][0] if number + 1 < len(self.tree_shifts) else INFINITY
+            if changed <= cycle and following > since:
+                shifts.append(value)
+        return shifts or [self.regs[F.REG_TPEND_SHIFT]]
+
     def tree_key(self, epochs, slot, cycle):
         dynamics = self.slot_dynamics(slot)
         window = self.tree_window
         future = self.future_effects().get(slot, [])
         load_low, load_high = dynamics.load_range(cycle, window, future)
         pend_low, pend_high = dynamics.pend_range(cycle, window, window, self.future_clears(slot, cycle, future))
-        shift = self.regs[F.REG_TPEND_SHIFT]
+        shifts = self.tree_shift_range(epochs, slot, cycle)
         lows = []
         highs = []
         for epoch in epochs:
             weighted = epoch.desc.weighted and self.build.has_weight
             weight = epoch.weight.get(slot, 1)
             if epoch.desc.policy == 1:
-                lows.append(weigh(sat16(load_low + (pend_low >> shift)), weighted, weight))
-                highs.append(weigh(sat16(load_high + (pend_high >> shift)), weighted, weight))
+                lows.append(weigh(sat16(load_low + (pend_low >> max(shifts))), weighted, weight))
+                highs.append(weigh(sat16(load_high + (pend_high >> min(shifts))), weighted, weight))
             else:
                 lows.append(weigh(load_low, weighted, weight))
                 highs.append(weigh(load_high, weighted, weight))

@@ -298,3 +298,60 @@ def test_stale_record_clears_both():
     assert dynamics.pend == 0
     model.raise_pending(2, quiet + 1)
     assert dynamics.pend == 1
+
+
+# ----------------------------------------------------------------------------
+# Scanner passes, stale limits across commits, tree shift
+# ----------------------------------------------------------------------------
+
+def test_pass_ends_at_last_index():
+    model = StlModel(Build(bkt_w=3))
+    for index in range(6, 8):
+        model.scan_op(index)
+    assert model.scan_passes == 1
+    for index in range(8):
+        model.scan_op(index)
+    assert model.scan_passes == 2
+    assert model.gcnt[F.GC_SCAN_OPS] == 10
+
+
+def test_stale_mark_outlives_limit_change():
+    model = StlModel(Build())
+    model.command(F.cmd_pool_set(1, 0, 3, stale=2), 0)
+    model.command(F.cmd_member_add(2, 1, source=7), 0)
+    model.command(F.cmd_epoch_commit(1), 0)
+    model.command_done(10)
+    model.command_done(20)
+    model.command_done(30)
+    model.telemetry(F.pack_telemetry(7, 1, 0), 100)
+    assert model.stale_range(2, 100000) == (1, 1)
+
+    # A larger limit keeps the mark possible but no longer sure
+    model.command(F.cmd_pool_set(1, 0, 3, stale=5000), 100000)
+    model.command(F.cmd_epoch_commit(1), 100010)
+    model.command_done(100020)
+    model.command_done(100100)
+    assert model.stale_range(2, 150000) == (0, 1)
+
+    # A record clears it, and the new limit alone then decides
+    model.telemetry(F.pack_telemetry(7, 2, 0), 150000)
+    assert model.stale_range(2, 200000) == (0, 0)
+
+
+def test_tree_shift_until_next_update():
+    model = StlModel(Build())
+    model.command(F.cmd_pool_set(1, 0, 3, policy=1), 0)
+    model.command(F.cmd_member_add(2, 1, source=7), 0)
+    model.command(F.cmd_epoch_commit(1), 0)
+    for cycle in (10, 20, 30):
+        model.command_done(cycle)
+    epochs = model.epochs[1]
+    assert model.tree_shift_range(epochs, 2, 50000) == [2]
+
+    # The old shift stays possible until a record has surely reached the root
+    model.last_cycle = 60000
+    model.write_register(F.REG_TPEND_SHIFT, 5)
+    assert sorted(model.tree_shift_range(epochs, 2, 61000)) == [2, 5]
+    model.telemetry(F.pack_telemetry(7, 1, 0), 62000)
+    assert sorted(model.tree_shift_range(epochs, 2, 62000 + model.tree_window - 1)) == [2, 5]
+    assert model.tree_shift_range(epochs, 2, 62000 + model.tree_window) == [5]
