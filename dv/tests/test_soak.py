@@ -22,11 +22,9 @@ FIRST_SOURCE = 0x100
 UNMAPPED_SOURCE = 0xE00
 STALE_LIMITS = (20, 40, 80)
 
-# Positions of the code word that a double-bit injection may use. The valid
-# bit is left out because the specification does not say how LIVE counts a
-# lost way whose stored valid bit reads zero.
+# Positions of the code word that an injection may use
+CODE_BITS = list(range(94))
 VALID_BIT = 85
-CODE_BITS = [bit for bit in range(94) if bit != VALID_BIT]
 
 
 # ----------------------------------------------------------------------------
@@ -42,7 +40,8 @@ class Soak:
         self.retired_sources = set()
         self.locked_sources = set()
         self.provoked = set()
-        self.seen = {"flows": 0, "refused": 0, "commands": 0, "records": 0, "injections": 0}
+        self.seen = {"flows": 0, "refused": 0, "commands": 0, "records": 0, "injections": 0, "valid bit": 0,
+                     "limit changes": 0, "sources left": 0, "own slot full": 0}
         self.tel_sent = {}
         self.stale_limits = {}
         self.traffic_done = False
@@ -102,22 +101,20 @@ class Soak:
         policy = int(build.has_tree and rng.random() < 0.3)
         weighted = int(build.has_weight and rng.random() < 0.5)
 
-        # A pool keeps its stale limit, because the specification does not
-        # say whether a mark set under an old limit survives a new one
-        if pool not in self.stale_limits:
-            self.stale_limits[pool] = rng.choice(STALE_LIMITS) if rng.random() < 0.4 else 0
+        # Half of the descriptors draw a new stale limit, often while marks are set
+        if pool not in self.stale_limits or rng.random() < 0.5:
+            limit = rng.choice(STALE_LIMITS) if rng.random() < 0.4 else 0
+            self.seen["limit changes"] += pool in self.stale_limits and limit != self.stale_limits[pool]
+            self.stale_limits[pool] = limit
         stale = self.stale_limits[pool]
         command = F.cmd_pool_set(pool, base, size_log, policy, rng.randrange(3), weighted,
                                  rng.randrange(4), rng.randrange(4), stale)
 
-        # A slot that leaves the range keeps its source mapping in the block,
-        # so its sources are never used again to keep the model exact
+        # Sources that lose a slot to the new range stay in use
         kept = range(base, base + (1 << size_log))
-        history = self.model.epochs.get(pool)
-        old = set(self.shadow_range(pool)) | (set(history[-1].desc.slots()) if history else set())
-        for source, slots in self.model.sources.items():
-            if any(slot in old and slot not in kept for slot in slots):
-                self.retired_sources.add(source)
+        for slots in self.model.sources.values():
+            self.seen["sources left"] += any(self.model.slots[slot].pool == pool and slot not in kept
+                                             for slot in slots)
         return command
 
     def free_slots(self, pool):
@@ -193,13 +190,16 @@ class Soak:
         if code == F.ERR_WEIGHT:
             return F.cmd_member_add(rng.choice(list(desc.slots())), pool, 0)
         if code == F.ERR_SOURCE_FULL:
-            # The slot is not one of the source's own, whose place the check leaves out
+            # Half of the tries name a slot that the full source already maps
             full = [source for source, slots in self.usable_sources().items() if len(slots) >= 4]
             if not full:
                 return None
             source = rng.choice(full)
-            slots = [slot for slot in desc.slots() if slot not in model.sources[source]]
-            return F.cmd_member_add(rng.choice(slots), pool, 1, source) if slots else None
+            own = [slot for slot in model.sources[source] if desc.contains(slot)]
+            slots = own if own and rng.random() < 0.5 else list(desc.slots())
+            slot = rng.choice(slots)
+            self.seen["own slot full"] += slot in own
+            return F.cmd_member_add(slot, pool, 1, source)
         if code == F.ERR_NOT_MEMBER:
             slots = self.slots_in(pool, (F.ABSENT, F.DOWN))
             return F.cmd_member_drain(rng.choice(slots)) if slots else None
@@ -427,16 +427,11 @@ async def traffic(soak, count):
 # Quiet points: registers, aging, injections and checks
 # ----------------------------------------------------------------------------
 
-async def set_registers(soak, start=False):
+async def set_registers(soak):
     bench = soak.bench
     rng = soak.rng
     await bench.write(F.REG_PEND_SHIFT, rng.randrange(0, 10))
-
-    # The tree keeps keys of slots that have not changed, and the
-    # specification gives no bound for a new shift to reach them, so the
-    # shift is set only while no pool is active
-    if start:
-        await bench.write(F.REG_TPEND_SHIFT, rng.randrange(0, 6))
+    await bench.write(F.REG_TPEND_SHIFT, rng.randrange(0, 6))
     await bench.write(F.REG_TEL_SCALE, rng.randrange(0, 5))
     await bench.write(F.REG_STALE_RATE, rng.randrange(1, 4))
     mask = 0x3E if rng.random() < 0.7 else 0x3E & ~(1 << rng.randrange(1, 6))
@@ -450,6 +445,12 @@ async def inject(soak):
         return
     first, second = rng.sample(CODE_BITS, 2)
     double = int(rng.random() < 0.5)
+
+    # Half of the double-bit errors include the valid bit, whose lost way
+    # counts as no flow
+    if double and rng.random() < 0.5:
+        first = VALID_BIT if second != VALID_BIT else first
+        soak.seen["valid bit"] += 1
     if not double:
         first = rng.randrange(94)
     value = 1 | first << 8 | second << 16 | double << 24
@@ -628,7 +629,7 @@ async def reset_in_traffic(soak):
     await bench.write(F.REG_TICK_PERIOD, 0)
     await bench.sync_scanner()
     await bench.check_counters([name for name in F.GCNT_NAMES if name != "SCAN_OPS"])
-    await set_registers(soak, start=True)
+    await set_registers(soak)
     await setup_pools(soak)
 
 
@@ -694,7 +695,7 @@ async def test_soak(dut):
     dut._log.info("seed %d, %d slots, pools %s", seed, build.slots,
                   {pool: base for pool, base in soak.regions.items()})
 
-    await set_registers(soak, start=True)
+    await set_registers(soak)
     await setup_pools(soak)
     # A full-size run is cut to four rounds to stay within its time budget
     rounds = 4 if build.bkt_w >= 12 else ROUNDS
