@@ -75,9 +75,13 @@ therefore lies between the certain selections after the second latest retire
 of any kind and every selection after the second latest certain retire. A
 record that may find its slot stale is taken as one retire for the upper
 bound and as a clear of both generations for the lower one. A stale mark is
-certain only from the stale limit plus one full sweep after the last stamp.
-The sweep keeps its place when STALE_RATE changes, so a full sweep is timed
-at the slowest rate in effect since the stamp. A slot that a commit moves out
+certain only from the stale limit plus one full sweep after the last stamp,
+and only while one stale limit has held since that stamp. A mark is possible
+under every limit of an epoch that may have been active since the stamp,
+because a commit clears no mark. The sweep keeps its place when STALE_RATE
+changes, so a full sweep is timed at the slowest rate in effect since the
+stamp. The tree key of a slot may be formed with any TPEND_SHIFT in effect
+since its last record or commit that has surely reached the root. A slot that a commit moves out
 of its pool's range takes its stale limit from the epoch of the lookup while
 that epoch is still possible. A commit is possible from the start of its
 CMD_HI write and certain once DONE_COUNT has counted it. The candidates
@@ -579,12 +583,13 @@ refused commands    every error code the build can give, compared in ERR_INFO,
 telemetry           one record every 2 to 40 clocks, sources shared by up to
                     four slots, 8% from unmapped sources, repeated, old and
                     far-ahead sequence numbers
-registers           PEND_SHIFT, TEL_SCALE, STALE_RATE (1 to 3) and EVENT_MASK
-                    between rounds, stale limits of 0, 20, 40 or 80 units
+registers           PEND_SHIFT, TPEND_SHIFT, TEL_SCALE, STALE_RATE (1 to 3)
+                    and EVENT_MASK between rounds, stale limits of 0, 20, 40
+                    or 80 units, drawn again by half of the POOL_SET commands
 backpressure        random or burst pauses on both master streams, idle
                     clocks on the lookup stream
 ECC                 one armed injection in most rounds, single-bit or
-                    double-bit at random positions
+                    double-bit at random positions, the valid bit included
 aging               IDLE_TMO 0 to 3, CLOSE_TMO 1 or 2, one or two tick moves,
                     then two scanner passes or 40 scan ops between 600 lookups
 ==================  ==========================================================
@@ -608,24 +613,18 @@ The full-size default build runs four rounds, with the scanner passes in the
 second and the reset in the third. The minimal and layout builds run six
 rounds with the reset in the fourth.
 
-Some stimulus is held back where the specification leaves the outcome open or
-where the model is known to be approximate:
-
-* TPEND_SHIFT is written only while no pool is active, because the
-  specification gives no bound for a new shift to reach the tree keys of slots
-  that do not change.
-* A pool keeps its stale limit for the whole run, because the specification
-  does not say whether a stale mark set under one limit survives another.
-* Records of a source wait while a command that changes its mapping executes,
-  and records of a pool's slots wait while its commit executes. The model
-  applies the mapping, alpha and hysteresis from the start of the command,
-  while the block applies them when it ends.
-* A source is not used again once one of its slots leaves a range, because the
-  model drops that mapping while the block keeps it (8.1 of the
-  specification).
-* The slot of a SOURCE_FULL command is never one of the source's own slots,
-  because the model counts the slot's own place, which 8.1 leaves out.
-* Double-bit injections avoid the valid bit (section 6).
+The soak changes TPEND_SHIFT while pools are active and stale limits while
+marks are set, uses a source again after one of its slots has left a range,
+names slots that a full source already maps in SOURCE_FULL commands, and
+injects double-bit errors on the valid bit. One kind of stimulus is still held
+back. Records of a source wait while a command that changes its mapping
+executes, and records of a pool's slots wait while its commit executes. The
+specification lets such a record use the old or the new mapping and
+descriptor (Stilton-LB Interface Specification, section 8.1), while the model
+applies the new ones from the start of the command. To accept both, the model
+would have to carry two EWMA histories for every slot that the record may or
+may not update, and two sequence states for its source, because the first
+record after a change of mapping is accepted whatever its sequence number.
 
 3.4 Replay
 ----------
@@ -893,6 +892,3 @@ The model takes the readings below where the specification leaves a choice.
   index 0 after reset and takes one index per scan op. A pass ends with the
   scan op of index 2^BKT_W - 1.
 * A double-bit injection with both positions equal inverts that one bit.
-* A lost way whose stored valid bit reads zero is neither counted in ECC_LOST
-  nor taken off LIVE. The specification does not say how LIVE counts such a
-  flow, so tests that need a lost flow keep the injection off bit 85.
