@@ -337,13 +337,14 @@ test_forced_slot_under_load     all      a lookup in every clock at M 2 (8 in th
                                          all removed within one pass of 2^BKT_W x M
                                          clocks, a slot taken down under load refused
                                          with RETIRING, then added again once
-                                         SCAN_PASSES has moved by two within
-                                         (2 x 2^BKT_W + 1) x M + 2L clocks of its commit
+                                         SCAN_PASSES has moved by two, within
+                                         (2 x 2^BKT_W + 1) x M + 2L clocks of its
+                                         commit
 test_forced_slot_spacing        all      SCAN_INTVL and SCAN_FORCE of 12 and 5, 7 and    6.7, F3
-                                         7, 3 and 10, scan ops exactly M apart, one aged
-                                         flow per bucket the scanner reaches looked up
-                                         within M clocks of its scan op, some kept and
-                                         some inserted again
+                                         7, 3 and 10, scan ops exactly M apart, one
+                                         aged flow per bucket the scanner reaches
+                                         looked up within M clocks of its scan op,
+                                         some kept and some inserted again
 test_interval_zero              all      SCAN_FORCE 5 at SCAN_INTVL 0 gives no stall     6.2, 6.7, F3
                                          and no scan op in 3,000 lookups, SCAN_FORCE 0
                                          with the scanner on gives no stall and scan
@@ -863,6 +864,26 @@ because a slot takes part in a pool again only after MEMBER_ADD, which clears
 both generations too. The probes of ``test_reset_mid_traffic`` therefore show
 that the slots selected before the reset start again from zero once they are
 added back.
+
+The forced scan slot tests, the throughput test with the scanner on and the
+soak with its former hold-backs were run on the RTL that adds SCAN_FORCE,
+outside the clean-clone run above. Their results are listed below.
+
+===================  =======  ======  ======  ============================================
+Module               Build    Passed  Failed  Figures
+===================  =======  ======  ======  ============================================
+test_scan_force      default  5       0       M 2: 22,877 forced slots, a pass in 14,294
+                                              clocks, RETIRING cleared 32,594 clocks after
+                                              the commit against a bound of 32,808
+test_scan_force      minimal  5       0       SCAN_FORCE reads zero, no stall
+test_scan_force      layout   5       0       M 8: 1,311 forced slots, a pass in 2,959
+                                              clocks, RETIRING cleared 7,991 clocks after
+                                              the commit against a bound of 8,238
+test_throughput      all      1 each  0       no stall in 50,000 lookups with the scanner on
+test_soak, 11 to 15  all      5       0       every former hold-back but the records during
+                                              a mapping change, valid-bit errors in seeds 11
+                                              and 13, own-slot SOURCE_FULL in 11 and 15
+===================  =======  ======  ======  ============================================
 
 6 Readings of the specification
 ===============================
