@@ -9,8 +9,8 @@ from model import fields as F
 
 from .bench import BenchError
 
-# Lookups in flight from which a stall may come from the decision queue. The
-# queue holds 32, and the margin covers the clock its count may lag by.
+# A stall with this many lookups in flight may come from the decision queue,
+# which holds 32. The margin covers a count that lags by a clock or two.
 QUEUE_NEAR = 28
 
 # Clocks after a write response within which SCAN_INTVL or SCAN_FORCE applies
@@ -44,11 +44,9 @@ class ScanStream:
         self.previous = None
         self.index = 0
         self.phase = "off"
-        self.start_issue = None
         self.start_response = None
         self.stop_issue = None
         self.stop_response = None
-        self.applied = 0
         self.pending_tail = []
         self.in_flight = 0
         self.last_accepted = None
@@ -75,10 +73,8 @@ class ScanStream:
     # ------------------------------------------------------------------
     def hook(self, cycle):
         bench = self.bench
-        monitor = bench.monitor
-        dut = bench.dut
-        offered = int(dut.s_lookup_tvalid.value)
-        accepted = monitor.lookup_accepted
+        offered = int(bench.dut.s_lookup_tvalid.value)
+        accepted = bench.monitor.lookup_accepted
         stalled = offered and not accepted
         queue_full = self.in_flight >= QUEUE_NEAR
         self.in_flight = bench.scoreboard.lookups_seen - bench.scoreboard.decisions_seen
@@ -139,7 +135,6 @@ class ScanStream:
         if self.has_table:
             self.bench.scoreboard.call(cycle, self.model.scan_op, self.index)
         self.index = (self.index + 1) & self.bkt_mask
-        self.applied += 1
 
     # ------------------------------------------------------------------
     # Stream control
@@ -174,7 +169,6 @@ class ScanStream:
         # Everything from here on is back to back, so the first clock that
         # takes no lookup holds the first scan op
         self.phase = "arming"
-        self.start_issue = bench.cycle
         await bench.write(F.REG_SCAN_INTVL, self.interval)
         self.start_response = bench.cycle
         if decision_pause is not None:
