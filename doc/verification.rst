@@ -81,7 +81,8 @@ under every limit of an epoch that may have been active since the stamp,
 because a commit clears no mark. The sweep keeps its place when STALE_RATE
 changes, so a full sweep is timed at the slowest rate in effect since the
 stamp. The tree key of a slot may be formed with any TPEND_SHIFT in effect
-since its last record or commit that has surely reached the root. A slot that a commit moves out
+since its last record or commit that has surely reached the root.
+A slot that a commit moves out
 of its pool's range takes its stale limit from the epoch of the lookup while
 that epoch is still possible. A commit is possible from the start of its
 CMD_HI write and certain once DONE_COUNT has counted it. The candidates
@@ -590,7 +591,8 @@ registers           PEND_SHIFT, TPEND_SHIFT, TEL_SCALE, STALE_RATE (1 to 3)
 backpressure        random or burst pauses on both master streams, idle
                     clocks on the lookup stream
 ECC                 one armed injection in most rounds, single-bit or
-                    double-bit at random positions, the valid bit included
+                    double-bit at random positions, half of the double-bit
+                    errors on the valid bit
 aging               IDLE_TMO 0 to 3, CLOSE_TMO 1 or 2, one or two tick moves,
                     then two scanner passes or 40 scan ops between 600 lookups
 ==================  ==========================================================
