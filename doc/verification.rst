@@ -75,9 +75,14 @@ therefore lies between the certain selections after the second latest retire
 of any kind and every selection after the second latest certain retire. A
 record that may find its slot stale is taken as one retire for the upper
 bound and as a clear of both generations for the lower one. A stale mark is
-certain only from the stale limit plus one full sweep after the last stamp.
-The sweep keeps its place when STALE_RATE changes, so a full sweep is timed
-at the slowest rate in effect since the stamp. A slot that a commit moves out
+certain only from the stale limit plus one full sweep after the last stamp,
+and only while one stale limit has held since that stamp. A mark is possible
+under every limit of an epoch that may have been active since the stamp,
+because a commit clears no mark. The sweep keeps its place when STALE_RATE
+changes, so a full sweep is timed at the slowest rate in effect since the
+stamp. The tree key of a slot may be formed with any TPEND_SHIFT in effect
+since its last record or commit that has surely reached the root.
+A slot that a commit moves out
 of its pool's range takes its stale limit from the epoch of the lookup while
 that epoch is still possible. A commit is possible from the start of its
 CMD_HI write and certain once DONE_COUNT has counted it. The candidates
@@ -98,6 +103,20 @@ op, of index SCAN_OPS mod 2^BKT_W, and the model applies it at that place in
 acceptance order. The test checks that SCAN_OPS moved by the number of idle
 clocks.
 
+Under a full stream the scan ops come from forced slots (Stilton-LB Interface
+Specification, section 6.7). The scan stream (``env.ScanStream``) offers a
+lookup in every clock and applies a scan op of the next index at every edge
+that takes no lookup and lies at least SCAN_INTVL edges after the previous
+scan op, whether the clock was idle, forced or held by the decision queue.
+The edge M clocks after a scan op must take no lookup. Any other stall must
+come with at least 28 lookups in flight, where the decision queue can be the
+cause. The first clock without a lookup after SCAN_INTVL is written holds
+the first scan op. The stream stops by letting its lookups drain before
+SCAN_INTVL is written to zero, so the scan ops that may still fall before
+the write takes effect lie in idle clocks behind the last lookup, and their
+number is read from SCAN_OPS. SCAN_OPS must then match the scan ops placed.
+The model counts a scanner pass at the scan op of the last index.
+
 2 Running
 =========
 
@@ -107,6 +126,8 @@ four-state start with every register at X (``start=x``) in both builds.
 Modules that need the tree, the flow table or SECDED run in the default build
 only. The smoke, throughput, power and soak tests also run in the layout build
 (256 slots and 4,096 table entries), because that build is the one laid out.
+The forced scan slot tests run there as well, because a pass of 512 indices
+is short.
 ``TEST_FILTER`` selects
 lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
 The model's own checks run under pytest from a list line whose toplevel is
@@ -118,7 +139,7 @@ The model's own checks run under pytest from a list line whose toplevel is
 The top-level tests are listed below with what each checks and what it
 covers. Requirement items are named as in the requirements (corner cases C1
 to C6 in their order there, invariants I1 to I3), and review findings as R1
-to R22 as in the Stilton-LB Design Review Findings.
+to R22 and F3 as in the Stilton-LB Design Review Findings.
 
 ==============================  =======  ==============================================  ==============
 Test                            Builds   Checks                                          Covers
@@ -266,7 +287,8 @@ test_reset_mid_traffic          both     reset with lookups, records and command
 test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, sweep     reset
                                          length
 test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
-                                         four clocks, no stall, rate printed             latency
+                                         four clocks, the scanner on with SCAN_FORCE at  latency, F3
+                                         zero, no stall, rate printed
 test_replay                     both     one random stream of commands, records and      replay
                                          lookups run twice, each after a reset, with
                                          identical decisions and events cycle for
@@ -320,7 +342,38 @@ test_fabric                     default  flowlet and normal mode over eight path
                                          order (3.6)
 test_flowlet_throughput         both     50,000 lookups to a flowlet pool, no stall      throughput
                                          (3.7)
+test_scan_force_register        all      SCAN_FORCE reset value and bits 15:0, then      6.7, F3
+                                         2,000 lookups at SCAN_INTVL 3 and SCAN_FORCE
+                                         16 stall in the forced slots only, 16 clocks
+                                         apart
+test_forced_slot_under_load     all      a lookup in every clock at M 2 (8 in the        6.7, 6.9, F3
+                                         layout build) with bursts of decision
+                                         backpressure: aged, closing and purged entries
+                                         all removed within one pass of 2^BKT_W x M
+                                         clocks, a slot taken down under load refused
+                                         with RETIRING, then added again once
+                                         SCAN_PASSES has moved by two, within
+                                         (2 x 2^BKT_W + 1) x M + 2L clocks of its
+                                         commit
+test_forced_slot_spacing        all      SCAN_INTVL and SCAN_FORCE of 12 and 5, 7 and    6.7, F3
+                                         7, 3 and 10, scan ops exactly M apart, one
+                                         aged flow per bucket the scanner reaches
+                                         looked up within M clocks of its scan op,
+                                         some kept and some inserted again
+test_interval_zero              all      SCAN_FORCE 5 at SCAN_INTVL 0 gives no stall     6.2, 6.7, F3
+                                         and no scan op in 3,000 lookups, SCAN_FORCE 0
+                                         with the scanner on gives no stall and scan
+                                         ops in idle clocks only
+test_reset_in_forced_slot       all      rst raised for the edge of a forced slot under  reset, 6.7
+                                         backpressure, outputs quiet in reset, a read
+                                         of SCAN_FORCE, a write and a lookup at the
+                                         first edge after reset, no decision or event
+                                         from before it, then forced slots again
 ==============================  =======  ==============================================  ==============
+
+In the minimal build SCAN_FORCE reads zero, so the forced scan slot tests
+check there that it stays zero and that the same streams run with the
+scanner on and no stall.
 
 3.1 Closed-loop balance
 -----------------------
@@ -546,12 +599,14 @@ refused commands    every error code the build can give, compared in ERR_INFO,
 telemetry           one record every 2 to 40 clocks, sources shared by up to
                     four slots, 8% from unmapped sources, repeated, old and
                     far-ahead sequence numbers
-registers           PEND_SHIFT, TEL_SCALE, STALE_RATE (1 to 3) and EVENT_MASK
-                    between rounds, stale limits of 0, 20, 40 or 80 units
+registers           PEND_SHIFT, TPEND_SHIFT, TEL_SCALE, STALE_RATE (1 to 3)
+                    and EVENT_MASK between rounds, stale limits of 0, 20, 40
+                    or 80 units, drawn again by half of the POOL_SET commands
 backpressure        random or burst pauses on both master streams, idle
                     clocks on the lookup stream
 ECC                 one armed injection in most rounds, single-bit or
-                    double-bit at random positions
+                    double-bit at random positions, half of the double-bit
+                    errors on the valid bit
 aging               IDLE_TMO 0 to 3, CLOSE_TMO 1 or 2, one or two tick moves,
                     then two scanner passes or 40 scan ops between 600 lookups
 ==================  ==========================================================
@@ -575,24 +630,18 @@ The full-size default build runs four rounds, with the scanner passes in the
 second and the reset in the third. The minimal and layout builds run six
 rounds with the reset in the fourth.
 
-Some stimulus is held back where the specification leaves the outcome open or
-where the model is known to be approximate:
-
-* TPEND_SHIFT is written only while no pool is active, because the
-  specification gives no bound for a new shift to reach the tree keys of slots
-  that do not change.
-* A pool keeps its stale limit for the whole run, because the specification
-  does not say whether a stale mark set under one limit survives another.
-* Records of a source wait while a command that changes its mapping executes,
-  and records of a pool's slots wait while its commit executes. The model
-  applies the mapping, alpha and hysteresis from the start of the command,
-  while the block applies them when it ends.
-* A source is not used again once one of its slots leaves a range, because the
-  model drops that mapping while the block keeps it (8.1 of the
-  specification).
-* The slot of a SOURCE_FULL command is never one of the source's own slots,
-  because the model counts the slot's own place, which 8.1 leaves out.
-* Double-bit injections avoid the valid bit (section 6).
+The soak changes TPEND_SHIFT while pools are active and stale limits while
+marks are set, uses a source again after one of its slots has left a range,
+names slots that a full source already maps in SOURCE_FULL commands, and
+injects double-bit errors on the valid bit. One kind of stimulus is still held
+back. Records of a source wait while a command that changes its mapping
+executes, and records of a pool's slots wait while its commit executes. The
+specification lets such a record use the old or the new mapping and
+descriptor (Stilton-LB Interface Specification, section 8.1), while the model
+applies the new ones from the start of the command. To accept both, the model
+would have to carry two EWMA histories for every slot that the record may or
+may not update, and two sequence states for its source, because the first
+record after a change of mapping is accepted whatever its sequence number.
 
 3.4 Replay
 ----------
@@ -798,6 +847,8 @@ MEMBER_ADD of a slot live in its epoch    test_add_of_live_slot
 sweep step just before MEMBER_ADD         test_stale_mark_after_add
 OVERLAP with an active range              test_range_ownership
 commit takeover of a shadow member        test_range_ownership
+forced scan slots under backpressure      test_forced_slot_under_load
+reset in a forced scan slot               test_reset_in_forced_slot
 ========================================  ==============================================
 
 4.1 Line and branch coverage
@@ -978,6 +1029,26 @@ both generations too. The probes of ``test_reset_mid_traffic`` therefore show
 that the slots selected before the reset start again from zero once they are
 added back.
 
+The forced scan slot tests, the throughput test with the scanner on and the
+soak with its former hold-backs were run on the RTL that adds SCAN_FORCE,
+outside the clean-clone run above. Their results are listed below.
+
+===================  =======  ======  ======  ============================================
+Module               Build    Passed  Failed  Figures
+===================  =======  ======  ======  ============================================
+test_scan_force      default  5       0       M 2: 22,877 forced slots, a pass in 14,294
+                                              clocks, RETIRING cleared 32,594 clocks after
+                                              the commit against a bound of 32,808
+test_scan_force      minimal  5       0       SCAN_FORCE reads zero, no stall
+test_scan_force      layout   5       0       M 8: 1,311 forced slots, a pass in 2,959
+                                              clocks, RETIRING cleared 7,991 clocks after
+                                              the commit against a bound of 8,238
+test_throughput      all      1 each  0       no stall in 50,000 lookups with the scanner on
+test_soak, 11 to 15  all      5       0       every former hold-back but the records during
+                                              a mapping change, valid-bit errors in seeds 11
+                                              and 13, own-slot SOURCE_FULL in 11 and 15
+===================  =======  ======  ======  ============================================
+
 6 Readings of the specification
 ===============================
 
@@ -1003,8 +1074,6 @@ The model takes the readings below where the specification leaves a choice.
   unrelated records of other pools would make that bound useless under
   traffic.
 * A scan op covers index SCAN_OPS mod 2^BKT_W, because the scanner starts at
-  index 0 after reset and takes one index per scan op.
+  index 0 after reset and takes one index per scan op. A pass ends with the
+  scan op of index 2^BKT_W - 1.
 * A double-bit injection with both positions equal inverts that one bit.
-* A lost way whose stored valid bit reads zero is neither counted in ECC_LOST
-  nor taken off LIVE. The specification does not say how LIVE counts such a
-  flow, so tests that need a lost flow keep the injection off bit 85.
