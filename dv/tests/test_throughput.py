@@ -11,6 +11,8 @@ from model import fields as F
 from model.hashes import pack_lookup
 
 CLOCK_MHZ = 575
+FTICK_PERIOD = 8
+GAP = 8
 
 
 def flow(pool, number, flags=0):
@@ -68,3 +70,68 @@ async def test_throughput(dut):
                   sorted(F.STATUS_NAMES[status] for status in statuses))
     assert bench.latency <= 24
     await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Throughput with a flowlet pool
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_flowlet_throughput(dut):
+    bench = Bench(dut, seed=84)
+    build = await bench.start()
+    pool = 2
+    if not build.has_ftab:
+        await bench.command(F.cmd_pool_set(pool, 0, 6, gap=GAP), expect=F.ERR_UNSUPPORTED)
+        await bench.finish()
+        return
+
+    await bench.write(F.REG_SCAN_FORCE, 0)
+    await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
+    members = list(range(0, 64))
+    sources = [0x100 + slot // 4 for slot in members]
+    await bench.pool(pool, 0, 6, members, sources=sources, gap=GAP)
+
+    # A quarter new, a quarter to hot flows that are often kept, half to flows that move
+    count = 50000
+    known = [flow(pool, number) for number in range(2000)]
+    hot = known[:16]
+    await bench.run_lookups(known)
+    stream = []
+    for number in range(count):
+        if number % 4 == 0:
+            stream.append(flow(pool, 10000 + number))
+        elif number % 4 == 1:
+            stream.append(bench.rng.choice(hot))
+        else:
+            stream.append(bench.rng.choice(known))
+    bench.tel.set_pause_generator(every(4))
+    for number in range(count // 4):
+        bench.send_telemetry(0x100 + number % 16, bench.rng.randrange(1 << 16))
+
+    stalls_before = bench.monitor.lookup_stalls
+    valid_before = bench.monitor.lookup_valid_cycles
+    start = bench.cycle
+    first = len(bench.scoreboard.outcomes)
+    for lookup in stream:
+        bench.send_lookup(lookup)
+    await bench.lookups.wait()
+    clocks = bench.cycle - start
+    await bench.settle()
+    stalls = bench.monitor.lookup_stalls - stalls_before
+    valid = bench.monitor.lookup_valid_cycles - valid_before
+    decisions = [decision for _, _, decision in bench.scoreboard.outcomes[first:]]
+    flowlets = sum(decision.flowlet for decision in decisions)
+    kept = sum(decision.hit for decision in decisions)
+    dut._log.info("%d lookups in %d clocks, %d stalls in %d valid clocks, %d flowlets, %d kept hits",
+                  count, clocks, stalls, valid, flowlets, kept)
+    problems = []
+    if stalls:
+        problems.append(f"lookup port stalled in {stalls} clocks")
+    if not flowlets or not kept:
+        problems.append(f"the stream gave {flowlets} flowlets and {kept} kept hits")
+    try:
+        await bench.finish()
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
