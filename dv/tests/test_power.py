@@ -11,6 +11,9 @@ from env import Bench
 from model import fields as F
 from model.hashes import pack_lookup
 
+FTICK_PERIOD = 64
+GAP = 4
+
 
 def flow(pool, number, flags=0):
     return pack_lookup(pool, 0x0E000000 + number, 0x0A000006, 6000 + number, 443, 6, flags)
@@ -25,9 +28,10 @@ def every(period):
 # Power: enables of the sampler, tree and table write port
 # ----------------------------------------------------------------------------
 
-async def power_run(bench, pool, policy, base, clocks=6000):
+async def power_run(bench, pool, policy, base, clocks=6000, gap=0):
     members = list(range(base, base + 16))
-    await bench.pool(pool, base, 4, members, policy=policy, sources=[0x300 + pool * 4 + slot % 4 for slot in members])
+    sources = [0x300 + pool * 4 + slot % 4 for slot in members]
+    await bench.pool(pool, base, 4, members, policy=policy, sources=sources, gap=gap)
     known = [flow(pool, number) for number in range(400)]
     await bench.run_lookups(known)
     await bench.clocks(bench.model.tree_window)
@@ -70,5 +74,11 @@ async def test_power(dut):
         if rates:
             dut._log.info("%s pool: %s", label, ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
         failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items() if rate > 0.10]
+
+    # A flowlet pool rewrites the stamp of most hits, so its rates are printed only
+    await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
+    rates = await power_run(bench, 3, 0, 128, gap=GAP)
+    if rates:
+        dut._log.info("flowlet P2C pool: %s", ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
     assert not failures, "enables above 10%: " + ", ".join(failures)
     await bench.finish()
