@@ -15,6 +15,11 @@ SEED = 61
 PHASE_LOOKUPS = 4000
 RECORD_PERIOD = 8
 FOREIGN_POOL = 200
+FLOWLET_POOL = 6
+FTICK_PERIOD = 16
+GAP = 8
+HOT_FLOWS = 16
+HOT_SHARE = 0.12
 
 
 def source_of(slot):
@@ -27,8 +32,9 @@ def source_of(slot):
 
 class Pool:
     def __init__(self, number, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
-                 weights=None):
+                 weights=None, gap=0):
         self.number = number
+        self.gap = gap
         self.base = base
         self.size_log = size_log
         self.members = members
@@ -110,7 +116,30 @@ def make_stream(build):
               [F.cmd_member_down(downed), F.cmd_epoch_commit(2), F.cmd_epoch_commit(small.number)],
               lookups(PHASE_LOOKUPS, 0.3), gaps(PHASE_LOOKUPS), records(clocks // RECORD_PERIOD)),
     ]
+    if build.has_ftab:
+        flowlet = add_flowlet_pool(phases)
+        pools.append(flowlet)
+        phases[1].commands += [F.cmd_member_drain(flowlet.members[2]), F.cmd_epoch_commit(flowlet.number)]
     return pools, phases
+
+
+def add_flowlet_pool(phases):
+    """Flowlet pool with hot flows mixed into every phase, drawn apart so the rest of the stream is unchanged."""
+    rng = random.Random(SEED + 1)
+    members = sorted(rng.sample(range(1536, 1552), 10))
+    flowlet = Pool(FLOWLET_POOL, 1536, 4, members, gap=GAP)
+    hot = [pack_lookup(FLOWLET_POOL, 0x0B800000 | number, rng.getrandbits(128), rng.getrandbits(16), 443, 6)
+           for number in range(HOT_FLOWS)]
+
+    for phase in phases:
+        extra = int(len(phase.lookups) * HOT_SHARE)
+        for _ in range(extra):
+            phase.lookups.insert(rng.randrange(len(phase.lookups) + 1), rng.choice(hot))
+        phase.gaps += [rng.random() < 0.25 for _ in range(extra)]
+        for _ in range(extra // RECORD_PERIOD):
+            phase.records.insert(rng.randrange(len(phase.records) + 1),
+                                 (source_of(rng.choice(members)), rng.randrange(1 << 12)))
+    return flowlet
 
 
 # ----------------------------------------------------------------------------
@@ -150,6 +179,20 @@ def first_difference(name, first, second):
     return None
 
 
+def flowlet_tally(recorder):
+    """Flowlet decisions and kept hits of the flowlet pool."""
+    flowlets = 0
+    kept = 0
+    for _, bits in recorder.decisions:
+        if "x" in bits.lower() or "z" in bits.lower():
+            continue
+        decision = F.Decision(int(bits, 2))
+        if decision.pool == FLOWLET_POOL:
+            flowlets += decision.flowlet
+            kept += decision.hit
+    return flowlets, kept
+
+
 def describe(item, kind):
     if item is None:
         return "nothing"
@@ -179,10 +222,12 @@ async def play(bench, stream_of_build, run):
 
     # Configuration
     await bench.write(F.REG_TEL_SCALE, 1)
+    if build.has_ftab:
+        await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
     for pool in pools:
         await bench.pool(pool.number, pool.base, pool.size_log, pool.members, policy=pool.policy,
                          d_code=pool.d_code, weighted=pool.weighted, alpha=pool.alpha, hyst=pool.hyst,
-                         weights=pool.weights, sources=[source_of(slot) for slot in pool.members])
+                         weights=pool.weights, sources=[source_of(slot) for slot in pool.members], gap=pool.gap)
 
     # Phases of lookups and records, with commands between and during them
     for phase in phases:
@@ -246,6 +291,13 @@ async def test_replay(dut):
                 failures.append(f"{kind} {number}: first run {describe(one, kind)}, "
                                 f"second run {describe(two, kind)}")
                 break
+
+    # The flowlet pool must have both moved and kept flows, or its repeat shows nothing
+    if bench.build.has_ftab:
+        flowlets, kept = flowlet_tally(first)
+        dut._log.info("flowlet pool: %d flowlet decisions and %d kept hits in each run", flowlets, kept)
+        if not flowlets or not kept:
+            failures.append(f"the flowlet pool gave {flowlets} flowlet decisions and {kept} kept hits")
 
     assert first.decisions, "the first run produced no decisions"
     assert not failures, "; ".join(failures)
