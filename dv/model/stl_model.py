@@ -384,6 +384,14 @@ class StlModel:
             value += (cycle - edge) // period
         return value % 65536
 
+    def forced_scan_interval(self):
+        """Clocks from one forced scan slot to the next under a lookup in every clock, 0 for none."""
+        interval = self.regs[F.REG_SCAN_INTVL]
+        force = self.regs.get(F.REG_SCAN_FORCE, 0)
+        if not self.build.has_ftab or not interval or not force:
+            return 0
+        return max(interval, force)
+
     def register_value(self, address, cycle=None):
         """Value a read of a control or tick register returns."""
         address &= 0xFFC
