@@ -310,25 +310,29 @@ async def test_ecc_errors(dut):
 
 # Code word bit: syndrome, worked out by hand from the code word layout
 SINGLE_SYNDROMES = {
-    0:  0x83,
-    1:  0x85,
-    8:  0x8D,
-    20: 0x9A,
-    84: 0xDC,
-    85: 0xDD,
-    86: 0x81,
-    89: 0x88,
-    92: 0xC0,
-    93: 0x80,
+    0:   0x83,
+    1:   0x85,
+    8:   0x8D,
+    20:  0x9A,
+    84:  0xDC,
+    85:  0xDD,
+    86:  0xDE,
+    101: 0xED,
+    102: 0xEE,
+    103: 0x81,
+    106: 0x88,
+    109: 0xC0,
+    110: 0x80,
 }
 
 # Pairs that leave the valid bit (85) alone, so the flow counts as lost
 DOUBLE_SYNDROMES = {
-    (20, 50): 0x23,
-    (0, 93):  0x03,
-    (86, 92): 0x41,
-    (1, 2):   0x03,
-    (84, 91): 0x7C,
+    (20, 50):   0x23,
+    (0, 110):   0x03,
+    (103, 109): 0x41,
+    (1, 2):     0x03,
+    (84, 108):  0x7C,
+    (86, 101):  0x33,
 }
 
 
