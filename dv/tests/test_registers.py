@@ -6,9 +6,9 @@ import cocotb
 
 from env import Bench
 from model import fields as F
-from model.stl_model import REG_MASK, REG_RESET
+from model.stl_model import FTAB_REG_MASK, REG_MASK, REG_RESET
 
-UNLISTED = [0x02C, 0x030, 0x03C, 0x068, 0x07C, 0x0D4, 0x100, 0x400, 0xFFC]
+UNLISTED = [0x02C, 0x030, 0x03C, 0x070, 0x07C, 0x0D8, 0x100, 0x400, 0xFFC]
 PATTERNS = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000000]
 INJECT_FIELDS = 0x017F7F00
 
@@ -18,6 +18,15 @@ async def expect_read(bench, address, expected):
     bench.scoreboard.expect_equal(f"register {address:#05x}", value, expected)
 
 
+async def expect_model(bench, address):
+    """Read a register and compare it with the model once the read has ended."""
+    value = await bench.read(address)
+    bench.scoreboard.process()
+    expected = bench.model.register_value(address, bench.cycle)
+    bench.scoreboard.expect_equal(f"register {address:#05x}", value, expected)
+    return value
+
+
 # ----------------------------------------------------------------------------
 # Reset values, field widths and unlisted addresses
 # ----------------------------------------------------------------------------
@@ -25,11 +34,12 @@ async def expect_read(bench, address, expected):
 @cocotb.test()
 async def test_register_readback(dut):
     bench = Bench(dut, seed=111)
-    await bench.start(quiet=False)
+    build = await bench.start(quiet=False)
 
     # Reset values, read before anything is written
     for address, value in sorted(REG_RESET.items()):
         await expect_read(bench, address, value)
+    await expect_read(bench, F.REG_FTICK, 0)
     await expect_read(bench, F.REG_ID, F.ID_VALUE)
     await expect_read(bench, F.REG_CMD_LO, 0)
     await expect_read(bench, F.REG_CMD_HI, 0)
@@ -45,6 +55,27 @@ async def test_register_readback(dut):
             await expect_read(bench, address, pattern & REG_MASK[address])
         if address not in (F.REG_SCAN_INTVL, F.REG_TICK_PERIOD):
             await bench.write(address, REG_RESET[address])
+
+    # Flowlet registers, which read zero and keep nothing without the flow
+    # table. SCAN_INTVL is zero here, so SCAN_FORCE forces no scan slot.
+    for address in sorted(FTAB_REG_MASK):
+        for pattern in PATTERNS:
+            await bench.write(address, pattern)
+            await expect_model(bench, address)
+
+    # FTICK counts 16 bits, stands still at period 0 and ignores writes
+    await bench.write(F.REG_FLOWLET_TICK_PERIOD, 1)
+    await bench.clocks(65536 + 300)
+    await bench.write(F.REG_FLOWLET_TICK_PERIOD, 0)
+    await bench.clocks(4)
+    edges = bench.monitor.flowlet_period_edges
+    assert edges[-1][0] - edges[-2][0] > 65536, f"the flowlet tick ran {edges[-1][0] - edges[-2][0]} clocks"
+    stopped = await expect_model(bench, F.REG_FTICK)
+    for value in (0xFFFFFFFF, 0x00001234, 0):
+        await bench.write(F.REG_FTICK, value)
+        await expect_read(bench, F.REG_FTICK, stopped)
+    if build.has_ftab:
+        assert 0 < stopped < 1000, f"FTICK {stopped} after one wrap and a few hundred ticks"
 
     # Injection fields without ARM, so no way is ever written with them
     for pattern in PATTERNS:
@@ -63,6 +94,70 @@ async def test_register_readback(dut):
     await expect_read(bench, F.REG_CMD_LO, command & 0xFFFFFFFF)
     await expect_read(bench, F.REG_CMD_HI, command >> 32)
     await bench.check_errors()
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Forced scan slots under a lookup in every clock
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_forced_scan_slots(dut):
+    bench = Bench(dut, seed=113)
+    await bench.start()
+    count = 400
+    samples = []
+
+    def hook(cycle):
+        samples.append((cycle, int(dut.s_lookup_tvalid.value), bench.monitor.lookup_accepted,
+                        int(dut.s_lookup_tready.value), int(dut.s_axil_bvalid.value)))
+
+    bench.monitor.on_cycle.append(hook)
+
+    # SCAN_FORCE above SCAN_INTVL, then below it
+    for interval, force in ((2, 6), (7, 3)):
+        await bench.write(F.REG_SCAN_FORCE, force)
+        await bench.write(F.REG_SCAN_INTVL, interval)
+        await bench.clocks(8)
+        spacing = bench.model.forced_scan_interval()
+        ops_before = await bench.gcnt(F.GC_SCAN_OPS)
+        samples.clear()
+        await bench.run_lookups(bench.filler(count))
+        stalls = [cycle for cycle, valid, accepted, _, _ in samples if valid and not accepted]
+        await bench.write(F.REG_SCAN_INTVL, 0)
+        await bench.clocks(8)
+        ops = (await bench.gcnt(F.GC_SCAN_OPS) - ops_before) % (1 << 32)
+
+        label = f"SCAN_INTVL {interval}, SCAN_FORCE {force}"
+        if not spacing:
+            assert not stalls, f"{label}: {len(stalls)} stalls in a build without forced slots"
+            continue
+        gaps = {later - earlier for earlier, later in zip(stalls, stalls[1:])}
+        assert gaps == {spacing}, f"{label}: stalls {sorted(gaps)} clocks apart, {spacing} expected"
+        assert abs(len(stalls) - count // (spacing - 1)) <= 1, f"{label}: {len(stalls)} stalls for {count} lookups"
+        assert ops >= len(stalls), f"{label}: {ops} scan ops for {len(stalls)} forced slots"
+
+    # A write that stops the scanner or the forcing, at every phase of the
+    # slot. A sample at an edge shows the response that rose at the edge before.
+    late = []
+    for register in (F.REG_SCAN_INTVL, F.REG_SCAN_FORCE):
+        for phase in range(7):
+            await bench.write(F.REG_SCAN_FORCE, 3)
+            await bench.write(F.REG_SCAN_INTVL, 7)
+            await bench.clocks(40 + phase)
+            samples.clear()
+            await bench.write(register, 0)
+            await bench.clocks(40)
+            response = next(cycle for cycle, _, _, _, bvalid in samples if bvalid) - 1
+            late += [(register, phase, cycle - response) for cycle, _, _, ready, _ in samples
+                     if not ready and cycle - response > 4]
+            await bench.write(F.REG_SCAN_INTVL, 0)
+            await bench.write(F.REG_SCAN_FORCE, 0)
+            await bench.clocks(8)
+    assert not late, f"forced slots more than four clocks after the write that ends them: {late}"
+
+    bench.monitor.on_cycle.remove(hook)
+    await bench.sync_scanner()
     await bench.finish()
 
 
