@@ -8,6 +8,7 @@ import cocotb
 
 from env import Bench
 from env.bench import BenchError
+from env.cover import reached
 from model import fields as F
 from model.hashes import flow_hash, flow_key, pack_lookup, with_flags
 from model.stl_model import flowlet_seed
@@ -116,6 +117,7 @@ async def test_boundary_ages(dut):
     await check_snapshot(bench, pool_counters(pool, members))
     assert bench.model.counter_value(F.CG_POOL_FLOWLT << 12 | pool) == 2
     await bench.finish()
+    reached("new flowlet")
 
 
 # ----------------------------------------------------------------------------
@@ -147,7 +149,49 @@ async def test_same_key_at_boundary(dut):
         assert_new_flowlet(lead, f"key {number}")
         for decision in rest:
             assert_kept(decision, lead.member, f"key {number}, later packet")
+    accepted = [cycle for cycle, lookup, _ in bench.scoreboard.outcomes[-len(stream):] if lookup == keys[0]]
+    assert accepted == list(range(accepted[0], accepted[0] + 3)), f"key 0 accepted at {accepted}"
     await bench.finish()
+    reached("same key across a boundary (1 clock)")
+
+
+# ----------------------------------------------------------------------------
+# Entries written in normal mode, then the same key behind their first hit
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_same_key_after_unmarked_hit(dut):
+    bench, _ = await flowlet_bench(dut, 210)
+    pool, gap, base = 29, 1, 1856
+    await bench.pool(pool, base, 3, list(range(base, base + 8)))
+    keys = [flow(pool, 1000 + number) for number in range(16)]
+    inserted = {lookup: decision.member for _, lookup, decision in await bench.run_lookups(keys)}
+
+    # Flowlet mode, with the flowlet tick moving in every clock
+    await bench.command(F.cmd_pool_set(pool, base, 3, gap=gap))
+    await bench.command(F.cmd_epoch_commit(pool))
+    await set_period(bench, 1)
+
+    # The first hit of each key keeps its member and marks the entry. The
+    # second, d clocks later, is at a boundary from d = 2 on.
+    stream = []
+    for distance in range(1, 17):
+        key = keys[distance - 1]
+        stream += [key] + bench.filler(distance - 1) + [key]
+    records = [record for record in await bench.run_lookups(stream) if record[1] & 0xFF == pool]
+    flowlets = 0
+    for number in range(0, len(records), 2):
+        (first, key, lead), (second, _, follow) = records[number:number + 2]
+        label = f"key {number // 2}, {second - first} clocks apart"
+        assert_kept(lead, inserted[key], label + ", unmarked hit")
+        if (ftick(bench, second) - ftick(bench, first)) % 65536 > gap:
+            assert_new_flowlet(follow, label)
+            flowlets += 1
+        else:
+            assert_kept(follow, inserted[key], label)
+    assert flowlets >= 14, f"{flowlets} of 16 second packets were at a boundary"
+    await bench.finish()
+    reached("unmarked hit in a flowlet pool")
 
 
 # ----------------------------------------------------------------------------
@@ -245,6 +289,7 @@ async def test_idle_past_wrap(dut):
     assert_new_flowlet(decisions[0][2], "coarse age 2")
     assert_kept(decisions[1][2], members[active], "coarse age 1 again")
     await bench.finish()
+    reached("boundary by coarse age")
 
 
 # ----------------------------------------------------------------------------
@@ -319,6 +364,7 @@ async def test_pool_drained(dut):
     await bench.finish()
     kinds = [raw & 0xF for _, raw in bench.scoreboard.received_events]
     assert kinds == [F.EV_POOL_EMPTY], f"events {kinds}"
+    reached("boundary with an empty selection")
 
 
 # ----------------------------------------------------------------------------
