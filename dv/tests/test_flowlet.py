@@ -160,7 +160,7 @@ async def test_same_key_at_boundary(dut):
 # ----------------------------------------------------------------------------
 
 @cocotb.test()
-async def test_same_key_after_unmarked_hit(dut):
+async def test_unmarked_then_same_key(dut):
     bench, _ = await flowlet_bench(dut, 210)
     pool, gap, base = 29, 1, 1856
     await bench.pool(pool, base, 3, list(range(base, base + 8)))
