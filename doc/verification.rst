@@ -40,7 +40,8 @@ order and seq       one decision per accepted lookup, seq counts from 0
 latency             transferred at the first edge at or after acceptance + L
                     (and after the previous transfer) with tready high
 epoch               among the epochs possible at acceptance, never decreasing
-pool, flags         exact (hit, rehome, insert, delete, closing, reserved)
+pool, flags         exact (hit, rehome, insert, delete, closing, flowlet,
+                    reserved)
 member, status      exact from the table for HIT, otherwise among the possible
                     winners of 1.2
 events              the model's events in operation order, free within one
@@ -98,6 +99,42 @@ op, of index SCAN_OPS mod 2^BKT_W, and the model applies it at that place in
 acceptance order. The test checks that SCAN_OPS moved by the number of idle
 clocks.
 
+1.3 Flowlet mode
+----------------
+
+The model holds the flowlet stamp and mark of every entry as bits 101:86 and
+102 of the code word, so injected errors on them are decoded like any other
+bit. Each lookup is resolved with the aging tick and the flowlet tick of its
+acceptance edge, whatever the ticks do before its decision leaves.
+
+The flowlet tick is never read from the block to predict a decision. The
+monitor records the edge at which the write response of each
+FLOWLET_TICK_PERIOD write rises, together with the written value, and the
+model derives the tick of any edge from that list (Stilton-LB Interface
+Specification, section 6.10). A write of zero holds the tick, and a write in
+the build without the flow table is dropped. FTICK is compared with the model
+only while the period is zero, because a bus read has no exact edge. Tests
+that aim a lookup at one flowlet tick send it a few clocks into the period of
+that tick and fail when the model gives its acceptance edge another one.
+
+A hit on a member that passes rule 2 in a pool in flowlet mode is resolved in
+the order of section 6.10: RST deletes, an unmarked entry keeps its member and
+takes the mark, and a boundary without FIN selects. A boundary is a flowlet age
+above the gap or a coarse age of at least 2, both taken with the lookup's
+ticks. A selection at a boundary has the same possible winners as the
+selection of a new flow, and when the pool's up count is zero the member is
+kept with no event. Every other hit keeps its member and rewrites the entry
+when the closing mark, the last-seen tick or the stamp would change. Lookup
+writes in a pool in normal mode store the flowlet tick and clear the mark, and
+inserts and rehomes in flowlet mode set it. The rewrite of a new flowlet does
+not take an armed injection.
+
+In a pool in flowlet mode every selection (new flow, rehome and new flowlet)
+draws its candidates with the fingerprint mixed with the flowlet tick, and the
+ring keeps the bare fingerprint. Tests that predict a winner build the seed
+with the model's ``flowlet_seed``. While the scanner runs unseen, a decision
+with ``flowlet=1`` is taken as proof that its entry was still present.
+
 2 Running
 =========
 
@@ -118,7 +155,7 @@ The model's own checks run under pytest from a list line whose toplevel is
 The top-level tests are listed below with what each checks and what it
 covers. Requirement items are named as in the requirements (corner cases C1
 to C6 in their order there, invariants I1 to I3), and review findings as R1
-to R22 as in the Stilton-LB Design Review Findings.
+to R22 and F1 to F6 as in the Stilton-LB Design Review Findings.
 
 ==============================  =======  ==============================================  ==============
 Test                            Builds   Checks                                          Covers
@@ -149,8 +186,9 @@ test_buckets_and_stash_full     default  eight ways and eight stash entries full
 test_ecc_errors                 default  double-bit error on a hit entry (ECC_LOST,      C6
                                          reselect, counted), single-bit error counted
                                          on every read
-test_ecc_syndromes              default  syndromes of ten single-bit and five            C6, 6.4
-                                         double-bit errors against values worked out
+test_ecc_syndromes              default  syndromes of 13 single-bit and six double-bit   C6, 6.4
+                                         errors of the (111,103) word, on data, check
+                                         and parity bits, against values worked out
                                          from the code-word layout
 test_syndrome_near_write        default  a new flow written with an injected single-bit  C6, 6.4
                                          or double-bit error and read again 1 to 16
@@ -285,9 +323,18 @@ test_soak                       all      constrained-random mix of commands, ref
                                          commands, telemetry, FIN, RST, aging, ECC       C4, C5, C6,
                                          injection and backpressure with a reset in      reset
                                          mid-traffic, on fixed seeds (3.3)
-test_register_readback          both     reset value, every field of every RW register   registers
-                                         and the command words read back, unlisted
-                                         addresses read zero
+test_register_readback          both     reset value, every field of every RW register   registers,
+                                         and the command words read back, unlisted       4.1, 4.2
+                                         addresses read zero, FLOWLET_TICK_PERIOD and
+                                         SCAN_FORCE zero and inert without the flow
+                                         table, FTICK read-only and 16 bits wide across
+                                         a wrap
+test_forced_scan_slots          both     a lookup in every clock with SCAN_FORCE above   6.2, 6.7
+                                         and below SCAN_INTVL, stalls exactly M clocks
+                                         apart and each a scan op, none without the
+                                         flow table, and no forced slot more than four
+                                         clocks after a write that ends forcing, at
+                                         every phase
 test_counter_window_limits      both     CNT_DATA of groups above 7 and of indices past  counters
                                          the pool group reads zero
 test_commit_to_disjoint_range   both     commit to a range that does not meet the old    5.5
@@ -306,6 +353,43 @@ test_evict_every_distance       default  an insert evicts the oldest way, the ev
                                          EVICTED event, EVICTED count and flow count
 test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
                                          1 to 16 clocks later, syndrome of the event
+test_boundary_ages              default  flowlet ages of gap, gap + 1 and gap + 2, each  F4, 6.10
+                                         followed at once by the same key, POOL_FLOWLT
+                                         after a SNAPSHOT
+test_same_key_at_boundary       default  the same key on three consecutive clocks at a   F6, 6.6
+                                         boundary and 1 to 4 clocks behind its first
+                                         packet, every later packet on the new member
+test_unmarked_then_same_key     default  entries written in normal mode, then flowlet    F2, F6
+                                         mode at one flowlet tick per clock, an
+                                         unmarked first hit that keeps its member and
+                                         the same key 1 to 16 clocks behind it, at a
+                                         boundary from 2 clocks on
+test_tick_moves_in_flight       default  eight flows every 7 to 16 clocks while the      F4, 6.3
+                                         period changes from 2 to 3, a flowlet exactly
+                                         where the tick moved by more than the gap
+test_idle_past_wrap             default  a flow idle for a whole wrap of the flowlet     F4, 6.10
+                                         tick, kept at coarse age 1 and moved at coarse
+                                         age 2, FTICK after the wrap
+test_draining_member            default  a drained member keeps the flowlets in          6.10
+                                         progress and gets none of three rounds of
+                                         boundaries
+test_pool_drained               default  every member drained, two rounds of boundaries  F1, 6.10
+                                         keep every flow with no event, then one EMPTY
+                                         with its POOL_EMPTY
+test_member_down_in_flowlet     default  flows of a member taken down inside their       6.3, 6.10
+                                         flowlet rehome with one REHOMED each and stay
+                                         on the new member
+test_fin_rst_at_boundary        default  FIN at a boundary keeps the member, RST         6.10
+                                         deletes, SYN starts a flowlet, and a closing
+                                         flow moves at the next boundary
+test_many_flowlets              default  40 flowlets of one flow in a 32-member P2C      F5, 7.1
+                                         pool, each winner the candidate of its flowlet
+                                         seed with the fewest selections, more than two
+                                         members
+test_flowlet_registers          both     FLOWLET_TICK_PERIOD and SCAN_FORCE read back,   4.1, 5.3
+                                         zero without the flow table, FTICK after a run
+                                         at period 8, a gap refused with UNSUPPORTED
+                                         without the flow table
 test_flowlet_mode_switch        default  flowlet mode switched on and off by commits     6.3, 6.10
                                          under busy flows, marks cleared by writes in
                                          normal mode (3.5)
@@ -798,6 +882,11 @@ MEMBER_ADD of a slot live in its epoch    test_add_of_live_slot
 sweep step just before MEMBER_ADD         test_stale_mark_after_add
 OVERLAP with an active range              test_range_ownership
 commit takeover of a shadow member        test_range_ownership
+new flowlet                               test_boundary_ages
+boundary with an empty selection          test_pool_drained
+unmarked hit in a flowlet pool            test_unmarked_then_same_key
+boundary by coarse age                    test_idle_past_wrap
+same key across a boundary (1 clock)      test_same_key_at_boundary
 ========================================  ==============================================
 
 4.1 Line and branch coverage
@@ -1008,3 +1097,8 @@ The model takes the readings below where the specification leaves a choice.
 * A lost way whose stored valid bit reads zero is neither counted in ECC_LOST
   nor taken off LIVE. The specification does not say how LIVE counts such a
   flow, so tests that need a lost flow keep the injection off bit 85.
+* A write of SCAN_INTVL or SCAN_FORCE is timed from the edge at which its
+  write response rises, and a forced slot up to four clocks after that edge
+  may still follow the old setting.
+* POOL_FLOWLET, which counts new flowlets in section 6.10 of the
+  specification, is counter group 8 (POOL_FLOWLT) of section 10.2.
