@@ -19,6 +19,10 @@ R17, R19 and R20 are part of the specification, the model and the RTL, and
 R18 has no fix in the block. Section numbers in these rows refer
 to Stilton-LB Interface Specification.
 
+The plan of flowlet mode was taken through the same kind of cases before its
+RTL. Its faults are numbered from F1, and the fix of each is part of the
+specification, the model and the RTL.
+
 2 Findings
 ==========
 
@@ -269,3 +273,57 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        outside ``make test``),
        ``test_counters.test_reset_mid_traffic``,
        ``test_pending.test_pending_saturates``
+   * - F1
+     - A pool in flowlet mode has every member drained. A flow's next packet
+       after its gap is at a boundary, the selection finds no up member and
+       gives EMPTY, and the flow loses the member that still serves it.
+     - high
+     - A boundary whose selection gives EMPTY keeps the member and refreshes
+       both stamps, with no POOL_EMPTY event (6.10, rule 4).
+     - ``test_flowlet.test_pool_drained``,
+       ``test_model.test_flowlet_drain_and_empty`` (pytest on the model)
+   * - F2
+     - EPOCH_COMMIT switches a pool with busy flows into flowlet mode. The
+       stamps of entries written in normal mode are far behind the flowlet
+       tick, so the next packet of every active flow starts a flowlet and
+       its burst is split across two members.
+     - high
+     - Every entry carries a flowlet mark, set only by lookup writes under a
+       flowlet descriptor and cleared by every other lookup write. A hit on
+       an unmarked entry keeps its member and takes the mark (6.10, rule 2).
+     - ``test_flowlet_table.test_flowlet_mode_switch``,
+       ``test_flowlet.test_unmarked_then_same_key``,
+       ``test_model.test_flowlet_mark_across_modes``
+   * - F4
+     - The gap test started a flowlet at a flowlet age equal to the gap, a
+       tick short of the idle time the gap promises. The stamp wrapped, so a
+       flow idle for a whole wrap looked young and kept its member.
+     - medium
+     - A new flowlet needs a flowlet age greater than the gap. The stamp is
+       16 bits, and a coarse age of 2 or more is a boundary as well, exact
+       within the configuration limit on TICK_PERIOD (6.10).
+     - ``test_flowlet.test_boundary_ages``,
+       ``test_flowlet.test_idle_past_wrap``,
+       ``test_flowlet.test_tick_moves_in_flight``,
+       ``test_model.test_flowlet_boundary``
+   * - F5
+     - The sampler was seeded by the fingerprint alone, so every flowlet of
+       a flow drew the same candidates and, under even loads, went back to
+       the same member.
+     - medium
+     - In a pool in flowlet mode the seed of every selection is the
+       fingerprint mixed with the lookup's flowlet tick (7.1). The ring
+       offset keeps the fingerprint.
+     - ``test_flowlet.test_many_flowlets``, ``test_model.test_flowlet_seed``
+   * - F6
+     - The merge can turn an unmarked entry into a marked one when an older
+       same-key hit in a flowlet pool rewrites it. With a short flowlet tick
+       period a lookup then reaches a boundary that the early check did not
+       see, and no selection was started for it.
+     - high
+     - The early hazard check makes a lookup of a flowlet pool select
+       speculatively whenever an older same-key operation is in flight.
+       Pools in normal mode keep the rule of R14.
+     - ``test_flowlet.test_unmarked_then_same_key``,
+       ``test_flowlet.test_same_key_at_boundary``, ``make formal`` (hazard
+       bmc, with both ticks and the gap free)
