@@ -5,6 +5,7 @@
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.ftab import MARK_BIT, PARITY_BIT, STAMP_LOW
 from model.hashes import keys_for_buckets, pack_lookup, with_flags
@@ -152,6 +153,7 @@ async def test_flowlet_mode_switch(dut):
     except AssertionError as error:
         problems.insert(0, str(error))
     assert not problems, "; ".join(problems[:8])
+    reached("flowlet mark cleared in normal mode")
 
 
 # ----------------------------------------------------------------------------
@@ -221,6 +223,7 @@ async def test_flowlet_stash(dut):
     except AssertionError as error:
         problems.insert(0, str(error))
     assert not problems, "; ".join(problems[:8])
+    reached("flowlet boundary of a stash entry")
 
 
 # ----------------------------------------------------------------------------
@@ -250,6 +253,7 @@ async def test_flowlet_ecc(dut):
     if not build.has_ecc:
         raise AssertionError("this test needs SECDED, run it in the default build")
     problems = []
+    corrected_mark_boundary = False
     cases = [(injection(bit), distance) for bit in SINGLE_BITS for distance in NEAR_DISTANCES + (None,)]
     cases += [(injection(*pair), distance) for pair in DOUBLE_BITS for distance in NEAR_DISTANCES + (None,)]
 
@@ -273,6 +277,7 @@ async def test_flowlet_ecc(dut):
 
         decisions = [decision for _, _, decision in records if decision.pool == POOL]
         dut._log.info("%s: %s", label, ", ".join(str(decision) for decision in decisions))
+        corrected_mark_boundary |= value == injection(MARK_BIT) and distance is None and decisions[-1].flowlet
         received = ecc_events([raw for _, raw in bench.scoreboard.received_events[received_before:]])
         expected = ecc_events([raw for _, raw, _ in bench.model.events[expected_before:]])
         if not expected:
@@ -281,9 +286,12 @@ async def test_flowlet_ecc(dut):
                 [(raw & 0xF, (raw >> 64) & 0xFF) for raw in expected]:
             problems.append(f"{label}: events {[F.event_name(raw) for raw in received]}, "
                             f"model {[F.event_name(raw) for raw in expected]}")
+    if not corrected_mark_boundary:
+        problems.append("a flow with a corrected mark started no flowlet after its idle time")
 
     try:
         await bench.finish()
     except AssertionError as error:
         problems.insert(0, str(error))
     assert not problems, "; ".join(problems[:8])
+    reached("corrected flowlet mark at a boundary")
