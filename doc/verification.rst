@@ -807,6 +807,25 @@ the paths, and divides the sum of the first by the sum of the second. The
 deepest-queue figure is the time-averaged deepest server over the
 time-averaged mean server depth.
 
+The figures measured in the simulator on the merged flowlet RTL are listed
+below, with depths in packets. Both runs carry 13,061 packets, and the shortest
+idle time between two bursts of a flow was 899 clocks.
+
+================  =======  =======  ==========  ==========  ========  =====  ============
+Mode              Busiest  Deepest  Mean depth  Spread      Flowlets  Moves  Out of order
+================  =======  =======  ==========  ==========  ========  =====  ============
+flowlet (gap 8)   1.74     4.04     1.09        325 clocks  380       316    0
+normal (gap 0)    1.70     3.90     0.95        235 clocks  0         0      0
+================  =======  =======  ==========  ==========  ========  =====  ============
+
+No packet arrived out of order, and the largest spread stayed below the gap.
+Flowlet mode gains nothing in balance on this traffic. The likely reason is
+that every flow sends at one rate with one duty cycle, so a placement made
+once at the first packet of a flow is about as even as one made at every
+burst, while each flowlet is placed on records up to 228 clocks old. Before the flowlet RTL was merged the test
+failed as it should, with no flow moved and sampler candidates that differed
+from the model's.
+
 3.7 Flowlet pools in the other tests
 ------------------------------------
 
@@ -887,6 +906,9 @@ boundary with an empty selection          test_pool_drained
 unmarked hit in a flowlet pool            test_unmarked_then_same_key
 boundary by coarse age                    test_idle_past_wrap
 same key across a boundary (1 clock)      test_same_key_at_boundary
+flowlet mark cleared in normal mode       test_flowlet_mode_switch
+flowlet boundary of a stash entry         test_flowlet_stash
+corrected flowlet mark at a boundary      test_flowlet_ecc
 ========================================  ==============================================
 
 4.1 Line and branch coverage
