@@ -21,6 +21,8 @@ KNOWN_PER_POOL = 300
 FIRST_SOURCE = 0x100
 UNMAPPED_SOURCE = 0xE00
 STALE_LIMITS = (20, 40, 80)
+FLOWLET_PERIODS = (2, 4, 8)
+FLOWLET_BURSTS = 6
 
 # Positions of the code word that a double-bit injection may use. The valid
 # bit is left out because the specification does not say how LIVE counts a
@@ -53,6 +55,15 @@ class Soak:
         self.regions = {pool: region << REGION_LOG for pool, region in zip(ids, regions)}
         self.spare_pools = ids[POOL_COUNT:]
         self.flows = {pool: [] for pool in ids}
+
+        # The flowlet pool draws from a generator of its own, so the rest of
+        # each seed's stimulus does not change with it
+        self.flowlet_rng = random.Random(seed * 7919 + 29)
+        self.flowlet_pool = ids[0] if build.has_ftab else None
+        self.flowlet_period = self.flowlet_rng.choice(FLOWLET_PERIODS)
+        self.flowlet_gap = self.flowlet_rng.randrange(2, 7)
+        self.flowlet_flows = []
+        self.flowlet_tally = {"flowlets": 0, "kept": 0}
 
     @property
     def model(self):
@@ -108,7 +119,7 @@ class Soak:
             self.stale_limits[pool] = rng.choice(STALE_LIMITS) if rng.random() < 0.4 else 0
         stale = self.stale_limits[pool]
         command = F.cmd_pool_set(pool, base, size_log, policy, rng.randrange(3), weighted,
-                                 rng.randrange(4), rng.randrange(4), stale)
+                                 rng.randrange(4), rng.randrange(4), stale, self.gap_of(pool))
 
         # A slot that leaves the range keeps its source mapping in the block,
         # so its sources are never used again to keep the model exact
@@ -119,6 +130,12 @@ class Soak:
             if any(slot in old and slot not in kept for slot in slots):
                 self.retired_sources.add(source)
         return command
+
+    def gap_of(self, pool):
+        """Flowlet gap of a POOL_SET, zero in one of five so that commits switch the mode."""
+        if pool != self.flowlet_pool or self.flowlet_rng.random() < 0.2:
+            return 0
+        return self.flowlet_gap
 
     def free_slots(self, pool):
         return [slot for slot in self.slots_in(pool, (F.ABSENT, F.DOWN))
@@ -311,7 +328,32 @@ class Soak:
             position = rng.randrange(len(stream))
             stream[position:position] = keys + keys[:3]
             self.flows[pool] += keys[:2]
+        if self.flowlet_pool is not None:
+            self.flowlet_bursts(stream)
         return stream
+
+    def count_flowlets(self, outcomes):
+        for _, _, decision in outcomes:
+            if decision.pool == self.flowlet_pool:
+                self.flowlet_tally["flowlets"] += decision.flowlet
+                self.flowlet_tally["kept"] += decision.hit
+
+    def flowlet_bursts(self, stream):
+        """Bursts of the flowlet pool with spacings below and above its gap."""
+        rng = self.flowlet_rng
+        span = 3 * self.flowlet_gap * self.flowlet_period
+        for _ in range(FLOWLET_BURSTS):
+            if self.flowlet_flows and rng.random() < 0.6:
+                lookup = rng.choice(self.flowlet_flows)
+            else:
+                lookup = pack_lookup(self.flowlet_pool, (0xFFFE << 32) | rng.getrandbits(32), rng.getrandbits(128),
+                                     rng.getrandbits(16), 443, 6)
+                self.flowlet_flows.append(lookup)
+            position = rng.randrange(len(stream) + 1)
+            for _ in range(rng.randrange(4, 9)):
+                position = min(position, len(stream))
+                stream.insert(position, lookup)
+                position += 1 + rng.randrange(span)
 
 
 # ----------------------------------------------------------------------------
@@ -367,6 +409,8 @@ async def command_task(soak):
 
 
 async def setup_pools(soak):
+    if soak.flowlet_pool is not None:
+        await soak.bench.write(F.REG_FLOWLET_TICK_PERIOD, soak.flowlet_period)
     for pool in soak.regions:
         await run_command(soak, soak.pool_set(pool), F.ERR_NONE)
         for _ in range(soak.rng.randrange(3, 9)):
@@ -413,6 +457,7 @@ async def traffic(soak, count):
     soak.traffic_done = False
     tel = cocotb.start_soon(telemetry_task(soak))
     commands = cocotb.start_soon(command_task(soak))
+    first = len(bench.scoreboard.outcomes)
     for lookup in soak.lookups(count):
         bench.send_lookup(lookup)
     await bench.lookups.wait()
@@ -421,6 +466,7 @@ async def traffic(soak, count):
     await tel
     bench.lookups.clear_pause_generator()
     await bench.settle()
+    soak.count_flowlets(bench.scoreboard.outcomes[first:])
 
 
 # ----------------------------------------------------------------------------
@@ -496,6 +542,8 @@ async def compare_snapshot(soak):
     selects = [group << 12 | pool for group in range(F.CG_POOL_LOOKUP, F.CG_POOL_EMPTY + 1)
                for pool in soak.regions]
     selects += [group << 12 | slot for group in (F.CG_SLOT_DEC, F.CG_SLOT_NEW) for slot in slots]
+    if soak.flowlet_pool is not None:
+        selects.append(F.CG_POOL_FLOWLT << 12 | soak.flowlet_pool)
     for select in selects:
         await bench.write(F.REG_CNT_SELECT, select)
         bench.scoreboard.expect_equal(f"snapshot counter {select >> 12}:{select & 0xFFF}",
@@ -719,3 +767,6 @@ async def test_soak(dut):
     dut._log.info("model counters at the end: %s", counters)
     await bench.finish()
     assert not missing, f"error codes never provoked: {missing}"
+    if soak.flowlet_pool is not None:
+        dut._log.info("flowlet pool %d: %s", soak.flowlet_pool, soak.flowlet_tally)
+        assert all(soak.flowlet_tally.values()), f"the flowlet pool was never both kept and moved: {soak.flowlet_tally}"
