@@ -765,8 +765,9 @@ async def test_soak(dut):
     missing = sorted(set(soak.error_codes()) - soak.provoked)
     counters = {name: bench.model.gcnt[index] for index, name in enumerate(F.GCNT_NAMES)}
     dut._log.info("model counters at the end: %s", counters)
-    await bench.finish()
-    assert not missing, f"error codes never provoked: {missing}"
     if soak.flowlet_pool is not None:
         dut._log.info("flowlet pool %d: %s", soak.flowlet_pool, soak.flowlet_tally)
-        assert all(soak.flowlet_tally.values()), f"the flowlet pool was never both kept and moved: {soak.flowlet_tally}"
+    await bench.finish()
+    assert not missing, f"error codes never provoked: {missing}"
+    assert soak.flowlet_pool is None or all(soak.flowlet_tally.values()), \
+        f"the flowlet pool was never both kept and moved: {soak.flowlet_tally}"
