@@ -303,7 +303,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        the scan op breaks SCAN_INTVL.
      - high
      - A slot is forced only while SCAN_INTVL and SCAN_FORCE are both not
-       zero, after ``M = max(SCAN_INTVL, SCAN_FORCE)`` edges without a scan
+       zero, after ``M = max(SCAN_INTVL, SCAN_FORCE, 2)`` edges without a scan
        op, and it always holds a scan op. SCAN_FORCE reads zero and ignores
        writes in the build without the flow table. Section 6.7 states the
        stall rate of one clock in M, the pass and retirement bounds, and the
@@ -347,3 +347,11 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - ``test_flowlet.test_unmarked_then_same_key``,
        ``test_flowlet.test_same_key_at_boundary``, ``make formal`` (hazard
        bmc, with both ticks and the gap free)
+   * - F7
+     - SCAN_INTVL and SCAN_FORCE both 1. A slot is forced at every edge, so
+       ``s_lookup_tready`` never rises and the lookup port stops for good.
+     - high
+     - ``M`` has a floor of 2, so at least every other clock is left to
+       lookups.
+     - ``test_scan_force.test_forced_slot_under_load`` (both registers 1 in
+       the default build) and the ingress checker's ``forced_never_twice``

@@ -605,7 +605,8 @@ of the pass has been decided.
 
 With SCAN_FORCE at zero, its reset value, a lookup in every clock leaves the
 scanner no slot, and aging, closing and purging stop. SCAN_FORCE bounds that.
-Let ``M = max(SCAN_INTVL, SCAN_FORCE)``. A forced slot falls at edge ``e``
+Let ``M = max(SCAN_INTVL, SCAN_FORCE, 2)``, so at least every other clock
+is left to lookups. A forced slot falls at edge ``e``
 when SCAN_INTVL and SCAN_FORCE are both not zero, the initialization sweep has
 ended, and no scan op was issued at the ``M - 1`` edges before ``e``. At a
 forced slot ``s_lookup_tready`` is low, whether or not a lookup is offered,

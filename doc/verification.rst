@@ -175,7 +175,7 @@ The model's own checks run under pytest from a list line whose toplevel is
 The top-level tests are listed below with what each checks and what it
 covers. Requirement items are named as in the requirements (corner cases C1
 to C6 in their order there, invariants I1 to I3), and review findings as R1
-to R22 and F1 to F6 as in the Stilton-LB Design Review Findings.
+to R22 and F1 to F7 as in the Stilton-LB Design Review Findings.
 
 ==============================  =======  ==============================================  ==============
 Test                            Builds   Checks                                          Covers

@@ -82,21 +82,22 @@ module stl_ingress #(
             reg        on_reg;
             reg [15:0] span_reg;
             reg        armed_reg;
-            reg        every_reg;
             reg [15:0] threshold_reg;
             reg [15:0] quiet_reg;
             reg        force_reg;
 
-            wire [15:0] span       = (scan_interval > scan_force) ? scan_interval : scan_force;
+            // Slots are at least two clocks apart, so a setting of one for
+            // both registers still leaves every other clock to lookups.
+            wire [15:0] larger     = (scan_interval > scan_force) ? scan_interval : scan_force;
+            wire [15:0] span       = (larger > 16'd2) ? larger : 16'd2;
             wire        force_next = armed_reg && init_done &&
-                                     (every_reg || (!scan_take && (quiet_reg >= threshold_reg)));
+                                     !scan_take && (quiet_reg >= threshold_reg);
 
             always @(posedge clk) begin
                 if (rst) begin
                     on_reg        <= 1'b0;
                     span_reg      <= 16'd0;
                     armed_reg     <= 1'b0;
-                    every_reg     <= 1'b0;
                     threshold_reg <= 16'd0;
                     quiet_reg     <= 16'hFFFF;
                     force_reg     <= 1'b0;
@@ -104,7 +105,6 @@ module stl_ingress #(
                     on_reg        <= (scan_interval != 16'd0) && (scan_force != 16'd0);
                     span_reg      <= span;
                     armed_reg     <= on_reg;
-                    every_reg     <= (span_reg == 16'd1);
                     threshold_reg <= span_reg - 16'd2;
                     force_reg     <= force_next;
 

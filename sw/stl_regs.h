@@ -215,6 +215,6 @@
 #define STL_CNT_POOL_REHOME             5u
 #define STL_CNT_POOL_FALLBK             6u
 #define STL_CNT_POOL_EMPTY              7u
-#define STL_CNT_POOL_FLOWLET            8u
+#define STL_CNT_POOL_FLOWLT             8u
 
 #endif

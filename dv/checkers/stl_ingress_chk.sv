@@ -37,7 +37,7 @@ module stl_ingress_chk #(
     );
 
     // A setting of SCAN_INTVL or SCAN_FORCE is checked from the fourth edge on
-    localparam int SETTLE = 2;
+    localparam int SETTLE = 4;
 
     // ------------------------------------------------------------------------
     // Reference pipeline
@@ -103,7 +103,8 @@ module stl_ingress_chk #(
         end
     end
 
-    wire [15:0] span       = (scan_interval > scan_force) ? scan_interval : scan_force;
+    wire [15:0] larger     = (scan_interval > scan_force) ? scan_interval : scan_force;
+    wire [15:0] span       = (larger > 16'd2) ? larger : 16'd2;
     wire        stable     = (settled >= SETTLE) && reset_seen &&
                              scan_interval == interval_seen && scan_force == force_seen;
     wire        force_on   = (HAS_FTAB != 0) && scan_interval != 16'd0 && scan_force != 16'd0;
@@ -164,7 +165,7 @@ module stl_ingress_chk #(
         stable && held_off |-> forced);
 
     forced_never_twice: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        stable && held_off && span != 16'd1 |=> !held_off || !stable);
+        stable && held_off |=> !held_off || !stable);
 
     no_force_without_setting: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && !force_on |-> s_lookup_tready == (init_done && credit_ok));

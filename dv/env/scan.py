@@ -60,7 +60,7 @@ class ScanStream:
         force = self.model.register_value(F.REG_SCAN_FORCE)
         if not (self.interval and force):
             return None
-        return max(self.interval, force)
+        return max(self.interval, force, 2)
 
     @property
     def next_forced(self):

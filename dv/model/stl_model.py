@@ -393,7 +393,7 @@ class StlModel:
         force = self.regs.get(F.REG_SCAN_FORCE, 0)
         if not self.build.has_ftab or not interval or not force:
             return 0
-        return max(interval, force)
+        return max(interval, force, 2)
 
     def register_value(self, address, cycle=None):
         """Value a read of a control or tick register returns."""

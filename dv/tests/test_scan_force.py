@@ -131,9 +131,10 @@ async def test_forced_slot_under_load(dut):
         await bench.finish()
         return
 
-    # Full size passes are long, so they run at M = 2
-    interval, force = (1, 2) if build.bkt_w > 10 else (4, 8)
-    period = max(interval, force)
+    # Full size passes are long, so they run at both registers 1, where M is
+    # held at its floor of 2
+    interval, force = (1, 1) if build.bkt_w > 10 else (4, 8)
+    period = max(interval, force, 2)
     buckets = 1 << build.bkt_w
 
     # Flows to age, to close and to keep
@@ -234,7 +235,7 @@ async def test_forced_slot_spacing(dut):
     await bench.write(F.REG_IDLE_TMO, 1)
     mask = (1 << build.bkt_w) - 1
     for number, (interval, force) in enumerate(((12, 5), (7, 7), (3, 10))):
-        period = max(interval, force)
+        period = max(interval, force, 2)
 
         # One aged flow in each bucket the scanner reaches during the stream,
         # looked up within a few clocks of its scan op

@@ -161,5 +161,5 @@ and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
 | `make ci` is close to the half-hour aim on 8 cores and far past it on 2 | Measured by `.ci/run` in clean clones: 1,760 s at 319219b and 2,159 s in an earlier run at ee7cb0d (`.ci/run`). The coverage lane is the longest, because the two Verilator models take up to 25 minutes to build on a loaded machine. A machine with 2 cores will take several times longer and may not finish inside two hours. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
-| The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
+| The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
