@@ -524,9 +524,11 @@ lookup's epoch and not stale.
   candidate wins (status P2C). If no candidate is eligible, the pool root
   decides.
 * Least-loaded policy: the pool root decides.
-* The pool root decides by its slot (status ROOT) when that slot lies in the
-  lookup's pool range and is up in the lookup's epoch and not stale.
-  Otherwise, and always in a build without the tree, the ring decides.
+* The pool root decides by its slot (status ROOT) when the tree holds that
+  slot with class 0 (7.3), and the slot lies in the lookup's pool range and is
+  up in the lookup's epoch and not stale. The class is the one the tree last
+  received for the slot, so it lags a change by the bounds of 9.1. Otherwise,
+  and always in a build without the tree, the ring decides.
 * Ring (status FALLBACK): the pool's range is taken as a ring, and the first
   slot that is up in the lookup's epoch at or after ``base + (fp mod size)``
   is chosen, whether or not it is stale. If the ring holds no up slot, the
@@ -710,11 +712,12 @@ Rule 3 of 6.3 (member down, absent or out of range) applies as in normal mode,
 with its REHOMED event, whatever the flowlet age. A draining member keeps a
 flowlet in progress and never receives a new one.
 
-A flowlet age greater than the gap ``g`` means that no packet of the flow was
-accepted for more than ``g`` flowlet ticks, and a packet at most ``g + 1``
-ticks after the previous one of its flow is always kept, so the idle time that
-starts a flowlet lies between ``g x P`` and ``(g + 1) x P`` clocks for a
-flowlet tick period ``P``, to within one period. The coarse-age condition
+With a flowlet tick period ``P`` and a gap ``g``, a packet that follows the
+previous packet of its flow by at most ``g x P`` clocks (between acceptance
+edges) is always kept, and one that follows it by at least ``(g + 1) x P``
+clocks always reaches a boundary (rule 3). Between the two the outcome
+depends on the phase of the flowlet tick and is given exactly by the flowlet
+age. The coarse-age condition
 catches a flow that was idle for a whole wrap of the flowlet tick. It is exact
 when TICK_PERIOD lies between ``(g + 1) x P`` and ``32767 x P`` for every pool
 in flowlet mode. The block does not check this limit, and outside it a flow

@@ -981,11 +981,17 @@ class StlModel:
         ring_possible = to_root
         if to_root and self.build.has_tree:
             ring_possible = False
+            window = self.epochs_in_window(pool, cycle, self.tree_window)
             for slot in self.possible_roots(pool, cycle):
                 class_low, class_high = self.slot_class(epoch, slot, cycle)
-                if class_low == 0:
+
+                # The class that the tree holds lags the epoch by the tree bound
+                held = [self.slot_class(other, slot, cycle, self.tree_window) for other in window]
+                held_low = min(pair[0] for pair in held)
+                held_high = max(pair[1] for pair in held)
+                if class_low == 0 and held_low == 0:
                     roots.add(slot)
-                if class_high != 0:
+                if class_high != 0 or held_high != 0:
                     ring_possible = True
 
             # Until the first commit of the pool is within the tree bound, its

@@ -25,7 +25,7 @@ FLOWLET_PERIODS = (2, 4, 8)
 FLOWLET_BURSTS = 6
 
 # Positions of the code word that an injection may use
-CODE_BITS = list(range(94))
+CODE_BITS = list(range(111))
 VALID_BIT = 85
 
 
@@ -498,7 +498,7 @@ async def inject(soak):
         first = VALID_BIT if second != VALID_BIT else first
         soak.seen["valid bit"] += 1
     if not double:
-        first = rng.randrange(94)
+        first = rng.choice(CODE_BITS)
     value = 1 | first << 8 | second << 16 | double << 24
     await bench.write(F.REG_ECC_INJECT, value)
     bench.dut._log.info("ECC_INJECT %#x at %d", value, bench.cycle)
