@@ -631,9 +631,16 @@ module stl_ftab #(
         early_flowlet_age = {FTICK_W{1'b0}};
         early_coarse_age  = {TICK_W{1'b0}};
         for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-            early_source = (wb_new[way_index] &&
-                            ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq12_reg : bkt_b_eq12_reg)) ?
-                           wb_entry : code_reg[way_index][ENT_W-1:0];
+            // A way that the scan op twelve ahead scrubs reads as corrected,
+            // so its fields come from the scrub data and not the raw word
+            early_source = code_reg[way_index][ENT_W-1:0];
+            if ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq12_reg : bkt_b_eq12_reg) begin
+                if (wb_new[way_index]) begin
+                    early_source = wb_entry;
+                end else if (wb_scrub[way_index]) begin
+                    early_source = wb_scrub_data[way_index*ENT_W +: ENT_W];
+                end
+            end
             if (merge_hit[5][way_index]) begin
                 early_member      = early_member | early_source[`STL_ENT_SLOT];
                 early_mark        = early_mark | early_source[`STL_ENT_MARK];
