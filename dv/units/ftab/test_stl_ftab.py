@@ -560,9 +560,15 @@ class Bench:
                   size_log=self.slot_w if rng.random() > 0.1 else self.slot_w - 1, index=index,
                   tick=self.tick, ftick=self.ftick, gap=gap)
 
-    async def run(self, cycles, keys, load, scan_chance, tick_every, inject_every, ftick_every=0):
+    async def run(self, cycles, keys, load, scan_chance, tick_every, inject_every, ftick_every=0,
+                  plan=None, arms=None):
+        """Random traffic, or the operations of plan (clock offset: Op maker) and
+        the injection arms of arms (clock offset: (bit_a, bit_b, double))."""
         dut = self.dut
+        start = self.cycle
         end = self.cycle + cycles
+        plan = plan or {}
+        arms = arms or {}
         while self.cycle < end + PIPE_DECIDE + 2:
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -594,7 +600,10 @@ class Bench:
             await FallingEdge(dut.clk)
 
             # Injection arm, set before the decision that may use it
-            if inject_every and self.arm is None and cycle % inject_every == 0:
+            if cycle - start in arms:
+                self.arm = arms[cycle - start]
+                self.armed_used = False
+            elif inject_every and self.arm is None and cycle % inject_every == 0:
                 code_bits = ENT_W + CHECK_BITS
                 bit_a = self.rng.randrange(code_bits)
                 bit_b = self.rng.randrange(code_bits)
@@ -621,7 +630,13 @@ class Bench:
             self.ops.pop(cycle - PIPE_DECIDE - NEAR - 4, None)
 
             # New operation at L2
-            if self.cycle < end and self.rng.random() < load:
+            if cycle - start in plan:
+                op = plan[cycle - start](cycle)
+                self.ops[cycle] = op
+                dut.in_valid.value = 1
+                dut.in_ram_valid.value = (1 << WAYS) - 1
+                dut.in_ctx.value = op.ctx(cycle)
+            elif self.cycle < end and self.rng.random() < load:
                 op = self.random_op(keys, cycle, scan_chance)
                 self.ops[cycle] = op
                 dut.in_valid.value = 1
@@ -708,6 +723,53 @@ async def test_flowlet_tick_every_clock(dut):
     dut._log.info(f"counts {bench.counts}")
     for name in ("flowlets", "flowlet_hazards"):
         assert bench.counts[name] > 0, f"no {name} in the run"
+
+
+async def scrub_then_lookup(bench, bit, gap, parity_after):
+    """Insert a flow with one bit of its way flipped, scrub the way with a scan
+    op, and look the flow up again exactly twelve operations behind the scan."""
+    fp, bkt_a, bkt_b, _ = bench.make_keys(1, 0)[0]
+    slot_w = bench.slot_w
+
+    def lookup(parity):
+        return lambda index: Op(0, fp, bkt_a, bkt_b, parity=parity, size_log=slot_w, index=index,
+                                tick=bench.tick, ftick=bench.ftick, gap=gap)
+
+    def scan(index):
+        return Op(1, bench.rng.getrandbits(64), bkt_a, bkt_a, index=index,
+                  tick=bench.tick, ftick=bench.ftick)
+
+    await bench.run(4, [], 0, 0, 0, 0, plan={2: lookup(0)}, arms={1: (bit, bit, 0)})
+    entry = bench.table.ways[0][bkt_a][0].entry
+    assert entry_field(entry, "VALID") and entry_field(entry, "FP") == fp, "flow not inserted at A0"
+    return entry, lookup(parity_after), scan
+
+
+@cocotb.test()
+async def test_scrub_twelve_ahead(dut):
+    bench = Bench(dut, 8)
+    await bench.reset()
+
+    # A flipped member bit that points at a kept slot while the real member
+    # is no longer kept, so only the corrected member shows the rehome
+    slot_lsb = ENT["SLOT"][1]
+    entry, lookup, scan = await scrub_then_lookup(bench, slot_lsb, 0, 1)
+    member = entry_field(entry, "SLOT")
+    bench.keep[1] = (bench.keep[1] & ~(1 << member)) | (1 << (member ^ 1))
+    await FallingEdge(dut.clk)
+    dut.keep_map1.value = bench.keep[1]
+    await bench.run(16, [], 0, 0, 0, 0, plan={1: scan, 13: lookup})
+
+    # A flipped mark that hides a flowlet boundary
+    entry, lookup, scan = await scrub_then_lookup(bench, ENT["MARK"][0], 1, 0)
+    assert entry_field(entry, "MARK"), "flowlet insert without the mark"
+    bench.ftick = (bench.ftick + 5) % 65536
+    await bench.run(16, [], 0, 0, 0, 0, plan={1: scan, 13: lookup})
+
+    dut._log.info(f"counts {bench.counts}")
+    assert bench.counts["rehomes"] == 1 and bench.counts["flowlets"] == 1, "directed outcomes missing"
+    if bench.has_ecc:
+        assert bench.counts["corr"] == 2, "the scan ops did not read both corrected ways"
 
 
 @cocotb.test()
