@@ -15,7 +15,9 @@ FORMAL_RUNS := ttree.stl_ttree.bmc \
                hazard.stl_hazard.bmc \
                hazard.stl_hazard.cover \
                $(foreach gap,$(HAZARD_GAPS),hazard.stl_hazard.window$(gap)) \
-               hazard.stl_hazard.window_cover
+               hazard.stl_hazard.window_cover \
+               hazard.stl_hazard.flowlet01 \
+               hazard.stl_hazard.flowlet11
 
 .PHONY: formal
 

@@ -8,6 +8,10 @@
 # one more than the last decision step. Gaps 4 to 16 span the rest of
 # the window from the RAM read at L2 to the write at L17, which the bmc task
 # covers up to a gap of 3. The window cover shows a hit at a gap of 13.
+# A flowlet task starts the second operation twelve clocks after the first,
+# so it can keep the first's entry in a flowlet pool without a selection, and
+# the third, at a gap of 1 or 11, can then meet a boundary that only the
+# second's rewrite shows.
 [tasks]
 bmc dense
 cover dense
@@ -25,6 +29,8 @@ window14 window
 window15 window
 window16 window
 window_cover
+flowlet01 window
+flowlet11 window
 
 [options]
 bmc: mode bmc
@@ -45,6 +51,8 @@ window13: depth 39
 window14: depth 40
 window15: depth 41
 window16: depth 42
+flowlet01: depth 38
+flowlet11: depth 48
 window_cover: mode cover
 window_cover: depth 39
 
@@ -70,6 +78,8 @@ window13: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v 
 window14: read_slang -D FORMAL -D HAZARD_GAP=14 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 window15: read_slang -D FORMAL -D HAZARD_GAP=15 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 window16: read_slang -D FORMAL -D HAZARD_GAP=16 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+flowlet01: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=1 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+flowlet11: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 prep -top stl_hazard_formal
 memory_map
 opt -fast

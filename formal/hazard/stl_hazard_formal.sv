@@ -127,9 +127,15 @@ module stl_hazard_formal (
     // every stash entry.
     wire accept = op_valid && ftab_init_done;
 
-    // A window task accepts three operations, on the first two clocks after
-    // the sweep and HAZARD_GAP clocks after the second. The second can undo
-    // what the first wrote, and the third reads while that write is in flight.
+    // A window task accepts three operations, on the first clock after the
+    // sweep, HAZARD_LEAD clocks later and HAZARD_GAP clocks after the second.
+    // The second can undo what the first wrote, and the third reads while
+    // that write is in flight. A lead of twelve or more lets the second hit
+    // the first's entry early and keep its member without a selection.
+`ifndef HAZARD_LEAD
+`define HAZARD_LEAD 1
+`endif
+
 `ifdef HAZARD_GAP
     reg [5:0] step;
 
@@ -142,7 +148,8 @@ module stl_hazard_formal (
     end
 
     always @(*) begin
-        assume (op_valid == (step == 6'd9 || step == 6'd10 || step == 6'd10 + `HAZARD_GAP));
+        assume (op_valid == (step == 6'd9 || step == 6'd9 + `HAZARD_LEAD ||
+                             step == 6'd9 + `HAZARD_LEAD + `HAZARD_GAP));
     end
 `endif
 
