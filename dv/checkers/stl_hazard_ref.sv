@@ -253,6 +253,24 @@ module stl_hazard_ref #(
     // ------------------------------------------------------------------------
     // Rules in order
     // ------------------------------------------------------------------------
+    // Entries are built field by field, so that a swapped field in the
+    // selector's packing shows up as a mismatch
+    function automatic logic [ENT_W-1:0] written(input logic               mark,
+                                                 input logic               closing,
+                                                 input logic [FP_W-1:0]    key,
+                                                 input logic [SLOT_F-1:0]  member,
+                                                 input logic [TICK_W-1:0]  last_seen,
+                                                 input logic [FTICK_W-1:0] stamp);
+        written                   = '0;
+        written[`STL_ENT_VALID]   = 1'b1;
+        written[`STL_ENT_MARK]    = mark;
+        written[`STL_ENT_CLOSING] = closing;
+        written[`STL_ENT_FP]      = key;
+        written[`STL_ENT_SLOT]    = member;
+        written[`STL_ENT_TICK]    = last_seen;
+        written[`STL_ENT_FSTAMP]  = stamp;
+    endfunction
+
     logic              lookup;
     logic              resolved;
     logic              empty;
@@ -269,7 +287,7 @@ module stl_hazard_ref #(
     logic              keep_hit;
     logic              rewrite;
     logic [FTICK_W-1:0] flowlet_age;
-    logic [TICK_W-1:0] coarse_age;
+    logic [TICK_W-1:0]  coarse_age;
     logic [LOCS-1:0]   new_loc;
     logic [LOCS-1:0]   inv_loc;
     logic [ENT_W-1:0]  new_entry;
@@ -315,18 +333,18 @@ module stl_hazard_ref #(
             inv_loc = hit_loc;
         end else if (new_flowlet) begin
             new_loc   = hit_loc;
-            new_entry = {1'b1, op_ftick, 1'b1, closing_new, fp, sel_member, op_tick};
+            new_entry = written(1'b1, closing_new, fp, sel_member, op_tick, op_ftick);
         end else if (keep_hit) begin
             if (rewrite) begin
                 new_loc   = hit_loc;
-                new_entry = {flowlet_pool, op_ftick, 1'b1, closing_new, fp, hit_member, op_tick};
+                new_entry = written(flowlet_pool, closing_new, fp, hit_member, op_tick, op_ftick);
             end
         end else if (rehome) begin
             new_loc   = hit_loc;
-            new_entry = {flowlet_pool, op_ftick, 1'b1, closing_new, fp, sel_member, op_tick};
+            new_entry = written(flowlet_pool, closing_new, fp, sel_member, op_tick, op_ftick);
         end else if (insert) begin
             new_loc   = place;
-            new_entry = {flowlet_pool, op_ftick, 1'b1, 1'b0, fp, sel_member, op_tick};
+            new_entry = written(flowlet_pool, 1'b0, fp, sel_member, op_tick, op_ftick);
         end
 
         // A lost way is dropped by the lookup or scan op that reads it
