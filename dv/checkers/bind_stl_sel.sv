@@ -18,6 +18,7 @@ bind stl_sel stl_sel_chk #(
     .keep_map1      (keep_map1),
     .wb_new         (wb_new),
     .wb_new_flow    (wb_new_flow),
+    .flowlet_boundary (rule_hit && flowlet_mode && hit_mark && !fin && !reset_bit && boundary),
     .dec_valid      (dec_valid),
     .dec_data       (dec_data),
     .ev_valid       (ev_valid),

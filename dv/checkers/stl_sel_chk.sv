@@ -19,6 +19,7 @@ module stl_sel_chk #(
     input  logic [(1<<SLOT_W)-1:0]   keep_map1,
     input  logic [`STL_LOC_N-1:0]    wb_new,
     input  logic                     wb_new_flow,
+    input  logic                     flowlet_boundary,
     input  logic                     dec_valid,
     input  logic [`STL_DEC_W-1:0]    dec_data,
     input  logic                     ev_valid,
@@ -137,6 +138,11 @@ module stl_sel_chk #(
         cnt_valid |-> cnt_flags[`STL_CF_FLOWLET] == dec_data[`STL_DEC_FLOWLET] &&
         (!cnt_flags[`STL_CF_FLOWLET] || (cnt_flags[`STL_CF_MEMBER] && !cnt_flags[`STL_CF_NEW] &&
                                          !cnt_flags[`STL_CF_REHOME])));
+
+    // A marked hit at a flowlet boundary needs a selection result even when
+    // that result turns out EMPTY and the member is kept
+    boundary_was_sampled: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        flowlet_boundary |-> flight[0].valid && flight[0].need);
 
     pending_per_selection: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pend_inc_valid == (dec_valid && selected) &&
