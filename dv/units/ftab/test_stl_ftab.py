@@ -1,5 +1,5 @@
 # ============================================================================
-# test_stl_ftab.py : flow table views, writes, stash, ECC and init sweep
+# test_stl_ftab.py : flow table views, writes, ECC and early flowlet selection
 # ============================================================================
 
 import random
