@@ -278,7 +278,7 @@ class Bench:
                 expected_grant = self.has_ftab and (scan_valid or forced) and not accept
                 self.forced += int(forced)
                 self.forced_run = self.forced_run + 1 if forced else 0
-                assert self.forced_run < 2 or self.span() == 1, f"two forced slots in a row in cycle {self.cycle}"
+                assert self.forced_run < 2, f"two forced slots in a row in cycle {self.cycle}"
             assert grant == expected_grant, f"scan_grant {grant}, expected {int(expected_grant)}"
             if grant:
                 self.last_grant = self.cycle
@@ -307,7 +307,7 @@ class Bench:
             self.scan_setting = None
 
     def span(self):
-        return max(self.scan_interval, self.scan_force)
+        return max(self.scan_interval, self.scan_force, 2)
 
     def forced_slot(self):
         """Whether this clock is a forced slot, or None while a new setting settles."""
@@ -427,7 +427,7 @@ async def test_forced_slot_spacing(dut):
     bench = Bench(dut, 15)
     await bench.reset()
     # A lookup offered in every clock leaves the scanner only the forced slots
-    for interval, force, span in ((3, 7, 7), (5, 2, 5), (16, 16, 16), (2, 1, 2), (1, 1, 1)):
+    for interval, force, span in ((3, 7, 7), (5, 2, 5), (16, 16, 16), (2, 1, 2), (1, 1, 2)):
         bench.set_scan(interval, force)
         await bench.run(SETTLE_CLOCKS + 2 * span, 1.0, 1.0, 1.0, 0.0, [4])
         before = bench.forced
