@@ -15,6 +15,7 @@ TIMING_LINE = re.compile(r"^timing\s+(\S+)\s+(setup|hold)\s+worst\s+(-?[\d.]+(?:
 NETS_LINE = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
 PATH_LINE = re.compile(r"^(\S+)\s+\(([^)]*)\)\s+(\S+)\s+\(([^)]*)\)\s+(-?[\d.]+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+PORT_LINE = re.compile(r"^(input|output)\s+(\S+)\s+buffers\s+(\d+)\s+chain\s+(\d+)$")
 POWER_TOTAL = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%$")
 
 
@@ -106,6 +107,30 @@ def read_paths(path):
     return paths
 
 
+def read_ports(path):
+    ports = {"input": [], "output": []}
+    for line in read_text(path).splitlines():
+        if not line.strip():
+            continue
+        match = PORT_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse port line: {line}")
+        side, name, count, chain = match.groups()
+        ports[side].append((name, int(count), int(chain)))
+    for side, rows in ports.items():
+        if not rows:
+            raise ReportError(f"{path}: no {side} ports")
+    return ports
+
+
+def print_ports(side, rows):
+    total = sum(count for _, count, _ in rows)
+    buffered = sum(1 for _, count, _ in rows if count)
+    name, _, chain = max(rows, key=lambda row: row[2])
+    label = f"{side} port buffers, ports with any"
+    print(f"{label:34}{total:>14}{buffered:>14}   of {len(rows)}, longest chain {chain} ({name})")
+
+
 def read_power(path):
     for line in read_text(path).splitlines():
         match = POWER_TOTAL.match(line.strip())
@@ -140,6 +165,7 @@ def main():
         route = read_metrics(arguments.logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
         drc_report = count_drc(arguments.reports / "5_route_drc.rpt")
         timing, nets = read_signoff(arguments.signoff / "signoff.rpt")
+        ports = read_ports(arguments.signoff / "ports.rpt")
         paths = {(corner, check): read_paths(arguments.signoff / f"paths_{corner}_{check}.rpt")
                  for corner in CORNERS for check in CHECKS}
         power = {}
@@ -170,6 +196,8 @@ def main():
     signal, routed, unrouted = nets
     print(f"{'signal nets, routed, unrouted':34}{signal:>14}{routed:>14}{unrouted:>8}")
     print(f"{'router DRC violations':34}{drc:>14}")
+    for side, rows in ports.items():
+        print_ports(side, rows)
     for corner, (internal, switching, leakage, total) in power.items():
         label = f"power at {corner} (W)"
         print(f"{label:34}{total:>14.4g}   internal {internal:.4g}, switching {switching:.4g}, leakage {leakage:.4g}")

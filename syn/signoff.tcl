@@ -57,6 +57,83 @@ puts $summary [format "nets signal %d routed %d unrouted %d" \
 close $summary
 
 # ----------------------------------------------------------------------------
+# Buffers at the ports
+# ----------------------------------------------------------------------------
+# Hold repair pads port paths with buffers. The buffers between each data
+# port and its first logic cell are counted, with the longest chain.
+proc is_buffer_master {master} {
+    global buffer_masters
+    set name [$master getName]
+    if {![info exists buffer_masters($name)]} {
+        set cell [lindex [get_lib_cells -quiet $name] 0]
+        set buffer_masters($name) [expr {$cell ne "" && [get_property $cell is_buffer]}]
+    }
+    return $buffer_masters($name)
+}
+
+# Buffers that fan out from a net, and the deepest chain of them
+proc input_buffers {net} {
+    set count 0
+    set longest 0
+    foreach iterm [$net getITerms] {
+        if {![$iterm isInputSignal] || ![is_buffer_master [[$iterm getInst] getMaster]]} {
+            continue
+        }
+        foreach output [[$iterm getInst] getITerms] {
+            if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
+                lassign [input_buffers [$output getNet]] below deepest
+                incr count [expr {$below + 1}]
+                set longest [expr {max($longest, $deepest + 1)}]
+            }
+        }
+    }
+    return [list $count $longest]
+}
+
+# Buffers in the chain that drives a net
+proc output_buffers {net} {
+    set count 0
+    while {$net ne "NULL"} {
+        set driver ""
+        foreach iterm [$net getITerms] {
+            if {[$iterm isOutputSignal]} {
+                set driver [$iterm getInst]
+            }
+        }
+        if {$driver eq "" || ![is_buffer_master [$driver getMaster]]} {
+            break
+        }
+        incr count
+        set net "NULL"
+        foreach iterm [$driver getITerms] {
+            if {[$iterm isInputSignal]} {
+                set net [$iterm getNet]
+            }
+        }
+    }
+    return $count
+}
+
+set ports_report [open $out_dir/ports.rpt w]
+set block [ord::get_db_block]
+foreach {side ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+    foreach port $ports {
+        set net [[$block findBTerm [get_name $port]] getNet]
+        if {$net eq "NULL"} {
+            set count 0
+            set chain 0
+        } elseif {$side eq "input"} {
+            lassign [input_buffers $net] count chain
+        } else {
+            set count [output_buffers $net]
+            set chain $count
+        }
+        puts $ports_report [format "%-6s %-24s buffers %6d chain %3d" $side [get_name $port] $count $chain]
+    }
+}
+close $ports_report
+
+# ----------------------------------------------------------------------------
 # Power with the activity of the power test
 # ----------------------------------------------------------------------------
 if {[info exists ::env(SIGNOFF_SAIF)] && $::env(SIGNOFF_SAIF) ne ""} {
