@@ -13,6 +13,7 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 TIMING_LINE = re.compile(r"^timing\s+(\S+)\s+(setup|hold)\s+worst\s+(-?[\d.]+(?:e[-+]?\d+)?)\s+tns\s+(-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
+HOLD_LINE = re.compile(r"^buffers hold (\d+)$")
 PATH_LINE = re.compile(r"^(\S+)\s+\(([^)]*)\)\s+(\S+)\s+\(([^)]*)\)\s+(-?[\d.]+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 PORT_LINE = re.compile(r"^(input|output)\s+(\S+)\s+buffers\s+(\d+)\s+chain\s+(\d+)$")
@@ -72,6 +73,7 @@ def read_run_times(log_dir):
 def read_signoff(path):
     timing = {}
     nets = None
+    hold_buffers = None
     for line in read_text(path).splitlines():
         if not line.strip():
             continue
@@ -84,6 +86,10 @@ def read_signoff(path):
         if match:
             nets = tuple(int(value) for value in match.groups())
             continue
+        match = HOLD_LINE.match(line.strip())
+        if match:
+            hold_buffers = int(match.group(1))
+            continue
         raise ReportError(f"{path}: cannot parse line: {line}")
     for corner in CORNERS:
         for check in CHECKS:
@@ -91,7 +97,9 @@ def read_signoff(path):
                 raise ReportError(f"{path}: no {check} timing at corner {corner}")
     if nets is None:
         raise ReportError(f"{path}: no routed-net line")
-    return timing, nets
+    if hold_buffers is None:
+        raise ReportError(f"{path}: no hold buffer line")
+    return timing, nets, hold_buffers
 
 
 def read_paths(path):
@@ -164,7 +172,7 @@ def main():
         design = read_metrics(arguments.logs / "6_report.json", design_keys)
         route = read_metrics(arguments.logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
         drc_report = count_drc(arguments.reports / "5_route_drc.rpt")
-        timing, nets = read_signoff(arguments.signoff / "signoff.rpt")
+        timing, nets, hold_buffers = read_signoff(arguments.signoff / "signoff.rpt")
         ports = read_ports(arguments.signoff / "ports.rpt")
         paths = {(corner, check): read_paths(arguments.signoff / f"paths_{corner}_{check}.rpt")
                  for corner in CORNERS for check in CHECKS}
@@ -196,6 +204,7 @@ def main():
     signal, routed, unrouted = nets
     print(f"{'signal nets, routed, unrouted':34}{signal:>14}{routed:>14}{unrouted:>8}")
     print(f"{'router DRC violations':34}{drc:>14}")
+    print(f"{'hold buffers':34}{hold_buffers:>14}")
     for side, rows in ports.items():
         print_ports(side, rows)
     for corner, (internal, switching, leakage, total) in power.items():

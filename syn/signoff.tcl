@@ -54,6 +54,15 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $summary [format "nets signal %d routed %d unrouted %d" \
     $signal_nets $routed_nets [expr {$signal_nets - $routed_nets}]]
+
+# Hold repair names the buffers that it adds hold<n>
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+    if {[string match "hold*" [$inst getName]]} {
+        incr hold_buffers
+    }
+}
+puts $summary [format "buffers hold %d" $hold_buffers]
 close $summary
 
 # ----------------------------------------------------------------------------
