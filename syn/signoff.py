@@ -13,8 +13,11 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 TIMING_LINE = re.compile(r"^timing\s+(\S+)\s+(setup|hold)\s+worst\s+(-?[\d.]+(?:e[-+]?\d+)?)\s+tns\s+(-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
+HOLD_LINE = re.compile(r"^buffers hold (\d+)$")
+CORNER_PORTS_LINE = re.compile(r"^ports\s+(\S+)\s+latency\s+(-?[\d.]+)\s+setup\s+(-?[\d.]+)\s+hold\s+(-?[\d.]+)$")
 PATH_LINE = re.compile(r"^(\S+)\s+\(([^)]*)\)\s+(\S+)\s+\(([^)]*)\)\s+(-?[\d.]+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+PORT_LINE = re.compile(r"^(input|output)\s+(\S+)\s+buffers\s+(\d+)\s+chain\s+(\d+)$")
 POWER_TOTAL = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%$")
 
 
@@ -71,6 +74,8 @@ def read_run_times(log_dir):
 def read_signoff(path):
     timing = {}
     nets = None
+    hold_buffers = None
+    ports = {}
     for line in read_text(path).splitlines():
         if not line.strip():
             continue
@@ -83,6 +88,15 @@ def read_signoff(path):
         if match:
             nets = tuple(int(value) for value in match.groups())
             continue
+        match = HOLD_LINE.match(line.strip())
+        if match:
+            hold_buffers = int(match.group(1))
+            continue
+        match = CORNER_PORTS_LINE.match(line.strip())
+        if match:
+            corner, latency, setup, hold = match.groups()
+            ports[corner] = (float(latency), float(setup), float(hold))
+            continue
         raise ReportError(f"{path}: cannot parse line: {line}")
     for corner in CORNERS:
         for check in CHECKS:
@@ -90,7 +104,12 @@ def read_signoff(path):
                 raise ReportError(f"{path}: no {check} timing at corner {corner}")
     if nets is None:
         raise ReportError(f"{path}: no routed-net line")
-    return timing, nets
+    if hold_buffers is None:
+        raise ReportError(f"{path}: no hold buffer line")
+    for corner in CORNERS:
+        if corner not in ports:
+            raise ReportError(f"{path}: no port timing at corner {corner}")
+    return timing, nets, hold_buffers, ports
 
 
 def read_paths(path):
@@ -104,6 +123,30 @@ def read_paths(path):
             raise ReportError(f"{path}: cannot parse path line: {line}")
         paths.append((match.group(1), match.group(3), float(match.group(5))))
     return paths
+
+
+def read_ports(path):
+    ports = {"input": [], "output": []}
+    for line in read_text(path).splitlines():
+        if not line.strip():
+            continue
+        match = PORT_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse port line: {line}")
+        side, name, count, chain = match.groups()
+        ports[side].append((name, int(count), int(chain)))
+    for side, rows in ports.items():
+        if not rows:
+            raise ReportError(f"{path}: no {side} ports")
+    return ports
+
+
+def print_ports(side, rows):
+    total = sum(count for _, count, _ in rows)
+    buffered = sum(1 for _, count, _ in rows if count)
+    name, _, chain = max(rows, key=lambda row: row[2])
+    label = f"{side} port buffers, ports with any"
+    print(f"{label:34}{total:>14}{buffered:>14}   of {len(rows)}, longest chain {chain} ({name})")
 
 
 def read_power(path):
@@ -139,7 +182,8 @@ def main():
         design = read_metrics(arguments.logs / "6_report.json", design_keys)
         route = read_metrics(arguments.logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
         drc_report = count_drc(arguments.reports / "5_route_drc.rpt")
-        timing, nets = read_signoff(arguments.signoff / "signoff.rpt")
+        timing, nets, hold_buffers, corner_ports = read_signoff(arguments.signoff / "signoff.rpt")
+        ports = read_ports(arguments.signoff / "ports.rpt")
         paths = {(corner, check): read_paths(arguments.signoff / f"paths_{corner}_{check}.rpt")
                  for corner in CORNERS for check in CHECKS}
         power = {}
@@ -167,9 +211,15 @@ def main():
             worst, total = timing[(corner, check)]
             label = f"{check} WNS / TNS at {corner} (ps)"
             print(f"{label:34}{min(worst, 0.0):>14.2f}{total:>14.2f}   (worst slack {worst:.2f})")
+    for corner, (latency, setup, hold) in corner_ports.items():
+        label = f"port setup / hold at {corner} (ps)"
+        print(f"{label:34}{setup:>14.2f}{hold:>14.2f}   (neighbour latency {latency:.0f} ps)")
     signal, routed, unrouted = nets
     print(f"{'signal nets, routed, unrouted':34}{signal:>14}{routed:>14}{unrouted:>8}")
     print(f"{'router DRC violations':34}{drc:>14}")
+    print(f"{'hold buffers':34}{hold_buffers:>14}")
+    for side, rows in ports.items():
+        print_ports(side, rows)
     for corner, (internal, switching, leakage, total) in power.items():
         label = f"power at {corner} (W)"
         print(f"{label:34}{total:>14.4g}   internal {internal:.4g}, switching {switching:.4g}, leakage {leakage:.4g}")
@@ -190,6 +240,10 @@ def main():
     for (corner, check), (worst, _) in timing.items():
         if worst < 0:
             unmet.append(f"negative {check} slack at {corner} ({worst:.2f} ps)")
+    for corner, (_, setup, hold) in corner_ports.items():
+        for check, worst in (("setup", setup), ("hold", hold)):
+            if worst < 0:
+                unmet.append(f"negative port {check} slack at {corner} at its own latency ({worst:.2f} ps)")
     if unrouted:
         unmet.append(f"{unrouted} unrouted nets")
     if drc:
