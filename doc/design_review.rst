@@ -346,7 +346,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        Pools in normal mode keep the rule of R14.
      - ``test_flowlet.test_unmarked_then_same_key``,
        ``test_flowlet.test_same_key_at_boundary``, ``make formal`` (hazard
-       bmc, with both ticks and the gap free)
+       flowlet01 and flowlet11, with both ticks and the gap free)
    * - F7
      - SCAN_INTVL and SCAN_FORCE both 1. A slot is forced at every edge, so
        ``s_lookup_tready`` never rises and the lookup port stops for good.
