@@ -14,6 +14,7 @@ CHECKS = ("setup", "hold")
 TIMING_LINE = re.compile(r"^timing\s+(\S+)\s+(setup|hold)\s+worst\s+(-?[\d.]+(?:e[-+]?\d+)?)\s+tns\s+(-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
 HOLD_LINE = re.compile(r"^buffers hold (\d+)$")
+CORNER_PORTS_LINE = re.compile(r"^ports\s+(\S+)\s+latency\s+(-?[\d.]+)\s+setup\s+(-?[\d.]+)\s+hold\s+(-?[\d.]+)$")
 PATH_LINE = re.compile(r"^(\S+)\s+\(([^)]*)\)\s+(\S+)\s+\(([^)]*)\)\s+(-?[\d.]+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 PORT_LINE = re.compile(r"^(input|output)\s+(\S+)\s+buffers\s+(\d+)\s+chain\s+(\d+)$")
@@ -74,6 +75,7 @@ def read_signoff(path):
     timing = {}
     nets = None
     hold_buffers = None
+    ports = {}
     for line in read_text(path).splitlines():
         if not line.strip():
             continue
@@ -90,6 +92,11 @@ def read_signoff(path):
         if match:
             hold_buffers = int(match.group(1))
             continue
+        match = CORNER_PORTS_LINE.match(line.strip())
+        if match:
+            corner, latency, setup, hold = match.groups()
+            ports[corner] = (float(latency), float(setup), float(hold))
+            continue
         raise ReportError(f"{path}: cannot parse line: {line}")
     for corner in CORNERS:
         for check in CHECKS:
@@ -99,7 +106,10 @@ def read_signoff(path):
         raise ReportError(f"{path}: no routed-net line")
     if hold_buffers is None:
         raise ReportError(f"{path}: no hold buffer line")
-    return timing, nets, hold_buffers
+    for corner in CORNERS:
+        if corner not in ports:
+            raise ReportError(f"{path}: no port timing at corner {corner}")
+    return timing, nets, hold_buffers, ports
 
 
 def read_paths(path):
@@ -172,7 +182,7 @@ def main():
         design = read_metrics(arguments.logs / "6_report.json", design_keys)
         route = read_metrics(arguments.logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
         drc_report = count_drc(arguments.reports / "5_route_drc.rpt")
-        timing, nets, hold_buffers = read_signoff(arguments.signoff / "signoff.rpt")
+        timing, nets, hold_buffers, corner_ports = read_signoff(arguments.signoff / "signoff.rpt")
         ports = read_ports(arguments.signoff / "ports.rpt")
         paths = {(corner, check): read_paths(arguments.signoff / f"paths_{corner}_{check}.rpt")
                  for corner in CORNERS for check in CHECKS}
@@ -201,6 +211,9 @@ def main():
             worst, total = timing[(corner, check)]
             label = f"{check} WNS / TNS at {corner} (ps)"
             print(f"{label:34}{min(worst, 0.0):>14.2f}{total:>14.2f}   (worst slack {worst:.2f})")
+    for corner, (latency, setup, hold) in corner_ports.items():
+        label = f"port setup / hold at {corner} (ps)"
+        print(f"{label:34}{setup:>14.2f}{hold:>14.2f}   (neighbour latency {latency:.0f} ps)")
     signal, routed, unrouted = nets
     print(f"{'signal nets, routed, unrouted':34}{signal:>14}{routed:>14}{unrouted:>8}")
     print(f"{'router DRC violations':34}{drc:>14}")
@@ -227,6 +240,10 @@ def main():
     for (corner, check), (worst, _) in timing.items():
         if worst < 0:
             unmet.append(f"negative {check} slack at {corner} ({worst:.2f} ps)")
+    for corner, (_, setup, hold) in corner_ports.items():
+        for check, worst in (("setup", setup), ("hold", hold)):
+            if worst < 0:
+                unmet.append(f"negative port {check} slack at {corner} at its own latency ({worst:.2f} ps)")
     if unrouted:
         unmet.append(f"{unrouted} unrouted nets")
     if drc:

@@ -153,3 +153,46 @@ if {[info exists ::env(SIGNOFF_SAIF)] && $::env(SIGNOFF_SAIF) ne ""} {
         report_power -corner $corner > $out_dir/power_${corner}.rpt
     }
 }
+
+# ----------------------------------------------------------------------------
+# Ports at the insertion delay of each corner
+# ----------------------------------------------------------------------------
+# The virtual clocks of the ports carry one latency for both corners. Every
+# port is timed again at each corner with all virtual clocks at that corner's
+# figure (latency_wc or latency_bc of the constraints), as one set of
+# constraints per corner would time it.
+set constraints_file [open $::env(SDC_FILE)]
+set constraints [read $constraints_file]
+close $constraints_file
+
+set port_clocks {}
+foreach clock [all_clocks] {
+    if {[get_property $clock is_virtual]} {
+        lappend port_clocks $clock
+    }
+}
+
+proc port_slack {corner side} {
+    set worst ""
+    foreach ends [list [list -from [all_inputs -no_clocks]] [list -to [all_outputs]]] {
+        foreach path [find_timing_paths {*}$ends -path_delay $side -corner $corner] {
+            set slack [get_property $path slack]
+            if {$worst eq "" || $slack < $worst} {
+                set worst $slack
+            }
+        }
+    }
+    return $worst
+}
+
+set summary [open $out_dir/signoff.rpt a]
+foreach corner $::env(CORNERS) {
+    set name latency_[string tolower $corner]
+    if {![regexp -line "^set\\s+$name\\s+(\\S+)" $constraints -> latency]} {
+        error "signoff: no $name in $::env(SDC_FILE)"
+    }
+    set_clock_latency -source $latency $port_clocks
+    puts $summary [format "ports %-4s latency %8.2f setup %12.2f hold %12.2f" \
+        $corner $latency [port_slack $corner max] [port_slack $corner min]]
+}
+close $summary
