@@ -45,6 +45,5 @@ export TNS_END_PERCENT  = 100
 
 # Hold repair aims 10 ps past zero, because the detailed route leaves macro
 # input pins a few ps below the repaired hold slack at BC (-0.89 ps with no
-# margin, -2.56 ps with 5 ps). A margin of 20 ps lengthened the hold chains
-# of the input ports until one missed setup.
+# margin, -2.56 ps with 5 ps).
 export HOLD_SLACK_MARGIN = 10
