@@ -901,20 +901,43 @@ g_ftab.u_ftab.way_write_any       any flow-table way is written
 13 Port timing
 ==============
 
-Every port is timed against ``clk`` at a period of 1.739 ns (575 MHz). The
-budgets below are those the block is synthesized and laid out against.
+Every port is timed at a period of 1.739 ns (575 MHz) against a neighbouring
+block whose registers are clocked from the same clock tree as those of
+Stilton-LB. A budget therefore counts from the clock edge at the registers,
+not from the edge at the ``clk`` port. The budgets below are those the block
+is synthesized and laid out against.
 
 =====================  ================================================
 Item                   Budget
 =====================  ================================================
 input arrival          at most 0.348 ns (20% of the period) after the
-                       clock edge, and at least 0.020 ns after it
-output required        0.348 ns before the next edge at most, and held
-                       0.020 ns after the edge
+                       clock edge at the registers, and at least
+                       0.020 ns after it
+output required        0.348 ns before the next edge at the registers
+                       at most, and held 0.020 ns after the edge
 input drive            a BUFx2 cell of the library
 output load            2 fF
 clock uncertainty      0.030 ns
 =====================  ================================================
+
+The constraints place the clock edge at the registers at the insertion delay
+of the clock tree, as the layout flow estimates it after clock tree synthesis,
+and model it with the virtual clocks listed below. One constraint file serves
+both corners, so a port can be given only one of the two insertion delays.
+An input is closest to its limit in setup at WC and is timed against the WC
+figure. An output leaves a register and is closest to its limit in hold at
+BC, so it is timed against the BC figure.
+
+=========  ============  ===============  ==================================
+Ports      Clock         Insertion delay  Tree at the registers, estimated
+=========  ============  ===============  ==================================
+inputs     ``clk_in``    0.520 ns         0.451 to 0.578 ns at WC
+outputs    ``clk_out``   0.320 ns         0.279 to 0.358 ns at BC
+=========  ============  ===============  ==================================
+
+The sign-off also times every port at each corner with both virtual clocks at
+the insertion delay of that corner (Stilton-LB Layout and Sign-off, section
+2).
 
 ``rst`` is a data input with the same budget and is timed like the others.
 Its net reaches every control register, so synthesis leaves its buffering to
