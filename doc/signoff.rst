@@ -9,9 +9,10 @@ The layout build (``rtl/stl_layout.f``) is the default build at 256 member
 slots and a 4,096-entry flow table, with every feature, from the same
 configuration as the shipped builds. It is laid out whole on the ASAP7 PDK at
 575 MHz (1,739 ps) with the stock OpenROAD-flow-scripts, the settings of
-``syn/config.mk`` and the constraints of ``syn/stl_top.sdc``. Every input and
-output port has a maximum delay of 20% of the period and a minimum delay of
-20 ps against ``clk``.
+``syn/config.mk`` and the constraints of ``syn/stl_top.sdc``. The ports are
+timed with the budgets of the Stilton-LB Interface Specification, section 13,
+against the virtual clocks ``clk_in`` and ``clk_out``, which stand for a
+neighbour on the same clock tree.
 
 Every array over 4,096 bits is held in ``fakeregfile_128x64`` register-file
 macros, one array word to one macro word (section 5).
@@ -37,14 +38,34 @@ The flow's own final report gives the worst slack over both corners together
 and no hold total, so ``syn/signoff.tcl`` loads the final database with its
 extracted parasitics and reports the setup and hold slack of each corner
 (WC at 0.63 V and 100 C, BC at 0.77 V and 25 C) on its own. It also lists up
-to 20 failing endpoints per corner and check, and counts the signal nets that
-have no wire.
+to 20 failing endpoints per corner and check, counts the signal nets that
+have no wire, and counts the hold buffers of the layout and the buffers
+between each port and its first logic cell.
+
+Before the clock tree is built, ``clk`` is ideal and carries the WC insertion
+delay as its network latency, so the port paths reach registers that are
+clocked about as late as they will be after the tree. Clock tree synthesis
+makes every clock propagated, the virtual ones too, and a propagated clock
+loses its network latency. The latencies of ``clk_in`` and ``clk_out`` are
+therefore source latencies. The constraints that the flow writes after the
+clock tree (``4_cts.sdc``) and at its end (``6_final.sdc``) keep both source
+latencies, and ``clk`` is propagated in them without a network latency.
+
+One constraint file serves both corners, so inputs are timed against the WC
+insertion delay and outputs against the BC one at both corners. Input hold at
+BC and output hold at WC are thus checked against a neighbour edge about
+200 ps away from that of a real neighbour. ``syn/signoff.tcl`` therefore times
+every port again at each corner with both virtual clocks at the insertion
+delay of that corner (``latency_wc`` or ``latency_bc`` of the constraints), as
+a constraint file per corner would.
 
 ``syn/signoff.py`` prints the figures of section 3 and fails when a report, a
 section of one or a line in it is missing or cannot be read. It also fails
 when any limit below is not met:
 
 - no negative setup or hold slack at WC or BC,
+- no negative setup or hold slack at a port with the insertion delay of the
+  corner on both virtual clocks,
 - no signal net without routing,
 - no violation in the router's DRC report.
 
@@ -61,24 +82,29 @@ without activity.
 3 Results
 =========
 
-The layout build of the release RTL synthesizes as listed below (slow corner,
-``make pnr-synth``).
+The layout build of the release RTL synthesizes as listed below with the port
+timing of section 1 (slow corner, ``make pnr-synth``).
 
 =============================  ============
 Figure                         Value
 =============================  ============
-Cells                          430,671
+Cells                          429,568
 Registers                      102,393
 Register-file macros           194
-Cell area                      115,040 um2
-Setup slack, layout estimate   +33 ps
+Cell area                      114,892 um2
+Setup slack, layout estimate   +11 ps
 =============================  ============
 
-The whole layout build was laid out four times from that netlist, on 8 cores
-shared with other jobs. The runs differ only in the hold repair margin
-(``HOLD_SLACK_MARGIN``). Each routed every signal net and left no violation in
-the router's DRC report. The table lists the slack of each run at its end, in
-ps, from ``syn/signoff.tcl`` where the run reached it.
+The whole layout build was laid out six times, on 8 cores shared with other
+jobs. Runs 1 to 4 timed every port against ``clk`` itself and differ only in
+the hold repair margin (``HOLD_SLACK_MARGIN``). They were laid out from one
+netlist, which synthesis gave 430,671 cells and +33 ps. Runs 5 and 6 keep the
+margin of 10 ps and time the ports against virtual clocks, each from its own
+synthesis. Run 5 had one virtual clock at 450 ps for every port, and run 6 has
+the two virtual clocks of the Stilton-LB Interface Specification, section 13.
+Each run routed every signal net and left no violation in the router's DRC
+report. The table lists the slack of each run at its end, in ps, from
+``syn/signoff.tcl`` where the run reached it.
 
 =====  ======  ============  ==========  ============  ==========  ===============================
 Run    Margin  WC setup      WC hold     BC setup      BC hold     Outcome
@@ -90,44 +116,77 @@ Run    Margin  WC setup      WC hold     BC setup      BC hold     Outcome
 3      5 ps    +14.96        +32.48      +580.84       -2.56       one macro read-address pin
                                                                    misses hold at BC
 4      10 ps   +9.01         +37.20      +597.49       +3.35       every limit met
+5      10 ps   +166.06       +50.19      +577.76       -60.83      outputs miss hold at BC
+6      10 ps   +141.02       +38.91      +532.56       +4.48       every limit met
 =====  ======  ============  ==========  ============  ==========  ===============================
 
-The input ports have a minimum delay of 20 ps while the clock reaches the
-registers about 450 ps after the edge at the port, so every input path is
-given a chain of hold buffers. Run 1 repaired hold to zero by the estimate of
-the global route, and the detailed route left one path 0.89 ps short at BC. A
-margin of 20 ps lengthened the input chains until one missed setup by 6.6 ps
-(the flow's own final report, since the run was stopped there). With 5 ps
-another macro pin missed by 2.56 ps. The setting kept in ``syn/config.mk`` is
-the margin of 10 ps of run 4, whose figures are below (``make pnr``).
+In runs 1 to 4 the input ports had a minimum delay of 20 ps while the clock
+reached the registers about 450 ps after the edge at the port, so every input
+path was given a chain of hold buffers. Run 1 repaired hold to zero by the
+estimate of the global route, and the detailed route left one path 0.89 ps
+short at BC. A margin of 20 ps lengthened the input chains until one missed
+setup by 6.6 ps (the flow's own final report, since the run was stopped
+there). With 5 ps another macro pin missed by 2.56 ps. The margin of 10 ps of
+run 4 is the setting kept in ``syn/config.mk``.
+
+Run 5 cut the input chains to at most 5 buffers, but its single latency held
+the outputs at BC to a neighbour edge at 450 ps while the tree reached the
+output registers after 273 to 289 ps there. Hold repair worked on the estimate
+after the clock tree, and the routed tree reached the registers about 40 ps
+earlier at BC than that estimate (242 to 314 ps against 279 to 358 ps), so
+ports such as ``m_event_tdata[50]`` missed hold by up to 60.83 ps (-4,903.81
+ps in total). Run 6 gives the outputs the BC insertion delay and meets every
+limit. With both virtual clocks at the insertion delay of each corner, its
+worst port slacks are +201.34 ps (setup) and +47.37 ps (hold) at WC, and
++732.56 ps and +4.48 ps at BC.
+
+The release constraints were laid out again to the end of global routing,
+which gave exactly the standard cells of run 4. The table compares its
+buffers with those of runs 5 and 6. A port buffer count takes in the buffers
+that the flow puts on the ports, and the parentheses hold the number of ports
+with any buffer and the longest chain.
+
+=======================  =====================  ===================  ===================
+Figure                   Release constraints    Run 5                Run 6
+=======================  =====================  ===================  ===================
+Standard cells           592,937                526,925              522,655
+Hold buffers             82,196                 16,549               13,380
+Input port buffers       7,062 (426, 28)        756 (425, 5)         426 (418, 4)
+Output port buffers      205 (201, 2)           1,365 (200, 9)       226 (201, 3)
+=======================  =====================  ===================  ===================
+
+With the release constraints 55,610 hold buffers lay in the logic between
+``rst`` and the registers, against 3,917 in run 6. These are not port
+buffers, because they lie behind the inverters of the reset tree or behind
+the first logic cell. The figures of run 6 are below (``make pnr``).
 
 =============================  ==================================
-Figure                         Run 4
+Figure                         Run 6
 =============================  ==================================
-Standard cells                 592,937
+Standard cells                 522,655
 Register-file macros           194
-Cell area                      127,305 um2 (54,494 um2 of macros)
-Core area, utilization         290,231 um2, 43.9%
-Signal nets, routed            571,013 of 571,013
+Cell area                      121,860 um2 (54,494 um2 of macros)
+Core area, utilization         289,882 um2, 42.0%
+Signal nets, routed            502,419 of 502,419
 Router DRC violations          0
-Setup slack, WC and BC         +9.01 ps and +597.49 ps
-Hold slack, WC and BC          +37.20 ps and +3.35 ps
-Flow run time, peak memory     30.7 minutes, 6.8 GB (detailed route)
+Setup slack, WC and BC         +141.02 ps and +532.56 ps
+Hold slack, WC and BC          +38.91 ps and +4.48 ps
+Flow run time, peak memory     16.6 minutes, 6.5 GB (detailed route)
 =============================  ==================================
 
-The power test, replayed on the routed netlist of run 4 (16,991 clocks, no
-mismatch, activity on 2,046,091 pins), gives
-the power below. The macro figures come from the fake macros' Liberty file,
-which charges each macro about 3.1 mW whether it is accessed or not.
+The power test, replayed on the routed netlist of run 6 (16,991 clocks, no
+mismatch, activity on 1,908,487 pins), gives the power below. The macro
+figures come from the fake macros' Liberty file, which charges each macro
+about 3.1 mW whether it is accessed or not.
 
 =================  ============  ============
 Group              Power at WC   Power at BC
 =================  ============  ============
-Sequential         54.7 mW       87.9 mW
-Combinational      4.7 mW        6.6 mW
-Clock              29.1 mW       48.6 mW
+Sequential         54.7 mW       88.0 mW
+Combinational      4.4 mW        6.3 mW
+Clock              30.0 mW       50.2 mW
 Macro              625 mW        625 mW
-Total              714 mW        768 mW
+Total              714 mW        770 mW
 =================  ============  ============
 
 An earlier RTL of this release, before the RAM wrapper wrote whole macro
@@ -181,9 +240,8 @@ this setting, as listed above.
 build. The reference is the flat RTL with the macros as black boxes, compared
 at their pins, and the synthesis stages guide the search. Only a proof passes,
 and a run that ends without an answer fails. ``EQ_NETLIST`` selects another
-netlist. The routed netlist of run 1 in section 3 was proved equal in about
-7 minutes, and that of run 4, whose figures section 3 gives, in about 6
-minutes.
+netlist. The routed netlists of runs 1, 4, 5 and 6 in section 3 were each
+proved equal, in 5 to 7 minutes.
 
 ``make gates`` runs two top-level tests on the synthesized netlist of the
 layout build, with the kit's RVT cell models (without timing) and the macro
@@ -208,7 +266,8 @@ Test                Check                                                     Re
 ==================  ========================================================  =========================
 
 The reset and smoke results were measured on the synthesized netlist of the
-release RTL, and the power replay on the routed netlist of run 4.
+release RTL with the constraints of section 1, and the power replay on the
+routed netlist of run 6.
 
 5 RAM macros
 ============

@@ -130,15 +130,15 @@ the customer's requirements.
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Power of the routed layout build | printed by OpenROAD from the power test's activity | 714 mW at WC and 768 mW at BC, 625 mW of it in the fake macros' Liberty figures, with the power test replayed on the routed netlist | `make pnr` (`pnr-report` step) |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | 714 mW at WC and 770 mW at BC, 625 mW of it in the fake macros' Liberty figures, with the power test replayed on the routed netlist | `make pnr` (`pnr-report` step) |
 | Tests | every test passes | 220 passed, 0 failed in 65 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone run at 319219b, with the two closed-loop runs failing as known issues | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (663 of 671 points), branch 98.7% (1,263 of 1,280), 23 of 23 cover points, in the clean-clone run at 319219b | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks, the longest task taking 215 s in the clean-clone run at 319219b | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 744,097 cells, 1,808 register-file macros, 596,813 um2 | `make synth` |
-| Layout build after synthesis | | 430,671 cells, 102,393 registers, 194 register-file macros, +33 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 571,013 of 571,013 signal nets routed, 0 router DRC violations, setup +9.01 ps and hold +37.20 ps at WC, setup +597.49 ps and hold +3.35 ps at BC (592,937 cells, 43.9% utilization, 31 minutes in the flow) | `make pnr` |
+| Layout build after synthesis | | 429,568 cells, 102,393 registers, 194 register-file macros, +11 ps by the layout estimate | `make pnr-synth` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 502,419 of 502,419 signal nets routed, 0 router DRC violations, setup +141.02 ps and hold +38.91 ps at WC, setup +532.56 ps and hold +4.48 ps at BC, every port also met with the insertion delay of each corner (522,655 cells, 13,380 hold buffers, 42.0% utilization, 17 minutes in the flow) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (194 macros compared at their pins, about 6 minutes) | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized netlist of the release RTL (smoke replay of 6,025 clocks, no mismatch); the power test replayed on the routed netlist also matched the RTL in all 16,991 clocks | `make gates`, `make pnr` |
 | CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 1,760 s (29 minutes) at 319219b, its four lanes side by side, while a layout run shared the machine; a machine with 2 cores will take several times longer | `.ci/run` |
@@ -149,8 +149,11 @@ it: timing at both corners, routed nets, router DRC, power with the activity of
 the power test, and equivalence with the RTL. The figures above come from
 `make pnr` on the release RTL. Routing needs `syn/macro_pins.tcl`, which keeps
 the router from dropping vias onto the register-file macros' M4 pins, and the
-hold repair keeps a margin of 10 ps. The flow, the four runs that set these,
-and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
+hold repair keeps a margin of 10 ps. The ports are timed against virtual
+clocks at the insertion delay of the clock tree (Stilton-LB Interface
+Specification, section 13), which cut the hold buffers from 82,196 with the
+release constraints to 13,380. The flow, the six runs that set these, and the
+RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
