@@ -135,8 +135,8 @@ the customer's requirements.
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (663 of 671 points), branch 98.7% (1,263 of 1,280), 23 of 23 cover points, in the clean-clone run at 319219b | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks, the longest task taking 215 s in the clean-clone run at 319219b | `make formal` |
-| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +54.6 ps by the synthesis layout estimate; -1,536 ps before buffering (see known issues) | `make synth` |
-| Size at full scale | | 744,097 cells, 1,808 register-file macros, 596,813 um2 | `make synth` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +36.5 ps by the synthesis layout estimate; -1,581 ps before buffering (see known issues) | `make synth` |
+| Size at full scale | | 743,911 cells, 1,808 register-file macros, 597,067 um2 | `make synth` |
 | Layout build after synthesis | | 429,568 cells, 102,393 registers, 194 register-file macros, +11 ps by the layout estimate | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 502,419 of 502,419 signal nets routed, 0 router DRC violations, setup +141.02 ps and hold +38.91 ps at WC, setup +532.56 ps and hold +4.48 ps at BC, every port also met with the insertion delay of each corner (522,655 cells, 13,380 hold buffers, 42.0% utilization, 17 minutes in the flow) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (194 macros compared at their pins, about 6 minutes) | `make equiv` |
@@ -161,7 +161,7 @@ RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+54.6 ps, `make synth`) but not before buffering (-1,536 ps worst, -9,968 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+36.5 ps, `make synth`) but not before buffering (-1,581 ps worst, -15,729 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
 | `make ci` is close to the half-hour aim on 8 cores and far past it on 2 | Measured by `.ci/run` in clean clones: 1,760 s at 319219b and 2,159 s in an earlier run at ee7cb0d (`.ci/run`). The coverage lane is the longest, because the two Verilator models take up to 25 minutes to build on a loaded machine. A machine with 2 cores will take several times longer and may not finish inside two hours. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load | Scan ops take only clocks without a lookup (Stilton-LB Interface Specification, section 6.7), so with a lookup in every clock aging, closing and purging stop and a slot taken down stays RETIRING. At 400 GbE with 72-byte frames about 6% of clocks are free. |
