@@ -31,8 +31,8 @@ create_clock -name clk_out -period $clock_period
 #
 # The latencies of the virtual clocks are source latencies because clock tree
 # synthesis propagates every clock and a propagated clock drops its network
-# latency. The network latency of clk holds only while clk is ideal, so the
-# port paths see the same clock arrival before the tree as after it.
+# latency. The network latency of clk holds only while clk is ideal and gives
+# the registers the WC figure until the tree is built.
 set_clock_latency -source $latency_wc [get_clocks clk_in]
 set_clock_latency -source $latency_bc [get_clocks clk_out]
 set_clock_latency         $latency_wc [get_clocks clk]
