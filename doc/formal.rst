@@ -22,15 +22,16 @@ Task                            Size                Mode   Depth     Engine
 ``stl_hazard`` window04 to 16   2.1, 3 operations   bmc    30 to 42  smtbmc bitwuzla
 ``stl_hazard`` cover            2.1                 cover  33        smtbmc yices
 ``stl_hazard`` window_cover     2.1, 3 operations   cover  39        smtbmc yices
+``stl_hazard`` flowlet01, 11    2.1, 3 operations   bmc    38, 48    smtbmc bitwuzla
 ==============================  ==================  =====  ========  ===============
 
 The target fails when any task ends in anything but PASS, including a failed
 or undecided task, a time-out (``FORMAL_TIMEOUT``, 1,800 s a task) and a
 crash. The tasks run in parallel, one a core.
 
-On the RTL of commit 421d047 every task of ``make formal`` passed. The
-longest was the ``stl_hazard`` cover task at 207 s, with six tasks at a time
-on a shared machine.
+On the RTL of commit 53f53b0 every task of ``make formal`` passed, the two
+flowlet tasks included (67 s and 78 s). The longest was the ``stl_hazard``
+cover task at 199 s, with eight tasks at a time on a shared machine.
 
 2 Flow table ordering
 =====================
@@ -49,6 +50,13 @@ through its bypass register, and the table relies on it for the writer 15
 clocks ahead. The selector decides a write at L16, the encoder's output is
 registered, and the RAM is written at L17. A reader 13 or 14 clocks behind a
 writer takes the code word from the bypass at L4.
+
+Each operation carries the aging tick and the flowlet tick of its acceptance
+in its context, as the ingress gives them. The aging tick advances by zero or
+one a clock and the flowlet tick by zero to three, so a short flowlet tick
+period meets the lookups in flight. A lookup's pool gap is free from 0 to 3
+in every clock, so flowlet mode and normal mode mix in one trace and a pool
+can change mode between two lookups of one key.
 
 Lookups use sixteen keys. Each key is hashed to row 0 or 1 of each subtable
 by a choice made in reset and held, so keys share buckets from the first
@@ -71,6 +79,7 @@ sampler slot                           kept in the lookup's epoch unless the
                                        status is EMPTY
 pool range                             aligned, inside the four slots
 tick                                   advances by zero or one a clock
+flowlet tick                           advances by zero to three a clock
 =====================================  ========================================
 
 2.2 Reference
@@ -98,16 +107,19 @@ top-level simulation runs it at full size.
 Property                         Statement
 ===============================  ==============================================
 ``decision_matches_reference``   each decision (hit, member, status, rehome,
-                                 insert, delete, closing) equals the
+                                 insert, delete, closing, flowlet) equals the
                                  reference's
 ``writes_match_reference``       each new entry, its location and every
                                  invalidated location equal the reference's,
-                                 so nothing is lost or duplicated
+                                 so nothing is lost or duplicated. The entry
+                                 includes the last-seen tick, the flowlet
+                                 stamp and the flowlet mark
 ``scrub_matches_reference``      a scrubbed way is written with the
                                  reference's entry
 ``selection_ready``              a lookup that the reference resolves with
-                                 rule 3 or 4 has its selection started at L6,
-                                 so no hazard is dropped
+                                 rule 3 or 4, or at a flowlet boundary, has
+                                 its selection started at L6, so no hazard
+                                 and no flowlet flag is dropped
 ``one_key_one_entry``            a new entry never shares its key with a
                                  location that keeps its entry
 ``same_flow_same_member``        a lookup that follows the insert or rehome of
@@ -133,6 +145,12 @@ bmc       28       any four operations accepted back to back in steps 9 to
 windowNN  NN + 26  any three operations accepted in steps 9, 10 and 10 + NN,
                    so the third reads while the second's write is NN clocks
                    ahead of it, for NN from 4 to 16
+flowletG  G + 37   any three operations accepted in steps 9, 21 and 21 + G,
+                   for G of 1 and 11. The second reads after the first's
+                   write has reached the table, so it can keep and mark the
+                   entry without a selection, and the third reads while that
+                   rewrite is in flight and can meet a boundary that only the
+                   rewrite shows
 ========  =======  ==========================================================
 
 Together the tasks put every writer from 1 to 16 clocks ahead of a reader,
@@ -153,6 +171,9 @@ Witness                    Step  Case
 ``hit_after_gap``          30    a new flow's second packet six clocks behind
 ``stash_written``          32    a ninth key in one bucket pair, to the stash
 ``hit_across_window``      38    a new flow's second packet 13 clocks behind
+``flowlet_started``        25    a lookup of a flowlet pool starts a flowlet
+``flowlet_after_hit``      25    a new flowlet one clock behind a write of
+                                 its key
 =========================  ====  =============================================
 
 3 Winner tree
