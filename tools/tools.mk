@@ -39,12 +39,16 @@ SIM_RANDOM  = --two-state=random:{seed} --two-state-module {top}
 # ----------------------------------------------------------------------------
 # Coverage (Verilator with cocotb over VPI)
 # ----------------------------------------------------------------------------
+# The code that runs once (constructors, VPI tables, initial values) is
+# compiled at -O0, because at -O1 its largest file took five minutes alone.
+# The evaluation code keeps -O1, as the tests run several times slower at -O0.
+COV_OPT     = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 COV_BUILD   = $(VERILATOR) --cc --exe --build -j $(NPROC) -Mdir {objdir} \
               --top-module {top} --vpi --public-flat-rw --prefix Vtop -o Vtop \
               -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
               --coverage-line --assert --timescale 1ns/1ps $(CURDIR)/dv/coverage.vlt \
               --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+              -Wno-fatal -Wno-lint -Wno-style $(COV_OPT) \
               -f {files} {params} $(COCOTB_MAIN)
 COV_RUN     = {objdir}/Vtop +verilator+seed+{seed} {start}
 COV_PARAM   = -G{name}={value}
