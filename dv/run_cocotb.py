@@ -24,8 +24,9 @@ BUILD_TIMEOUT = 1800
 
 # Wall-clock limits only catch a hung simulator, since every testbench has its
 # own cycle watchdog. They are stretched on machines with fewer than eight
-# cores and by SIM_TIME_SCALE when other work shares the cores.
-CORES = os.cpu_count() or 1
+# cores and by SIM_TIME_SCALE when other work shares the cores. The cores are
+# those this process may run on, so a run pinned with taskset counts only those.
+CORES = len(os.sched_getaffinity(0))
 
 MODEL_LOCKS = {}
 MODEL_LOCKS_GUARD = threading.Lock()
@@ -369,7 +370,7 @@ def main():
     parser.add_argument("--builds", help="run only the lines of these builds, separated by commas")
     parser.add_argument("--filter", help="run only the lines whose name contains this text")
     parser.add_argument("--no-checkers", action="store_true", help="leave the bound checkers out")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=CORES)
     arguments = parser.parse_args()
 
     entries = read_list(arguments.list)
