@@ -63,12 +63,15 @@ ci:
 	done; \
 	echo "== ci summary"; \
 	failed=0; \
+	total=0; \
+	printf '%-10s %-7s %8s %8s\n' target result wall cpu; \
 	for target in $(CI_SUMMARY); do \
-	  read status took < $(CI_DIR)/$$target.result 2>/dev/null || { status=none; took=-; }; \
+	  read status took cpu < $(CI_DIR)/$$target.result 2>/dev/null || { status=none; took=-; cpu=0; }; \
 	  if [ "$$status" = 0 ]; then result=passed; else result=FAILED; failed=1; fi; \
-	  printf '%-10s %-7s %6s s\n' $$target $$result $$took; \
+	  printf '%-10s %-7s %6s s %6s s\n' $$target $$result $$took $$cpu; \
+	  total=$$(( total + cpu )); \
 	done; \
-	echo "make ci took $$seconds s on $(NPROC) cores"; \
+	echo "make ci took $$seconds s on $(NPROC) cores, $$total s of CPU, load $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CI_DIR)/test.log | tail -1); \
 	echo "$${summary:-the test runner printed no summary}"; \
 	[ -n "$$summary" ] || failed=1; \
@@ -79,13 +82,17 @@ ci-lane-%:
 	  $(MAKE) --no-print-directory ci-run-$$target || true; \
 	done
 
+# CPU time is that of every process the target waited for, in user and system mode
 ci-run-%:
 	@echo "ci: $* started"; \
 	begin=$$(date +%s); \
-	$(MAKE) --no-print-directory $(CI_JOBS) $* > $(CI_DIR)/$*.log 2>&1; status=$$?; \
+	TIMEFORMAT='%0U + %0S'; \
+	{ time $(MAKE) --no-print-directory $(CI_JOBS) $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.cpu; \
+	status=$$?; \
 	took=$$(( $$(date +%s) - begin )); \
-	echo "$$status $$took" > $(CI_DIR)/$*.result; \
-	echo "ci: $* ended with status $$status after $$took s"
+	cpu=$$(( $$(cat $(CI_DIR)/$*.cpu) )); \
+	echo "$$status $$took $$cpu" > $(CI_DIR)/$*.result; \
+	echo "ci: $* ended with status $$status after $$took s, $$cpu s of CPU"
 
 # ----------------------------------------------------------------------------
 # Lint
