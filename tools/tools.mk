@@ -42,7 +42,11 @@ SIM_RANDOM  = --two-state=random:{seed} --two-state-module {top}
 # The code that runs once (constructors, VPI tables, initial values) is
 # compiled at -O0, because at -O1 its largest file took five minutes alone.
 # The evaluation code keeps -O1, as the tests run several times slower at -O0.
-COV_OPT     = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# Each compile starts a session of its own, because the kernel's autogroup
+# scheduling shares the cores by session and would give the whole build the
+# share of one simulation run.
+COV_OPT     = -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+              -MAKEFLAGS OBJCACHE=setsid
 COV_BUILD   = $(VERILATOR) --cc --exe --build -j $(NPROC) -Mdir {objdir} \
               --top-module {top} --vpi --public-flat-rw --prefix Vtop -o Vtop \
               -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
