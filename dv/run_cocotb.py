@@ -320,6 +320,9 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
             limit = round((BUILD_TIMEOUT if step == "build" else entry.timeout) * time_scale())
             step_started = time.monotonic()
             returncode = None
+            # A session of its own gives the run its own share of the cores
+            # under the kernel's autogroup scheduling, and lets a run that
+            # times out be ended with its children
             try:
                 process = subprocess.Popen(
                     command,
@@ -336,7 +339,6 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
                 try:
                     returncode = process.wait(timeout=limit)
                 except subprocess.TimeoutExpired:
-                    # The simulator may have children of its own, so end the group
                     os.killpg(process.pid, signal.SIGKILL)
                     process.wait()
                     outcome.problems.append(f"{step} timed out after {limit} s")

@@ -36,8 +36,11 @@ formal:
 	if [ $$status -eq 0 ]; then echo "formal passed"; else echo "formal FAILED (logs in $(FORMAL_DIR))"; fi; \
 	exit $$status
 
+# Each task runs in a session of its own, because the kernel's autogroup
+# scheduling shares the cores by session and the tasks would otherwise split
+# the share of one
 formal-task.%:
 	@set -- $(subst ., ,$*); \
 	out=$(abspath $(FORMAL_DIR)); \
-	cd formal/$$1 && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$out/$$2_$$3 $$2.sby $$3 \
+	cd formal/$$1 && setsid -w timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$out/$$2_$$3 $$2.sby $$3 \
 	  > $$out/$$2_$$3.log 2>&1

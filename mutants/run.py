@@ -186,7 +186,8 @@ def run_proof(folder, template, arguments):
         with open(log, "w") as handle:
             process = subprocess.run([arguments.eqy, "-f", "-d", str(folder / "proof"), str(config)],
                                      cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                     stdin=subprocess.DEVNULL, timeout=round(arguments.proof_timeout * time_scale()))
+                                     stdin=subprocess.DEVNULL, start_new_session=True,
+                                     timeout=round(arguments.proof_timeout * time_scale()))
     except FileNotFoundError:
         return "error", f"{arguments.eqy} not found", log
     except subprocess.TimeoutExpired:
