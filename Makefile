@@ -50,7 +50,7 @@ comma      := ,
 
 # The coverage lane is the longest, so the other lanes take fewer jobs, and
 # wall-clock limits are stretched because the lanes share the cores
-CI_JOBS    := TEST_JOBS=$$(( ($(NPROC) * 3 + 3) / 4 )) MUTANT_JOBS=$$(( ($(NPROC) + 1) / 2 )) \
+CI_JOBS    := TEST_JOBS=$$(( ($(NPROC) * 3 + 3) / 4 )) MUTANT_JOBS=$$(( ($(NPROC) + 2) / 2 )) \
               COV_JOBS=$(NPROC) SIM_TIME_SCALE=3
 
 ci:
