@@ -108,6 +108,7 @@ class Bench:
         self.last_grant = None
         self.forced = 0
         self.forced_run = 0
+        self.releasing = False
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
     def idle(self):
@@ -165,6 +166,32 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.init_done.value = 1
         dut.credit_ok.value = 1
+
+    async def reset_running(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst.value = 1
+        dut.s_lookup_tvalid.value = 1
+        dut.scan_req_valid.value = 1
+        for _ in range(4):
+            await ReadOnly()
+            assert int(dut.s_lookup_tready.value) == 0, "tready high in reset"
+            assert int(dut.scan_grant.value) == 0, "scan_grant high in reset"
+            await RisingEdge(dut.clk)
+        self.releasing = True
+        self.expected.clear()
+        self.history = {pool: [(-1, 0)] for pool in range(1 << self.pool_w)}
+        self.cycle = 0
+        self.last_grant = None
+        self.forced_run = 0
+        self.seq = 0
+
+        # The release settles like a register write. With either register at
+        # zero no slot can be forced, so the rule holds from its first clock.
+        if self.scan_interval and self.scan_force:
+            self.setting_cycle = 1
+        else:
+            self.setting_cycle = -SETTLE_CLOCKS
 
     # Expected context of one lookup, read under one descriptor value
     def lookup_ctx(self, key, flags, seq, descriptor, ticks):
@@ -231,6 +258,9 @@ class Bench:
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.drive_ticks()
+            if self.releasing:
+                dut.rst.value = 0
+                self.releasing = False
 
             valid = self.rng.random() < lookup_chance
             key = self.random_key(pools)
@@ -460,3 +490,17 @@ async def test_forced_slot_random(dut):
     await bench.drain()
     if bench.has_ftab:
         assert bench.forced > 100, f"only {bench.forced} forced slots"
+
+
+@cocotb.test()
+async def test_forced_slot_after_reset(dut):
+    bench = Bench(dut, 17)
+    await bench.reset()
+
+    # Reset in traffic with init_done held high and the registers kept
+    for interval, force in ((0, 0), (16, 0), (0, 5), (3, 7), (1, 1), (0, 0)):
+        bench.set_scan(interval, force)
+        await bench.run(SETTLE_CLOCKS + 30, 0.9, 0.3, 1.0, 0.0, [5])
+        await bench.reset_running()
+        await bench.run(40, 1.0, 0.5, 1.0, 0.0, [5])
+    await bench.drain()
