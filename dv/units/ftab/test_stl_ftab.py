@@ -772,6 +772,77 @@ async def test_scrub_twelve_ahead(dut):
         assert bench.counts["corr"] == 2, "the scan ops did not read both corrected ways"
 
 
+def flow_lookup(bench, fp, bkt_a, bkt_b, parity):
+    return lambda index: Op(0, fp, bkt_a, bkt_b, parity=parity, size_log=bench.slot_w, index=index,
+                            tick=bench.tick, ftick=bench.ftick)
+
+
+async def fill_b0(bench, buckets, arm=None):
+    """Insert a flow at A0 of bucket A 1, then one flow of that bucket A for
+    each bucket B of buckets (bucket: injected bit or None). Each lands at B0
+    because its bucket A is the fuller."""
+    x_bucket, z_bucket = 1, 2
+    filler = bench.rng.getrandbits(64)
+    await bench.run(4, [], 0, 0, 0, 0, plan={2: flow_lookup(bench, filler, x_bucket, z_bucket, 0)})
+    flows = {}
+    for bkt_b, bits in buckets.items():
+        fp = bench.rng.getrandbits(64)
+        arms = {1: (bits, bits, 0)} if bits is not None else {}
+        await bench.run(4, [], 0, 0, 0, 0, plan={2: flow_lookup(bench, fp, x_bucket, bkt_b, 0)}, arms=arms)
+        entry = bench.table.ways[1][bkt_b][0].entry
+        assert entry_field(entry, "VALID") and entry_field(entry, "FP") == fp, f"flow not inserted at B0 of {bkt_b}"
+        flows[bkt_b] = (fp, entry_field(entry, "SLOT"))
+    return x_bucket, flows
+
+
+async def set_keep(bench, dropped, kept):
+    bench.keep[1] = (bench.keep[1] & ~(1 << dropped)) | (1 << kept)
+    await FallingEdge(bench.dut.clk)
+    bench.dut.keep_map1.value = bench.keep[1]
+
+
+@cocotb.test()
+async def test_b0_twelve_ahead(dut):
+    bench = Bench(dut, 9)
+    await bench.reset()
+
+    # Scrub twelve ahead in the same bucket B but another bucket A, with a
+    # flipped member bit that hides the rehome
+    y_bucket = 5
+    slot_lsb = ENT["SLOT"][1]
+    x_bucket, flows = await fill_b0(bench, {y_bucket: slot_lsb})
+    fp, member = flows[y_bucket]
+    await set_keep(bench, member, member ^ 1)
+
+    def scan(index):
+        return Op(1, bench.rng.getrandbits(64), y_bucket, y_bucket, index=index,
+                  tick=bench.tick, ftick=bench.ftick)
+
+    lookup = flow_lookup(bench, fp, x_bucket, y_bucket, 1)
+    await bench.run(16, [], 0, 0, 0, 0, plan={1: scan, 13: lookup})
+    assert bench.counts["rehomes"] == 1, "scrubbed B0 flow not rehomed"
+
+    # Write twelve ahead to B0 of another bucket B in the same bucket A
+    await bench.reset()
+    w_bucket = 6
+    x_bucket, flows = await fill_b0(bench, {w_bucket: None, y_bucket: None})
+    writer_fp, writer_member = flows[w_bucket]
+    fp, member = flows[y_bucket]
+    assert writer_member != member, "both flows hold one member, so B0 cannot tell them apart"
+    await set_keep(bench, member, writer_member)
+
+    # A new tick makes the writer rewrite its entry
+    bench.tick = (bench.tick + 1) % 256
+    writer = flow_lookup(bench, writer_fp, x_bucket, w_bucket, 1)
+    lookup = flow_lookup(bench, fp, x_bucket, y_bucket, 1)
+    await bench.run(16, [], 0, 0, 0, 0, plan={1: writer, 13: lookup})
+
+    dut._log.info(f"counts {bench.counts}")
+    assert bench.counts["rehomes"] == 2, "B0 flow behind the writer not rehomed"
+    if bench.has_ecc:
+        assert bench.counts["corr"] == 1, "the scan op did not read the corrected way"
+
+
 @cocotb.test()
 async def test_reset_in_traffic(dut):
     bench = Bench(dut, 5)
