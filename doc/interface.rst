@@ -614,7 +614,8 @@ ended, and no scan op was issued at the ``M - 1`` edges before ``e``. At a
 forced slot ``s_lookup_tready`` is low, whether or not a lookup is offered,
 and a scan op is issued. It is low for that one clock only, unless the
 decision queue holds it low as well. A write of SCAN_INTVL or SCAN_FORCE takes
-effect within four clocks of the edge at which its write response rises.
+effect within four clocks of the edge at which its write response rises, and
+forcing starts within four clocks of the end of the initialization sweep.
 
 The figures below follow for a lookup offered at every edge.
 

@@ -12,12 +12,13 @@ model.
 The interface specification is [doc/interface.rst](doc/interface.rst). The
 register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 
-## Release 1.0
+## Contents
 
-This is release 1.0 of the block. It holds:
+This is release 1.0 of the block with two later features added: flowlet mode
+and the forced scan slot. It holds:
 
 - the RTL of all ten units wired into `stl_top`, in the default, minimal and
-  layout builds,
+  layout builds, flowlet mode and the forced scan slot included,
 - the interface specification, the register header, the design review, the
   verification plan, the proofs and the sign-off description,
 - the cocotb testbench with its reference model, unit and top-level tests,
@@ -54,7 +55,7 @@ figures and the make target that measured them.
 - One lookup per clock, decision latency fixed at 19 clocks (15 in the
   minimal build) for hits and misses alike, in acceptance order.
 - Flow table of two 4-way subtables with two hash choices, an 8-entry stash,
-  eviction of the oldest way, SECDED (94,86) with error injection, aging by an
+  eviction of the oldest way, SECDED (111,103) with error injection, aging by an
   idle scanner, FIN closing with a timeout, and RST deletion.
 - A pipeline hazard merge that makes lookups behave as if processed one at a
   time, so two packets of one new flow a clock apart get the same member.
@@ -66,6 +67,14 @@ figures and the make target that measured them.
   record clears only the selections that it can reflect.
 - Per-pool epochs with an atomic commit, so no lookup sees a torn pool.
 - Event stream and saturating counters with consistent snapshots.
+- Flowlet mode: a pool with a nonzero gap keeps each burst of a flow on its
+  member and selects again once the flow has been idle for more than the gap,
+  counted in a 16-bit flowlet tick. Entries carry a flowlet stamp and mark
+  under a (111,103) SECDED code, and every operation uses the ticks of its
+  acceptance. It needs the flow table.
+- A forced scan slot (SCAN_FORCE), so aging, closing and the purge of
+  retired slots go on under a lookup in every clock, at a cost of one lookup
+  slot in `max(SCAN_INTVL, SCAN_FORCE, 2)` clocks.
 
 Four build parameters remove features: `HAS_TREE`, `HAS_WEIGHT`, `HAS_ECC` and
 `HAS_FTAB`. Two builds ship. The default build has all four. The minimal build
