@@ -153,6 +153,28 @@ ring keeps the bare fingerprint. Tests that predict a winner build the seed
 with the model's ``flowlet_seed``. While the scanner runs unseen, a decision
 with ``flowlet=1`` is taken as proof that its entry was still present.
 
+1.4 Invariants
+--------------
+
+The requirements rest on three invariants. The tests that check them carry
+the names I1 to I3 in the test table of section 3.
+
+====  ========================================================================
+Name  Invariant
+====  ========================================================================
+I1    A flow that hits keeps its member until that member goes down, absent
+      or out of range, same-key packets in flight included. In a pool in
+      flowlet mode a flow also moves when one of its packets reaches a
+      flowlet boundary (Stilton-LB Interface Specification, section 6.10),
+      which needs more than the gap in idle flowlet ticks or a coarse age of
+      at least 2, and never happens to a packet that follows the previous
+      packet of its flow by at most the gap times the flowlet tick period.
+I2    After updates quiesce, each pool root is the eligible minimum of its
+      pool within the bounds of section 9.1 of the specification.
+I3    No draining, down or absent member takes a new flow or a new flowlet,
+      and INSERTED equals LIVE plus every removal counter (section 6.8).
+====  ========================================================================
+
 2 Running
 =========
 
