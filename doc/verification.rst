@@ -1013,18 +1013,22 @@ Verilator takes an exclusion by file and line range only, so each function
 is named in a comment beside its range, and ``make coverage`` checks that the
 range still starts at that function and ends at its ``endfunction``.
 
-The figures of ``make coverage`` over the 29 top-level runs of both builds are
-listed below, before and after the exclusions above and the tests
-test_register_readback to test_lost_way_behind_write of section 3.
+The figures of ``make coverage`` over the 29 top-level runs of both builds
+were first taken before and after the exclusions above and the tests
+test_register_readback to test_lost_way_behind_write of section 3. The last
+row is the run of ``.ci/run`` at commit 42be0fe, with flowlet mode, the
+forced scan slot and their tests, where 33 of the 33 cover points of section
+4 were reached.
 
-======  ========================  ========================
-Figure  Before                    After
-======  ========================  ========================
-line    83.5% (598 of 716)        99.0% (625 of 631)
-branch  96.1% (1,188 of 1,236)    98.0% (1,197 of 1,222)
-======  ========================  ========================
+======  ========================  ========================  ========================
+Figure  Before                    After                     At 42be0fe
+======  ========================  ========================  ========================
+line    83.5% (598 of 716)        99.0% (625 of 631)        98.8% (680 of 688)
+branch  96.1% (1,188 of 1,236)    98.0% (1,197 of 1,222)    98.1% (1,307 of 1,332)
+======  ========================  ========================  ========================
 
-The points that no run reaches are listed below. None of them is excluded.
+The points that no run reached at 42be0fe are listed below, read from the annotated
+sources of that run. None of them is excluded.
 
 ==================================================  ==============================================
 Point                                               Reason not reached
@@ -1033,9 +1037,6 @@ ERR_COUNT set to one by an ERR_CLEAR write in the   needs a bus write in one exa
 clock a failing command ends (line)                 order of the two in that clock is not specified
 last ``else`` of the command decision (line)        every opcode that passes the check has a state
                                                     of its own
-``default`` arm of the pool counter field (line)    the pool groups 2 to 7 give fields 0 to 5 only
-EMPTY when the ring finds no slot (line)            the ring finds an up slot whenever the up count
-                                                    of the pool is above zero
 32-bit saturation of the global counters and LIVE   needs 2^32 counted operations
 held at zero (branches)
 scanner and stale sweep timers held at 65,535       needs 65,535 clocks without a scan op or a
@@ -1050,66 +1051,104 @@ nine RAM instances (branches)
 5 Status
 ========
 
-The model's unit checks (11) pass with ``python3 -m pytest
-dv/model/test_model.py``. The top-level results of ``make test`` are listed
-below, from one run of ``.ci/run`` in a clean clone with an empty HOME at
-commit 319219b. The closed-loop figures are described in 3.1 and 3.2.
+The results of ``make test`` are listed below, from one run of ``.ci/run`` in
+a clean clone with an empty HOME at commit 42be0fe. 288 tests passed and none
+failed in 75 runs, and the two closed-loop runs failed as their known issues.
+The model's own checks run under pytest. The closed-loop figures are
+described in 3.1 and 3.2.
 
-==========================  =======  ======  ======  ============================================
-Module                      Build    Passed  Failed  Failing test and reason
-==========================  =======  ======  ======  ============================================
-test_smoke                  default  2       0
-test_smoke                  minimal  2       0
-test_smoke, X start         default  2       0
-test_smoke, X start         minimal  2       0
-test_corners                default  7       0
-test_review                 default  13      0
-test_commands               default  4       0
-test_commands               minimal  4       0
-test_csr_rules              default  3       0
-test_csr_rules              minimal  3       0
-test_telemetry              default  7       0
-test_telemetry              minimal  7       0
-test_tel_limits             minimal  2       0
-test_guarded                minimal  3       0
-test_guarded                default  3       0
-test_ecc_valid              default  2       0
-test_event_order            default  1       0
-test_counters               default  4       0
-test_counters               minimal  4       0
-test_throughput             default  1       0       575 M lookups/s, no stall, latency 19
-test_throughput             minimal  1       0       575 M lookups/s, no stall, latency 15
-test_visibility             default  5       0
-test_visibility             minimal  5       0
-test_pending                default  6       0
-test_pending                minimal  6       0
-test_replay                 default  1       0       12,000 decisions and 243 events equal in
-                                                     both runs
-test_replay                 minimal  1       0       12,000 decisions and 1 event equal in
-                                                     both runs
-test_closed_loop            default  0       1       deepest queue 2.56 x the mean (3.1), no
-                                                     decision outside the possible winners
-test_closed_loop_conn       default  0       1       deepest queue 3.53 x the mean (3.2), no
-                                                     decision outside the possible winners
-test_power                  default  1       0       sampler 4.8 to 4.9%, tree 6.2 to 7.8%,
-                                                     table 4.8 to 4.9%
-test_smoke                  layout   2       0
-test_throughput             layout   1       0       575 M lookups/s, no stall, latency 19
-test_power                  layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.8%,
-                                                     table 4.8 to 4.9%
-test_soak, seed 11          default  1       0       156 s
-test_soak, seed 12          default  1       0       165 s, RETIRING in the closing phase
-test_soak, seed 13          default  1       0       162 s
-test_soak, seed 14          minimal  1       0       67 s
-test_soak, seed 15          layout   1       0       107 s
-test_registers              default  2       0
-test_registers              minimal  2       0
-test_ranges                 default  4       0
-test_ranges                 minimal  4       0
-test_rehome_distances       default  1       0
-test_evict_distances        default  1       0
-test_ecc_forwarded          default  1       0
-==========================  =======  ======  ======  ============================================
+========================================  =======  ======  ======  ========================================
+Run                                       Build    Passed  Failed  Notes
+========================================  =======  ======  ======  ========================================
+test_model                                model    23      0
+test_stl_fifo                             default  4       0
+test_stl_fifo WIDTH=8 DEPTH_W=2           default  4       0
+test_stl_ingress                          default  8       0
+test_stl_ingress BKT_W=9 HAS_FTAB=0       default  8       0
+test_stl_port                             layout   2       0
+test_stl_port                             minimal  2       0
+test_stl_csr                              default  6       0
+test_stl_csr                              minimal  6       0       every feature parameter 0
+test_stl_csr SLOT_W=8 BKT_W=9             layout   6       0
+test_stl_regs                             default  2       0
+test_stl_ttree SLOT_W=5 POOL_W=3          default  4       0
+test_stl_ttree                            default  4       0
+test_stl_p2c                              default  7       0
+test_stl_p2c                              minimal  7       0
+test_stl_ftab BKT_W=5 SLOT_W=6            default  9       0
+test_stl_ftab BKT_W=5 SLOT_W=6 HAS_ECC=0  default  9       0
+test_stl_ram                              default  3       0
+test_stl_ram WIDTH=9 ADDR_W=10            default  3       0
+test_stl_ram WIDTH=22 ADDR_W=8            default  3       0
+test_stl_ram WIDTH=146 ADDR_W=8           default  3       0
+test_stl_ram WIDTH=16 ADDR_W=12           default  3       0
+test_smoke                                default  2       0
+test_smoke                                minimal  2       0
+test_smoke, X start                       default  2       0
+test_smoke, X start                       minimal  2       0
+test_corners                              default  7       0
+test_review                               default  13      0
+test_commands                             default  4       0
+test_commands                             minimal  4       0
+test_csr_rules                            default  3       0
+test_csr_rules                            minimal  3       0
+test_telemetry                            default  7       0
+test_telemetry                            minimal  7       0
+test_tel_limits                           minimal  2       0
+test_guarded                              minimal  3       0
+test_guarded                              default  3       0
+test_ecc_valid                            default  2       0
+test_event_order                          default  1       0
+test_counters                             default  4       0
+test_counters                             minimal  4       0
+test_throughput                           default  2       0       575 M lookups/s, no stall, latency 19,
+                                                                   and a flowlet pool of 28,689 flowlets
+                                                                   with no stall
+test_throughput                           minimal  2       0       575 M lookups/s, no stall, latency 15, a
+                                                                   flowlet gap refused
+test_visibility                           default  5       0
+test_visibility                           minimal  5       0
+test_pending                              default  6       0
+test_pending                              minimal  6       0
+test_replay                               default  1       0       13,440 decisions, 238 events and 695
+                                                                   flowlet decisions equal in both runs
+test_replay                               minimal  1       0       12,000 decisions and 1 event equal in
+                                                                   both runs
+test_closed_loop                          default  0       1       deepest queue 2.56 x the mean (3.1)
+test_closed_loop_conn                     default  0       1       deepest queue 3.53 x the mean (3.2)
+test_power                                default  1       0       sampler 4.8 to 4.9%, tree 6.2 to 7.8%,
+                                                                   table 4.8 to 4.9%, flowlet pool printed
+                                                                   (sampler 56.1%, table 93.4%)
+test_smoke                                layout   2       0
+test_throughput                           layout   2       0       575 M lookups/s, no stall, latency 19,
+                                                                   and a flowlet pool of 25,771 flowlets
+                                                                   with no stall
+test_power                                layout   1       0       sampler 5.0 to 5.2%, tree 6.2 to 7.8%,
+                                                                   table 4.8 to 4.9%, flowlet pool printed
+                                                                   (sampler 57.3%, table 93.4%)
+test_soak, seed 11                        default  1       0       98 s
+test_soak, seed 12                        default  1       0       94 s
+test_soak, seed 13                        default  1       0       135 s
+test_soak, seed 14                        minimal  1       0       85 s
+test_soak, seed 15                        layout   1       0       164 s
+test_registers                            default  3       0
+test_registers                            minimal  3       0
+test_ranges                               default  4       0
+test_ranges                               minimal  4       0
+test_rehome_distances                     default  1       0
+test_evict_distances                      default  1       0
+test_ecc_forwarded                        default  1       0
+test_flowlet                              default  10      0
+test_flowlet_config                       default  1       0
+test_flowlet_config                       minimal  1       0
+test_flowlet_table                        default  3       0
+test_fabric                               default  1       0       no packet out of order, busiest path
+                                                                   1.74 x the mean in flowlet mode and 1.70
+                                                                   x in normal mode (3.6)
+test_scan_force                           default  5       0
+test_scan_force                           minimal  5       0
+test_scan_force                           layout   5       0
+========================================  =======  ======  ======  ========================================
 
 An earlier RTL failed the X start, because the sampler's winner compare read
 the registers of banks it had not read, and failed
