@@ -1027,8 +1027,10 @@ line    83.5% (598 of 716)        99.0% (625 of 631)        98.8% (680 of 688)
 branch  96.1% (1,188 of 1,236)    98.0% (1,197 of 1,222)    98.1% (1,307 of 1,332)
 ======  ========================  ========================  ========================
 
-The points that no run reached at 42be0fe are listed below, read from the annotated
-sources of that run. None of them is excluded.
+The points that no run reaches are listed below, and none of them is excluded.
+The line points were read again from the annotated sources of the run at
+42be0fe. The branch rows come from the earlier runs and were not checked
+against it.
 
 ==================================================  ==============================================
 Point                                               Reason not reached
