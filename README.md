@@ -132,37 +132,39 @@ the customer's requirements.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Decision latency | at most 24 clocks, fixed | 19 clocks (15 minimal), every decision of every top-level test | `make test` |
-| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default, minimal and layout builds (575 M lookups/s) | `make test` (test_throughput) |
+| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default, minimal and layout builds (575 M lookups/s), also with a flowlet pool (28,689 flowlets in the default build) and with SCAN_FORCE at zero and the scanner running | `make test` (test_throughput) |
 | Closed-loop balance, weighted P2C d=2 | deepest queue within 2x the mean | 2.56x in bytes, 3.46x in queueing delay (missed, see known issues) | `make test` (test_closed_loop) |
 | Herding of least-loaded without pending counts | printed | 5.45x the mean, 99.9% of new flows to one member per report interval | `make test` (test_closed_loop) |
 | Closed-loop balance with connections, weighted P2C d=2 | deepest queue within 2x the mean | 3.53x in bytes, 3.96x in queueing delay (missed, see known issues) | `make test` (test_closed_loop_conn) |
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Power of the routed layout build | printed by OpenROAD from the power test's activity | 714 mW at WC and 770 mW at BC, 625 mW of it in the fake macros' Liberty figures, with the power test replayed on the routed netlist | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 220 passed, 0 failed in 65 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone run at 319219b, with the two closed-loop runs failing as known issues | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (663 of 671 points), branch 98.7% (1,263 of 1,280), 23 of 23 cover points, in the clean-clone run at 319219b | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (m19), 2 waived (m25, m27) | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 42) pass with their cover tasks, the longest task taking 215 s in the clean-clone run at 319219b | `make formal` |
-| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +36.5 ps by the synthesis layout estimate; -1,581 ps before buffering (see known issues) | `make synth` |
-| Size at full scale | | 743,911 cells, 1,808 register-file macros, 597,067 um2 | `make synth` |
-| Layout build after synthesis | | 429,568 cells, 102,393 registers, 194 register-file macros, +11 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 502,419 of 502,419 signal nets routed, 0 router DRC violations, setup +141.02 ps and hold +38.91 ps at WC, setup +532.56 ps and hold +4.48 ps at BC, every port also met with the insertion delay of each corner (522,655 cells, 13,380 hold buffers, 42.0% utilization, 17 minutes in the flow) | `make pnr` |
-| Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (194 macros compared at their pins, about 6 minutes) | `make equiv` |
-| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized netlist of the release RTL (smoke replay of 6,025 clocks, no mismatch); the power test replayed on the routed netlist also matched the RTL in all 16,991 clocks | `make gates`, `make pnr` |
+| Power enables, flowlet pool (gap 4, flowlet tick of 64 clocks) | printed | sampler 56.1%, tree 6.2%, table 93.4% (see known issues) | `make test` (test_power) |
+| Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | 731 mW at WC and 789 mW at BC, with the power test (its flowlet pool included) replayed on the routed netlist in 24,976 clocks without a mismatch | `make pnr` (`pnr-report` step) |
+| Tests | every test passes | 288 passed, 0 failed in 75 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone run at 42be0fe, with the two closed-loop runs failing as known issues | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (680 of 688 points), branch 98.1% (1,307 of 1,332), 33 of 33 cover points, in the clean-clone run at 42be0fe | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 40 rows (10 drawn on the lines of flowlet mode and the forced scan slot): 37 killed, 1 proved equivalent (m19), 2 waived (m25, m27), in the clean-clone run at 42be0fe | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 48, stamps, flowlet mark and flowlet flag included) pass with their cover tasks, the longest task taking 199 s at 53f53b0 | `make formal` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +45.7 ps by the synthesis layout estimate; -1,467 ps before buffering (see known issues) | `make synth` |
+| Size at full scale | | 761,535 cells, 124,027 registers, 1,812 register-file macros, 600,967 um2 | `make synth` |
+| Layout build after synthesis | | 447,690 cells, 105,957 registers, 198 register-file macros, +30.8 ps by the layout estimate | `make pnr-synth` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 524,238 of 524,238 signal nets routed, 0 router DRC violations, setup +130.05 ps and hold +37.60 ps at WC, setup +538.13 ps and hold +3.38 ps at BC, every port also met with the insertion delay of each corner (544,881 cells, 15,692 hold buffers, 42.2% utilization, 37 minutes in the flow) | `make pnr` |
+| Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (198 macros compared at their pins, about 3 minutes) | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of 8bc596c (reset from X, smoke replay of 6,025 clocks, no mismatch); the power test replayed on the routed netlist also matched the RTL in all 24,976 clocks | `make gates`, `make pnr` |
 | CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 1,760 s (29 minutes) at 319219b, its four lanes side by side, while a layout run shared the machine; a machine with 2 cores will take several times longer | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
 it: timing at both corners, routed nets, router DRC, power with the activity of
 the power test, and equivalence with the RTL. The figures above come from
-`make pnr` on the release RTL. Routing needs `syn/macro_pins.tcl`, which keeps
+`make pnr` on the RTL of commit 8bc596c, which is the RTL of this release. Routing needs `syn/macro_pins.tcl`, which keeps
 the router from dropping vias onto the register-file macros' M4 pins, and the
 hold repair keeps a margin of 10 ps. The ports are timed against virtual
 clocks at the insertion delay of the clock tree (Stilton-LB Interface
 Specification, section 13), which cut the hold buffers from 82,196 with the
-release constraints to 13,380. The flow, the six runs that set these, and the
-RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
+release constraints to 13,380 on the release RTL. The flow, the runs that set
+these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
@@ -170,8 +172,13 @@ RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+36.5 ps, `make synth`) but not before buffering (-1,581 ps worst, -15,729 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. |
-| `make ci` is close to the half-hour aim on 8 cores and far past it on 2 | Measured by `.ci/run` in clean clones: 1,760 s at 319219b and 2,159 s in an earlier run at ee7cb0d (`.ci/run`). The coverage lane is the longest, because the two Verilator models take up to 25 minutes to build on a loaded machine. A machine with 2 cores will take several times longer and may not finish inside two hours. |
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+45.7 ps, `make synth`) but not before buffering (-1,467 ps worst, -8,416 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. The worst path by the layout estimate now runs from the table write decision into the flowlet age of the early check (+45.7 ps). |
+| `make ci` on two cores is not measured at the final commit | `.ci/run` in a clean clone at 42be0fe took 1,519 s on 8 cores (`make ci`, 8,326 s of CPU), while a layout run and a second CI run shared the machine (load 15 to 38). The coverage models now compile their run-once code without optimization and each compile and proof runs in a session of its own. A run pinned to two cores was started on the CI changes alone, before flowlet mode was merged, and had not ended when this landing was made. The CPU time of the 8-core run means at least 70 minutes on two cores, so the aim of 90 minutes there is neither shown met nor missed. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
+| A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
+| Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. |
+| Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Verification Plan, section 3.3). |
+| Hold slack at BC is thin | The routed layout build has +3.38 ps of hold slack at BC (`make pnr`). The port clocks take one insertion delay per side for both corners, because the constraint file serves both, and the sign-off times every port again at each corner's own figure. |
+| CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
