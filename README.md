@@ -178,7 +178,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. |
-| Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Verification Plan, section 3.3). |
+| Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
 | Hold slack at BC is thin | The routed layout build has +3.38 ps of hold slack at BC (`make pnr`). The port clocks take one insertion delay per side for both corners, because the constraint file serves both, and the sign-off times every port again at each corner's own figure. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
