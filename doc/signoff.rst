@@ -189,50 +189,6 @@ Macro              625 mW        625 mW
 Total              714 mW        770 mW
 =================  ============  ============
 
-3.1 Flowlet mode and the forced scan slot
------------------------------------------
-
-The RTL with flowlet mode and the forced scan slot (commit 8bc596c) was laid
-out once more with the constraints and settings of run 6 (run 7). Its
-synthesis gave 447,690 cells, 105,957 registers and 198 register-file macros,
-four more than before because the pool counter banks hold a ninth group, and
-+30.8 ps by the layout estimate (``make pnr-synth``). The figures of the
-routed layout are listed below (``make pnr``).
-
-=============================  ==================================
-Figure                         Run 7
-=============================  ==================================
-Standard cells                 544,881
-Register-file macros           198
-Cell area                      125,951 um2 (55,617 um2 of macros)
-Core area, utilization         298,493 um2, 42.2%
-Signal nets, routed            524,238 of 524,238
-Router DRC violations          0
-Setup slack, WC and BC         +130.05 ps and +538.13 ps
-Hold slack, WC and BC          +37.60 ps and +3.38 ps
-Ports at each corner's figure  setup +140.97 ps and hold +85.87 ps at WC,
-                               setup +738.13 ps and hold +25.03 ps at BC
-Hold buffers                   15,692
-Flow run time, peak memory     37.1 minutes, 6.4 GB (detailed route)
-=============================  ==================================
-
-The power test, with its flowlet pool, replayed on the routed netlist of run 7
-in 24,976 clocks without a mismatch, gives the power below.
-
-=================  ============  ============
-Group              Power at WC   Power at BC
-=================  ============  ============
-Sequential         56.8 mW       91.3 mW
-Combinational      5.5 mW        8.1 mW
-Clock              30.8 mW       51.6 mW
-Macro              638 mW        638 mW
-Total              731 mW        789 mW
-=================  ============  ============
-
-The routed netlist of run 7 was proved equal to the RTL (``make equiv``, 198
-macros compared at their pins), and the synthesized netlist passed ``make
-gates`` (reset from X, smoke replay of 6,025 clocks without a mismatch).
-
 An earlier RTL of this release, before the RAM wrapper wrote whole macro
 words, was laid out without the macro pin setting below. Its detailed route
 stopped after 50 minutes with 17,498 violations, 99% of them M4 spacing and
@@ -276,6 +232,50 @@ the same netlist, and left 6,445 violations where the earlier run had left
 violation in the router's own check of the routed database, and the flow
 took 5 minutes up to the end of detailed routing. The whole layout build was then laid out with
 this setting, as listed above.
+
+3.1 Flowlet mode and the forced scan slot
+-----------------------------------------
+
+The RTL with flowlet mode and the forced scan slot (commit 8bc596c) was laid
+out once more with the constraints and settings of run 6 (run 7). Its
+synthesis gave 447,690 cells, 105,957 registers and 198 register-file macros,
+four more than before because the pool counter banks hold a ninth group, and
++30.8 ps by the layout estimate (``make pnr-synth``). The figures of the
+routed layout are listed below (``make pnr``).
+
+=============================  ==================================
+Figure                         Run 7
+=============================  ==================================
+Standard cells                 544,881
+Register-file macros           198
+Cell area                      125,951 um2 (55,617 um2 of macros)
+Core area, utilization         298,493 um2, 42.2%
+Signal nets, routed            524,238 of 524,238
+Router DRC violations          0
+Setup slack, WC and BC         +130.05 ps and +538.13 ps
+Hold slack, WC and BC          +37.60 ps and +3.38 ps
+Ports at each corner's figure  setup +140.97 ps and hold +85.87 ps at WC,
+                               setup +738.13 ps and hold +25.03 ps at BC
+Hold buffers                   15,692
+Flow run time, peak memory     37.1 minutes, 6.4 GB (detailed route)
+=============================  ==================================
+
+The power test, with its flowlet pool, replayed on the routed netlist of run 7
+in 24,976 clocks without a mismatch, gives the power below.
+
+=================  ============  ============
+Group              Power at WC   Power at BC
+=================  ============  ============
+Sequential         56.8 mW       91.3 mW
+Combinational      5.5 mW        8.1 mW
+Clock              30.8 mW       51.6 mW
+Macro              638 mW        638 mW
+Total              731 mW        789 mW
+=================  ============  ============
+
+The routed netlist of run 7 was proved equal to the RTL (``make equiv``, 198
+macros compared at their pins), and the synthesized netlist passed ``make
+gates`` (reset from X, smoke replay of 6,025 clocks without a mismatch).
 
 4 Equivalence and gate-level tests
 ==================================
