@@ -96,15 +96,17 @@ make equiv       # equivalence of the routed netlist and the RTL
 make gates       # reset and smoke tests on the synthesized layout netlist
 ```
 
-CI runs `.ci/run`, which installs the Python packages and calls `make ci`.
+CI runs `.ci/run`, which installs the apt packages it needs, makes a virtual
+environment of the system Python in a scratch folder, installs the Python
+packages there and calls `make ci` with that interpreter.
 `make ci` runs its targets in four lanes side by side (`test`, `mutants`,
 `coverage`, and `formal` followed by `elab` and `lint`), so the long
 simulations start at once. The coverage lane, the longest, takes every core's
 worth of jobs and the test and mutant lanes take fewer. Wall-clock limits of
 simulation runs only catch a hung simulator, since every testbench has a cycle
 watchdog, so they are stretched three times in CI and further on machines with
-fewer than eight cores. Each target writes its own log in `build/ci`, and the run ends
-with a table of results and times and the test summary line. A test-list
+fewer than eight cores. Each target writes its own log in `build/ci`, and the
+run ends with a table of results, wall and CPU times and the test summary line. A test-list
 line marked `known=KEY` is a known issue listed below: it still runs, and its
 failure is reported on a line of its own instead of in the failure count. The
 tools, their versions and the step each one runs are listed in
@@ -152,7 +154,7 @@ the customer's requirements.
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 524,238 of 524,238 signal nets routed, 0 router DRC violations, setup +130.05 ps and hold +37.60 ps at WC, setup +538.13 ps and hold +3.38 ps at BC, every port also met with the insertion delay of each corner (544,881 cells, 15,692 hold buffers, 42.2% utilization, 37 minutes in the flow) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (198 macros compared at their pins, about 3 minutes) | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of 8bc596c (reset from X, smoke replay of 6,025 clocks, no mismatch); the power test replayed on the routed netlist also matched the RTL in all 24,976 clocks | `make gates`, `make pnr` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | about 30 minutes on 8 cores | `make ci` took 1,760 s (29 minutes) at 319219b, its four lanes side by side, while a layout run shared the machine; a machine with 2 cores will take several times longer | `.ci/run` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 8 cores: `make ci` took 1,519 s (25 minutes) at 42be0fe, its four lanes side by side, while a layout run and a second CI run shared the machine; 2 cores: not measured at the final commit (see known issues) | `.ci/run`, `taskset -c 0,1 bash .ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
