@@ -20,8 +20,9 @@ R18 has no fix in the block. Section numbers in these rows refer
 to Stilton-LB Interface Specification.
 
 The plan of flowlet mode and of the forced scan slot was taken through the
-same kind of cases before their RTL. Their faults are numbered from F1, and
-the fix of each is part of the specification, the model and the RTL.
+same kind of cases before their RTL, which gave F1 to F5. F6 and F7 were found
+in the same plan while its RTL and specification were written. The fix of
+each is part of the specification, the model and the RTL.
 
 2 Findings
 ==========
