@@ -175,7 +175,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+45.7 ps, `make synth`) but not before buffering (-1,467 ps worst, -8,416 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. The worst path by the layout estimate now runs from the table write decision into the flowlet age of the early check (+45.7 ps). |
-| `make ci` on two cores is not measured at the final commit | `.ci/run` in a clean clone at 42be0fe took 1,519 s on 8 cores (`make ci`, 8,326 s of CPU), while a layout run and a second CI run shared the machine (load 15 to 38). Pinned to two cores (`taskset -c 0,1`), the CI changes on the release test set (commit 524e67a, 220 tests, 30 mutants) took 3,019 s with 5,978 s of CPU. The final commit needs about 40% more CPU for flowlet mode, the forced scan slot and ten more mutants, so two cores should take about 70 minutes, inside the aim of 90, but that run was not made. The coverage models now compile their run-once code without optimization, and each compile and proof runs in a session of its own. |
+| `make ci` on two cores is not measured at the final commit | `.ci/run` in a clean clone at 42be0fe took 1,519 s on 8 cores (`make ci`, 8,326 s of CPU), while a layout run and a second CI run shared the machine (load 15 to 38). Pinned to two cores (`taskset -c 0,1`), the CI changes on the release test set (commit 524e67a, 220 tests, 30 mutants) took 3,019 s with 5,978 s of CPU, and 767 s on all 8 cores of an otherwise idle machine. The final commit needs about 40% more CPU for flowlet mode, the forced scan slot and ten more mutants, so two cores should take about 70 minutes, inside the aim of 90, but that run was not made. The coverage models now compile their run-once code without optimization, and each compile and proof runs in a session of its own. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
