@@ -8,7 +8,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
                            AxiStreamSource)
 from cocotbext.axi.constants import AxiResp
@@ -382,6 +382,38 @@ class Bench:
         await self.settle()
         ops = (await self.gcnt(F.GC_SCAN_OPS) - ops_before) % (1 << 32)
         return state["idle"], ops
+
+    async def raw_bus_handshakes(self):
+        """Finish one read and one write that the caller drove straight onto the bus.
+
+        Returns the read data and the clock, counted from the next edge, at
+        which each channel handshook. The master's response sinks take the
+        beats too, and they belong to no request of its own, so they are dropped.
+        """
+        dut = self.dut
+        taken = {}
+        data = None
+        for clock in range(1, 40):
+            await RisingEdge(dut.clk)
+            for channel in ("ar", "aw", "w"):
+                if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
+                        and int(getattr(dut, f"s_axil_{channel}ready").value):
+                    taken[channel] = clock
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                data = int(dut.s_axil_rdata.value)
+                taken["r"] = clock
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                taken["b"] = clock
+            await FallingEdge(dut.clk)
+            for channel in ("ar", "aw", "w"):
+                if channel in taken:
+                    getattr(dut, f"s_axil_{channel}valid").value = 0
+            if "r" in taken and "b" in taken:
+                break
+        for sink in (self.axil.read_if.r_channel, self.axil.write_if.b_channel):
+            while not sink.empty():
+                sink.recv_nowait()
+        return data, taken
 
     async def in_flight_command(self, command):
         """Push a command and wait for it without waiting for the lookup stream."""

@@ -156,31 +156,7 @@ async def release_with_access(bench, mask):
     dut.s_axil_wdata.value = mask
     dut.s_axil_wstrb.value = 0xF
     dut.s_axil_wvalid.value = 1
-    taken = {}
-    data = None
-    for clock in range(1, 40):
-        await RisingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
-                    and int(getattr(dut, f"s_axil_{channel}ready").value):
-                taken[channel] = clock
-        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-            data = int(dut.s_axil_rdata.value)
-            taken["r"] = clock
-        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
-            taken["b"] = clock
-        await FallingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            if channel in taken:
-                getattr(dut, f"s_axil_{channel}valid").value = 0
-        if "r" in taken and "b" in taken:
-            break
-
-    # The master's response sinks took the beats, which belong to no request of theirs
-    for sink in (bench.axil.read_if.r_channel, bench.axil.write_if.b_channel):
-        while not sink.empty():
-            sink.recv_nowait()
-    return data, taken
+    return await bench.raw_bus_handshakes()
 
 
 def fresh_choice(fp, counts):

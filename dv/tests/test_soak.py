@@ -627,28 +627,7 @@ async def reset_in_traffic(soak):
 
     bench.monitor.on_cycle.append(watch)
     release = bench.cycle
-    taken = {}
-    data = None
-    for clock in range(1, 40):
-        await RisingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
-                    and int(getattr(dut, f"s_axil_{channel}ready").value):
-                taken[channel] = clock
-        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-            data = int(dut.s_axil_rdata.value)
-            taken["r"] = clock
-        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
-            taken["b"] = clock
-        await FallingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            if channel in taken:
-                getattr(dut, f"s_axil_{channel}valid").value = 0
-        if "r" in taken and "b" in taken:
-            break
-    for sink in (bench.axil.read_if.r_channel, bench.axil.write_if.b_channel):
-        while not sink.empty():
-            sink.recv_nowait()
+    data, taken = await bench.raw_bus_handshakes()
     dut._log.info("handshake clocks after reset: %s", taken)
     if data != F.ID_VALUE:
         raise BenchError(f"ID reads {data} at the first edge after reset")
