@@ -13,8 +13,10 @@ given before. A new flow gets the best of ``d`` sampled members (P2C policy)
 or the least-loaded member of its pool as kept by a winner tree (least-loaded
 policy). Queue-depth telemetry enters on a second stream and moves the load
 figures that both policies compare. Events (flow evicted, flow rehomed, ECC
-corrected, ECC lost, pool empty) leave on a third stream. The host configures
-the block over AXI4-Lite through a command queue.
+corrected, ECC lost, pool empty, pool full) leave on a third stream. The host
+configures the block over AXI4-Lite through a command queue. A member can be
+given a connection limit, the number of flows the table may hold for it, and a
+slow-start ramp that raises that limit in steps after the member joins.
 
 There is one clock (``clk``, 575 MHz) and one synchronous, active-high reset
 (``rst``). Every figure below is given for the default build at full size
@@ -109,9 +111,9 @@ decision fields are listed below. Reserved bits are zero.
 =======  ========  ====================================================
 Bits     Field     Description
 =======  ========  ====================================================
-11:0     member    chosen member slot (zero for EMPTY and NOPOOL)
+11:0     member    chosen member slot (zero for EMPTY, NOPOOL and LIMIT)
 12       hit       member taken from the flow table
-15:13    status    0 HIT, 1 P2C, 2 ROOT, 3 FALLBACK, 4 EMPTY, 5 NOPOOL
+15:13    status    0 HIT, 1 P2C, 2 ROOT, 3 FALLBACK, 4 EMPTY, 5 NOPOOL, 6 LIMIT
 23:16    epoch     pool epoch the lookup was resolved under (0 for NOPOOL)
 31:24    pool      pool number of the lookup
 47:32    seq       acceptance sequence number, modulo 2^16, from 0 after reset
@@ -125,7 +127,8 @@ Bits     Field     Description
 
 Status gives the source of the member. P2C is the sampler's winner, ROOT the
 pool's tree root, FALLBACK the consistent-hash ring, EMPTY a pool with no up
-member in the lookup's epoch, and NOPOOL a pool that has never been committed.
+member in the lookup's epoch, NOPOOL a pool that has never been committed,
+and LIMIT a pool whose up members are all full (6.11).
 A new flowlet (6.10) reports the status of its selection with ``hit=0`` and
 ``flowlet=1``.
 
@@ -152,7 +155,8 @@ does not use are zero.
 =======  ==========  ==================================================
 Bits     Field       Description
 =======  ==========  ==================================================
-3:0      type        1 EVICTED, 2 REHOMED, 3 ECC_CORR, 4 ECC_LOST, 5 POOL_EMPTY
+3:0      type        1 EVICTED, 2 REHOMED, 3 ECC_CORR, 4 ECC_LOST, 5 POOL_EMPTY,
+                     6 POOL_FULL
 15:8     pool        pool of the lookup (zero for events of scan ops)
 27:16    slot        EVICTED: victim's member; REHOMED: old member
 39:28    slot2       EVICTED: new flow's member; REHOMED: new member
@@ -164,8 +168,8 @@ Bits     Field       Description
 71:64    syndrome    ECC_CORR and ECC_LOST: SECDED syndrome (8 bits)
 =======  ==========  ==================================================
 
-EVICTED, ECC_CORR and ECC_LOST fill the location fields. POOL_EMPTY fills only
-the type and pool. An event type is sent only when its bit in EVENT_MASK is
+EVICTED, ECC_CORR and ECC_LOST fill the location fields. POOL_EMPTY and
+POOL_FULL fill only the type and pool. An event type is sent only when its bit in EVENT_MASK is
 set, and a masked event is neither sent nor counted as dropped.
 
 Every event is raised when its operation is decided, so events leave in
@@ -205,10 +209,14 @@ Offset   Name                 Type  Reset        Description
 0x054    PEND_SHIFT           RW    0x8          sampler pending left shift, bits 3:0
 0x058    TPEND_SHIFT          RW    0x2          tree pending right shift, bits 3:0
 0x05C    STALE_RATE           RW    0x0010       least clocks between sweep steps, bits 15:0 (0 stops)
-0x060    EVENT_MASK           RW    0x3E         bit t enables event type t, bits 5:0
+0x060    EVENT_MASK           RW    0x7E         bit t enables event type t, bits 6:0
 0x064    ECC_INJECT           RW    0            error injection (4.2)
 0x068    FLOWLET_TICK_PERIOD  RW    0            clocks per flowlet tick (0 stops the flowlet tick)
 0x06C    SCAN_FORCE           RW    0            forced scan slot interval, bits 15:0 (0 never forces)
+0x070    RAMP_PERIOD          RW    0x00010000   clocks per ramp unit (0 ends every ramp, 6.11)
+0x074    CONN_SELECT          RW    0            slot of the connection window, bits 11:0
+0x078    CONN_COUNT           RO    0            live flow count of the selected slot, bits 16:0
+0x07C    CONN_LIMIT           RO    0            effective limits of the selected slot (4.2)
 0x080    GCNT[0..15]          RO    0            global counters at 0x080 + 4 x index (10.1)
 0x0C0    CNT_SELECT           RW    0            counter window select (10.2)
 0x0C4    CNT_DATA             RO    0            selected counter of the frozen bank
@@ -216,6 +224,8 @@ Offset   Name                 Type  Reset        Description
 0x0CC    SCAN_PASSES          RO    0            completed scanner passes
 0x0D0    TICK                 RO    0            current aging tick, bits 7:0
 0x0D4    FTICK                RO    0            current flowlet tick, bits 15:0
+0x0D8    CONN_STATE           RO    0x4          ramp state of the selected slot (4.2)
+0x0DC    RAMP_TIME            RO    0            current ramp time, bits 15:0
 =======  ===================  ====  ===========  ========================================
 
 Register widths narrower than 32 bits read zero in their unused bits. The
@@ -247,6 +257,14 @@ ECC_INJECT   0       ARM, self-clearing when the injection has been applied
 ECC_INJECT   14:8    first bit position to invert (0 to 110)
 ECC_INJECT   22:16   second bit position to invert
 ECC_INJECT   24      DOUBLE, invert the second bit as well (one bit if both are equal)
+CONN_LIMIT   15:0    effective limit in copy 0 (0 when the copy's limit is 0)
+CONN_LIMIT   31:16   effective limit in copy 1 (0 when the copy's limit is 0)
+CONN_STATE   2:0     STAGE, ramp stage (0 to 4)
+CONN_STATE   3       RAMPING, the ramp has started and not ended
+CONN_STATE   4       FULL0, the slot is full in copy 0
+CONN_STATE   5       FULL1, the slot is full in copy 1
+CONN_STATE   10:8    RAMP, ramp code of the slot's last MEMBER_ADD
+CONN_STATE   12      ARMED, the ramp waits for the commit that makes the slot up
 ===========  ======  ==========================================================
 
 While ARM is set, the next flow-table way write that stores a new or rehomed
@@ -255,7 +273,13 @@ The rewrite of a new flowlet (6.10) does not take the injection. Bit positions
 111 to 127 are reserved and must not be written while ARM is set.
 Stash writes are not affected. ECC_INJECT has no effect in a build without the
 flow table. In a build without the flow table FLOWLET_TICK_PERIOD,
-SCAN_FORCE and FTICK read zero and ignore writes.
+SCAN_FORCE, FTICK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT,
+CONN_STATE and RAMP_TIME read zero and ignore writes.
+
+A read of CONN_COUNT, CONN_LIMIT or CONN_STATE returns the values of the slot
+named by CONN_SELECT as they stand at one clock edge between the read address
+handshake and the rise of ``rvalid``. Each of the three reads takes its own
+sample.
 
 5 Commands
 ==========
@@ -295,6 +319,8 @@ MEMBER_ADD      2       11:0       slot
                         27:20      weight (1 to 255)
                         39:28      telemetry source
                         40         source valid
+                        56:41      connection limit (0 for none, 6.11)
+                        59:57      ramp code (0 for no slow-start, 6.11)
 MEMBER_DRAIN    3       11:0       slot
 MEMBER_DOWN     4       11:0       slot
 EPOCH_COMMIT    5       7:0        pool
@@ -308,7 +334,9 @@ slot's load, both generations of its pending count (7.2) and its EWMA, and
 stamps its report time, at once. The telemetry source mapping of MEMBER_ADD
 and its removal by MEMBER_DOWN or EPOCH_COMMIT take effect when the command
 ends, whatever the epoch (8.1). In an unweighted pool the weight is kept but
-not used.
+not used. MEMBER_ADD writes the limit and ramp code into the slot's shadow
+state like the weight, and they take effect at the pool's next EPOCH_COMMIT
+(6.11).
 
 5.3 Errors
 ----------
@@ -328,10 +356,13 @@ Code  Name          Condition
                     pool
 5     UNSUPPORTED   least-loaded policy without the tree, weighted without
                     weighting, d code 3, stale limit above 32,767, or a
-                    flowlet gap other than zero without the flow table
+                    flowlet gap, connection limit or ramp code other than
+                    zero without the flow table
 6     SLOT_RANGE    slot not below 2^SLOT_W, or (MEMBER_ADD) slot outside the
                     named pool's shadow range
 7     WEIGHT        MEMBER_ADD with weight 0
+12    RAMP          MEMBER_ADD with a ramp code other than zero and a
+                    connection limit of zero
 8     SOURCE_FULL   MEMBER_ADD with a source that already maps four slots,
                     whether or not the named slot is one of them
 9     NOT_MEMBER    MEMBER_DRAIN or MEMBER_DOWN of a slot that is absent or
@@ -462,7 +493,14 @@ that applies.
 Rules 3 and 4 report EMPTY instead, with no member, no table change and no
 pending change, when the pool's up count in the lookup's epoch is zero. The
 first EMPTY decision of a pool after a decision of that pool with a member, or
-after reset, sends one POOL_EMPTY event. Every selection (rules 3 and 4 with a
+after reset, sends one POOL_EMPTY event. When the up count is not zero but the
+selection finds no eligible member because every up member is full (6.11),
+rules 3 and 4 report LIMIT in the same way: no member, no table change, no
+pending change, and a RST deletes nothing. The first LIMIT decision of a pool
+after a decision of that pool with a member, or after reset, sends one
+POOL_FULL event. The two events keep separate episodes, so a pool can send
+both in turn. A decision with a member is a hit whose member is kept or a
+selection that gives a member. Every selection (rules 3 and 4 with a
 member, and the start of a new flowlet) raises the young generation of the
 chosen member's pending count by one (7.2). In the build without the flow
 table every lookup takes rule 1 or rule 4 without the insert.
@@ -518,7 +556,7 @@ event always names a way.
 -------------
 
 Selection picks a member that is eligible for new flows, which means up in the
-lookup's epoch and not stale.
+lookup's epoch, not stale and not full in the lookup's epoch copy (6.11).
 
 * P2C policy: the sampler draws its candidates (7.1). The best eligible
   candidate wins (status P2C). If no candidate is eligible, the pool root
@@ -526,13 +564,18 @@ lookup's epoch and not stale.
 * Least-loaded policy: the pool root decides.
 * The pool root decides by its slot (status ROOT) when the tree holds that
   slot with class 0 (7.3), and the slot lies in the lookup's pool range and is
-  up in the lookup's epoch and not stale. The class is the one the tree last
+  up in the lookup's epoch, not stale and not full. The class is the one the tree last
   received for the slot, so it lags a change by the bounds of 9.1. Otherwise,
   and always in a build without the tree, the ring decides.
 * Ring (status FALLBACK): the pool's range is taken as a ring, and the first
-  slot that is up in the lookup's epoch at or after ``base + (fp mod size)``
-  is chosen, whether or not it is stale. If the ring holds no up slot, the
-  decision is EMPTY.
+  slot that is up in the lookup's epoch and not full at or after
+  ``base + (fp mod size)`` is chosen, whether or not it is stale. If the ring
+  holds no such slot, the decision is EMPTY when the pool's up count is zero
+  and LIMIT otherwise.
+
+A full candidate is compared with class 2, like a draining one. Every full
+bit that a lookup uses, for its candidates, its root check and both levels of
+its ring, is taken from one version of the full maps (6.11).
 
 6.6 Ordering
 ------------
@@ -577,6 +620,22 @@ stale sweep step and MEMBER_ADD of one slot   applied in the order the telemetry
                                               retires one generation (7.2)
 candidate reads of one lookup                 never meet (one bank each)
 two tree updates on one node                  the later one sees the earlier one's value
+selection and removal of one slot one to      each count change takes effect at its own
+three clocks apart, or a lookup's and a scan  edge (6.11) and none is lost; changes of one
+op's changes of one slot at one edge          slot at one edge are applied together
+burst of new flows reaching a limit           a lookup sees the count changes of lookups
+                                              accepted at least 11 clocks before it, so
+                                              the count can pass the effective limit by
+                                              at most 10 (6.11)
+EPOCH_COMMIT adding a limited member with     lookups of the old epoch never select it,
+lookups in flight                             and lookups of the new epoch see its full
+                                              bit, which MEMBER_ADD has set before it ended
+slot filled while the ring searches           both ring levels use the full maps of the
+                                              lookup's one version, so the ring never
+                                              reports LIMIT while a slot of that version
+                                              is free
+ramp stage change and count change of one     both apply, and the full bits follow the
+slot at one edge                              count and the stage of that edge
 ============================================  ==========================================
 
 6.7 Aging and closing
@@ -584,9 +643,11 @@ two tree updates on one node                  the later one sees the earlier one
 
 A global 8-bit tick advances every TICK_PERIOD clocks. The scanner walks the
 bucket indices in order, from 0 after reset, and issues one scan op in a clock
-in which no lookup is accepted, at most one every SCAN_INTVL clocks. A scan op
-is issued at the first edge, at least SCAN_INTVL edges after the previous scan
-op, at which no lookup is accepted. A scan op
+in which no lookup is accepted, at most one every ``max(SCAN_INTVL, 9)``
+clocks. A scan op is issued at the first edge, at least ``max(SCAN_INTVL, 9)``
+edges after the previous scan op, at which no lookup is accepted. The floor of
+nine clocks lets the count decrements of one scan op (6.11) end before those
+of the next begin. A scan op
 of index ``i`` covers bucket ``i`` of both subtables and stash entry ``i mod
 8``, takes a place in acceptance order like a lookup, and produces no
 decision. It invalidates each valid entry it covers that meets one of the
@@ -607,8 +668,8 @@ of the pass has been decided.
 
 With SCAN_FORCE at zero, its reset value, a lookup in every clock leaves the
 scanner no slot, and aging, closing and purging stop. SCAN_FORCE bounds that.
-Let ``M = max(SCAN_INTVL, SCAN_FORCE, 2)``, so at least every other clock
-is left to lookups. A forced slot falls at edge ``e``
+Let ``M = max(SCAN_INTVL, SCAN_FORCE, 9)``, so at least eight clocks in nine
+are left to lookups. A forced slot falls at edge ``e``
 when SCAN_INTVL and SCAN_FORCE are both not zero, the initialization sweep has
 ended, and no scan op was issued at the ``M - 1`` edges before ``e``. At a
 forced slot ``s_lookup_tready`` is low, whether or not a lookup is offered,
@@ -630,7 +691,8 @@ retirement (6.9)            SCAN_PASSES advances by two within
                             end of the commit (L of 6.2)
 ==========================  ===================================================
 
-At full size with ``M = 64`` a pass takes 524,288 clocks (0.91 ms at 575 MHz).
+At full size with ``M = 64`` a pass takes 524,288 clocks (0.91 ms at 575 MHz),
+and at the floor ``M = 9`` it takes 73,728 clocks.
 A stream of 400 GbE at 72-byte frames (92 bytes on the wire) needs 543.5 M
 lookups a second, 94.5% of the clocks at 575 MHz, so it leaves about one clock
 in 18.3 idle. Scan ops take those clocks first. A SCAN_FORCE below 19 can
@@ -696,9 +758,10 @@ rule below that applies.
    the mark, and the closing mark follows rule 2. The member's pending count
    is raised, POOL_FLOWLT counts the decision, and no event is sent. The
    member may be the old one.
-4. At a boundary whose selection gives EMPTY, the member is kept as in rule 5,
-   so a pool drained of every member never strands its flows. No POOL_EMPTY
-   event is sent.
+4. At a boundary whose selection gives EMPTY or LIMIT, the member is kept as
+   in rule 5, so a pool drained of every member, or whose members are all
+   full, never strands its flows. No POOL_EMPTY or POOL_FULL event is sent,
+   and POOL_LIMIT does not count the decision.
 5. Otherwise the member is kept (``hit=1``, status HIT). The entry is
    rewritten with both ticks and the mark when its closing mark changes, when
    its last-seen tick differs from the tick, or when its stamp differs from
@@ -727,6 +790,104 @@ can be kept past a wrap or moved after an idle time shorter than the gap.
 A new flowlet neither inserts nor deletes a flow, so the flow count invariant
 (6.8) is unchanged. Per-slot counters count the decision in SLOT_DEC and not
 in SLOT_NEW.
+
+6.11 Connection limits and slow-start
+-------------------------------------
+
+A member added with a connection limit takes no new flow while the table
+holds as many flows for it as its effective limit allows. A member added with a
+ramp code as well starts at one sixteenth of its limit and doubles it in four
+stages, so a new member with an empty queue and late telemetry cannot take
+every new flow of its pool. Both settings need the flow table.
+
+Live counts. Every slot has a 17-bit live count, the number of table entries
+(ways and stash) whose member is that slot. Each decided lookup makes at most
+one increment and one decrement, as listed below. When both name one slot they
+cancel, and the count does not change.
+
+==========================================  =====================  =====================
+Decision                                    Increment              Decrement
+==========================================  =====================  =====================
+insert (rule 4)                             new member             evicted flow's member,
+                                                                   when it evicts
+rehome (rule 3 without RST)                 new member             old member
+RST deletion (rule 2, or rule 3 when the    none                   old member
+selection gives a member)
+new flowlet (6.10 rule 3)                   new member             old member
+any other decision                          none                   none
+==========================================  =====================  =====================
+
+A scan op decrements the member of every entry it removes as PURGED, CLOSED
+or AGED, up to nine entries, one decrement a clock in the location order A
+ways 0 to 3, B ways 0 to 3, stash entry. A way invalidated as ECC_LOST names
+no member that can be trusted, so no count is decremented, and that member's
+count stays one high until it is cleared. A MEMBER_ADD of a slot whose shadow
+state is down clears its count, because such a slot has retired (6.9) and no
+entry names it. A MEMBER_ADD of an absent slot keeps the count, because
+entries made before a range change can still name it. Reset clears every
+count.
+
+Effective limit and full bits. A slot holds a limit ``l`` (16 bits, zero for
+none) in each configuration copy, and one ramp stage ``k`` from 0 to 4. Its
+effective limit in a copy is ``max(1, l >> (4 - k))``, and the slot is full in
+that copy when ``l`` is not zero and its live count is at least the effective
+limit. The full bits of every slot are kept for both copies, and a lookup
+reads those of its epoch parity. A full member keeps its flows and takes hits,
+because a hit never checks the limit.
+
+Timing. The count changes of a lookup accepted at edge ``n``, and the full
+bits that follow from them, take effect at edge ``n + 20``. The ``j``-th
+decrement of a scan op issued at edge ``n`` (``j`` from 0) takes effect at
+edge ``n + 20 + j``. Changes of one slot that take effect at one edge are
+applied together. A lookup accepted at edge ``m`` uses the full bits as they
+stand just after edge ``m + 9`` for every check it makes. It therefore sees
+the count changes of lookups accepted up to ``m - 11`` and none of later
+ones, and a burst of new flows can take a member past its effective limit.
+While the effective limit does not change, selections never raise a live count
+above the effective limit plus 10. A lower limit made active by a commit, or a
+count that is one high after an ECC loss, is not an overshoot, and the count
+then stays where it is until flows leave.
+
+Slow-start. MEMBER_ADD writes the limit and ramp code ``r`` into the shadow
+copy (5.2). With ``r`` other than zero and RAMP_PERIOD other than zero it sets
+the stage to 0 and arms the ramp, and otherwise it sets the stage to 4. The
+slot's full bit in the shadow copy is in force before DONE_COUNT counts the
+command, so the first lookup after the commit sees it. The ramp starts at the
+commit that makes the slot up, which stamps it with the ramp time of an edge
+between the start of the commit and the edge at which DONE_COUNT counts it.
+The ramp time is a 16-bit count that advances every RAMP_PERIOD clocks and is
+zero after reset. A write of RAMP_PERIOD restarts its period at the edge at
+which its write response rises, by the rule that 6.10 gives for
+FLOWLET_TICK_PERIOD, and a write of zero stops the ramp time. The stage due at
+ramp time ``T`` is ``min(4, ((T - stamp) mod 65536) >> (r - 1))``, so the
+stage rises by one every ``2^(r-1)`` ramp units and the ramp lasts ``4 x
+2^(r-1)`` units. With RAMP_PERIOD at zero the stage due is 4.
+
+A walker steps the stages. Its index is zero after reset and advances by one
+slot every clock, modulo 2^SLOT_W. While any slot is ramping it reads the
+state of the slot at its index and, for a ramping slot, sets the stage due,
+recomputes both full bits with the current count, and ends the ramp when the
+stage reaches 4. A stage change therefore takes effect at one edge from the
+edge at which it becomes due to ``2^SLOT_W + 8`` edges after it, and lookups
+see it by the rule of the timing paragraph. At full size the walker delays a
+stage by at most 4,104 clocks (7.1 us at 575 MHz).
+
+The limit and ramp code of a slot follow its configuration copies like its
+weight. MEMBER_DRAIN, MEMBER_DOWN and a range change keep them. A new
+MEMBER_ADD replaces them and starts a new ramp at the next commit.
+
+Window. CONN_SELECT names a slot. CONN_COUNT reads its live count, CONN_LIMIT
+its effective limits of both copies, and CONN_STATE its stage, ramp flags and
+full bits (4.2).
+
+Invariants. The sum of the live counts equals LIVE at every edge at which no
+operation is in flight, no count change is pending and no entry has been lost
+to an uncorrectable error since the counts were last equal. A member never
+takes a new flow while its live count, as the lookup sees it by the timing
+rule above, is at or above its effective limit.
+
+In a build without the flow table there are no live counts, MEMBER_ADD refuses
+a limit or ramp code (UNSUPPORTED), and the registers of the window read zero.
 
 7 Member state and selection
 ============================
@@ -836,7 +997,7 @@ Class  Meaning
 =====  ==========================================
 0      up in the epoch and not stale (eligible)
 1      up in the epoch and stale
-2      draining, down, absent or outside any pool
+2      draining, down, absent, outside any pool, or full (6.11)
 =====  ==========================================
 
 ``load`` is the slot's published load and ``pend`` the saturated sum of its
@@ -952,6 +1113,12 @@ telemetry record accepted at t  load and retired pending generation of each mapp
 stale mark                      set at a sweep visit, seen by the sampler 8 clocks
                                 later
 EPOCH_COMMIT                    see 5.5
+count change of a lookup        by lookups accepted at n + 11 or later, and by none
+accepted at edge n              accepted earlier (6.11)
+ramp stage due at edge t        in effect at one edge from t to t + 2^SLOT_W + 8,
+                                then seen as a count change is (6.11)
+full bit in the tree            a slot that becomes full or not full is queued for
+                                a tree update like a state change (7.4)
 tree root                       after the last change of any slot state, every root is
                                 exact within 2 x 2^SLOT_W + 256 clocks
 single change                   a change of one slot's tree key with no other slot
@@ -1008,7 +1175,7 @@ Per-slot and per-pool counters are 32 bits and saturating. They count into the
 active bank. SNAPSHOT clears the frozen bank, then swaps the two banks at one
 clock edge, and increments SNAP_COUNT. CNT_SELECT bits 15:12 choose a group
 and bits 11:0 an index, and CNT_DATA returns that counter of the frozen bank.
-A group above 8 or an index past the size of its group reads zero. A decision
+A group above 9 or an index past the size of its group reads zero. A decision
 is counted in the interval in which it is decided, so the frozen bank holds
 every decision made before the swap. The groups are listed below.
 
@@ -1024,6 +1191,7 @@ Group  Name         Index   Counts decisions with
 6      POOL_FALLBK  pool    status FALLBACK
 7      POOL_EMPTY   pool    status EMPTY
 8      POOL_FLOWLT  pool    ``flowlet=1``
+9      POOL_LIMIT   pool    status LIMIT
 =====  ===========  ======  ====================================
 
 The event queue holds 32 events and takes up to two per clock. When it is
@@ -1040,15 +1208,16 @@ takes at most 2^max(BKT_W, SLOT_W) + 64 clocks. STATUS.INIT_DONE is zero during
 the sweep, ``s_lookup_tready`` and ``s_tel_tready`` stay low, and queued
 commands wait. The AXI4-Lite port is served from the first clock after
 ``rst`` falls. After the sweep no pool is active, every slot is absent with
-load and both pending generations zero, the table and stash are empty, and every register holds
+load, both pending generations and the live count zero, no limit, stage 4,
+the table and stash are empty, the ramp time is zero, and every register holds
 its reset value. A reset in mid-traffic drops every lookup, record, command
 and event in flight, and the host must configure the block again.
 
 12 Observation points
 =====================
 
-The power test counts three enables by hierarchical name. Each is high in a
-clock in which its unit does work.
+The power test counts three enables by hierarchical name, and prints two more
+of the connection limits. Each is high in a clock in which its unit does work.
 
 ================================  ==========================================
 Signal                            High when
@@ -1057,6 +1226,8 @@ u_p2c.sample_start                the sampler starts a lookup that needs
                                   selection
 g_tree.u_ttree.update_accept      the tree accepts an update
 g_ftab.u_ftab.way_write_any       any flow-table way is written
+g_conn.u_conn.count_write_any     any live count is written
+g_conn.u_conn.walker_active       the ramp walker reads or writes a slot
 ================================  ==========================================
 
 13 Port timing
