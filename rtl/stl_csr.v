@@ -56,10 +56,12 @@ module stl_csr #(
     output wire [3:0]                   pend_shift,
     output wire [3:0]                   tree_pend_shift,
     output wire [15:0]                  stale_rate,
-    output wire [5:0]                   event_mask,
+    output wire [`STL_EVENT_MASK_W-1:0] event_mask,
     output wire [31:0]                  flowlet_tick_period,
     output wire                         flowlet_restart,
     output wire [15:0]                  scan_force,
+    output wire [31:0]                  ramp_period,
+    output wire                         ramp_restart,
 
     // Error injection
     output wire                         ecc_inject_arm,
@@ -81,7 +83,22 @@ module stl_csr #(
     input  wire                         cnt_rd_done,
     input  wire [`STL_CNT_W-1:0]        cnt_rd_data,
     output wire                         snap_req,
-    input  wire                         snap_done
+    input  wire                         snap_done,
+
+    // Connection counts and slow-start
+    input  wire [15:0]                  ramp_time,
+    output wire                         win_rd_valid,
+    output wire [SLOT_W-1:0]            win_rd_slot,
+    input  wire                         win_rd_done,
+    input  wire [`STL_CONN_CNT_W-1:0]   win_count,
+    input  wire [`STL_CONN_LIM_W-1:0]   win_limit0,
+    input  wire [`STL_CONN_LIM_W-1:0]   win_limit1,
+    input  wire [`STL_CONN_STAGE_W-1:0] win_stage,
+    input  wire                         win_ramping,
+    input  wire                         win_armed,
+    input  wire [2:0]                   win_ramp,
+    input  wire                         win_full0,
+    input  wire                         win_full1
 );
 
     // Protection and strobes carry no meaning for this slave
@@ -147,6 +164,8 @@ module stl_csr #(
         .flowlet_tick_period (flowlet_tick_period),
         .flowlet_restart   (flowlet_restart),
         .scan_force        (scan_force),
+        .ramp_period       (ramp_period),
+        .ramp_restart      (ramp_restart),
         .ecc_inject_arm    (ecc_inject_arm),
         .ecc_inject_bit_a  (ecc_inject_bit_a),
         .ecc_inject_bit_b  (ecc_inject_bit_b),
@@ -161,7 +180,20 @@ module stl_csr #(
         .cnt_rd_index      (cnt_rd_index),
         .cnt_rd_done       (cnt_rd_done),
         .cnt_rd_data       (cnt_rd_data),
-        .snap_done         (snap_done)
+        .snap_done         (snap_done),
+        .ramp_time         (ramp_time),
+        .win_rd_valid      (win_rd_valid),
+        .win_rd_slot       (win_rd_slot),
+        .win_rd_done       (win_rd_done),
+        .win_count         (win_count),
+        .win_limit0        (win_limit0),
+        .win_limit1        (win_limit1),
+        .win_stage         (win_stage),
+        .win_ramping       (win_ramping),
+        .win_armed         (win_armed),
+        .win_ramp          (win_ramp),
+        .win_full0         (win_full0),
+        .win_full1         (win_full1)
     );
 
     // ------------------------------------------------------------------------

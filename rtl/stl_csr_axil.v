@@ -54,10 +54,12 @@ module stl_csr_axil #(
     output reg  [3:0]                   pend_shift,
     output reg  [3:0]                   tree_pend_shift,
     output reg  [15:0]                  stale_rate,
-    output reg  [5:0]                   event_mask,
+    output reg  [`STL_EVENT_MASK_W-1:0] event_mask,
     output reg  [31:0]                  flowlet_tick_period,
     output reg                          flowlet_restart,
     output reg  [15:0]                  scan_force,
+    output reg  [31:0]                  ramp_period,
+    output reg                          ramp_restart,
 
     // Error injection
     output reg                          ecc_inject_arm,
@@ -76,11 +78,28 @@ module stl_csr_axil #(
     output reg  [11:0]                  cnt_rd_index,
     input  wire                         cnt_rd_done,
     input  wire [`STL_CNT_W-1:0]        cnt_rd_data,
-    input  wire                         snap_done
+    input  wire                         snap_done,
+
+    // Connection window
+    input  wire [15:0]                  ramp_time,
+    output reg                          win_rd_valid,
+    output reg  [SLOT_W-1:0]            win_rd_slot,
+    input  wire                         win_rd_done,
+    input  wire [`STL_CONN_CNT_W-1:0]   win_count,
+    input  wire [`STL_CONN_LIM_W-1:0]   win_limit0,
+    input  wire [`STL_CONN_LIM_W-1:0]   win_limit1,
+    input  wire [`STL_CONN_STAGE_W-1:0] win_stage,
+    input  wire                         win_ramping,
+    input  wire                         win_armed,
+    input  wire [2:0]                   win_ramp,
+    input  wire                         win_full0,
+    input  wire                         win_full1
 );
 
-    // The flowlet tick and the forced scan slot need the flow table
+    // The flowlet tick, the forced scan slot and the connection limits need
+    // the flow table
     localparam HAS_FLOWLET = (HAS_FTAB != 0) ? 1'b1 : 1'b0;
+    localparam HAS_CONN    = (HAS_FTAB != 0) ? 1'b1 : 1'b0;
 
     localparam [1:0] RESP_OKAY   = 2'b00;
     localparam [1:0] RESP_SLVERR = 2'b10;
@@ -175,6 +194,7 @@ module stl_csr_axil #(
     // Control registers
     // ------------------------------------------------------------------------
     reg  [15:0] cnt_select_reg;
+    reg  [11:0] conn_select_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -192,6 +212,9 @@ module stl_csr_axil #(
             flowlet_tick_period <= `STL_RST_FLOWLET_TICK_PERIOD;
             flowlet_restart     <= 1'b0;
             scan_force          <= `STL_RST_SCAN_FORCE;
+            ramp_period         <= `STL_RST_RAMP_PERIOD;
+            ramp_restart        <= 1'b0;
+            conn_select_reg     <= 12'd0;
             ecc_inject_arm      <= 1'b0;
             ecc_inject_bit_a    <= 7'd0;
             ecc_inject_bit_b    <= 7'd0;
@@ -199,6 +222,7 @@ module stl_csr_axil #(
             cnt_select_reg      <= 16'd0;
         end else begin
             flowlet_restart <= HAS_FLOWLET && write_go && (write_addr == `STL_REG_FLOWLET_TICK_PERIOD);
+            ramp_restart    <= HAS_CONN && write_go && (write_addr == `STL_REG_RAMP_PERIOD);
             if (ecc_inject_done) begin
                 ecc_inject_arm <= 1'b0;
             end
@@ -214,7 +238,7 @@ module stl_csr_axil #(
                     `STL_REG_PEND_SHIFT:  pend_shift      <= w_data_reg[3:0];
                     `STL_REG_TPEND_SHIFT: tree_pend_shift <= w_data_reg[3:0];
                     `STL_REG_STALE_RATE:  stale_rate      <= w_data_reg[15:0];
-                    `STL_REG_EVENT_MASK:  event_mask      <= w_data_reg[5:0];
+                    `STL_REG_EVENT_MASK:  event_mask      <= w_data_reg[`STL_EVENT_MASK_W-1:0];
                     `STL_REG_CNT_SELECT:  cnt_select_reg  <= w_data_reg[15:0];
                     `STL_REG_FLOWLET_TICK_PERIOD: begin
                         if (HAS_FLOWLET) begin
@@ -224,6 +248,16 @@ module stl_csr_axil #(
                     `STL_REG_SCAN_FORCE: begin
                         if (HAS_FLOWLET) begin
                             scan_force <= w_data_reg[15:0];
+                        end
+                    end
+                    `STL_REG_RAMP_PERIOD: begin
+                        if (HAS_CONN) begin
+                            ramp_period <= w_data_reg;
+                        end
+                    end
+                    `STL_REG_CONN_SELECT: begin
+                        if (HAS_CONN) begin
+                            conn_select_reg <= w_data_reg[11:0];
                         end
                     end
                     `STL_REG_ECC_INJECT: begin
@@ -297,13 +331,21 @@ module stl_csr_axil #(
     reg         ar_full_reg;
     reg  [11:0] ar_addr_reg;
     reg         cnt_wait_reg;
+    reg         conn_wait_reg;
     reg         rvalid_reg;
     reg  [31:0] rdata_reg;
     reg  [31:0] read_value;
+    reg  [31:0] conn_value;
 
-    wire        read_go   = ar_full_reg && !rvalid_reg && !cnt_wait_reg;
-    wire        read_cnt  = (ar_addr_reg == `STL_REG_CNT_DATA);
-    wire        read_gcnt = (ar_addr_reg[11:6] == GCNT_BLOCK);
+    wire        read_go     = ar_full_reg && !rvalid_reg && !cnt_wait_reg && !conn_wait_reg;
+    wire        read_cnt    = (ar_addr_reg == `STL_REG_CNT_DATA);
+    wire        read_conn   = HAS_CONN && ((ar_addr_reg == `STL_REG_CONN_COUNT) ||
+                                           (ar_addr_reg == `STL_REG_CONN_LIMIT) ||
+                                           (ar_addr_reg == `STL_REG_CONN_STATE));
+    wire        read_window = read_cnt || read_conn;
+    wire        cnt_answer  = cnt_wait_reg && cnt_rd_done;
+    wire        conn_answer = conn_wait_reg && win_rd_done;
+    wire        read_gcnt   = (ar_addr_reg[11:6] == GCNT_BLOCK);
 
     assign s_axil_arready = !rst && !ar_full_reg;
     assign s_axil_rvalid  = !rst && rvalid_reg;
@@ -336,7 +378,7 @@ module stl_csr_axil #(
             `STL_REG_PEND_SHIFT:  read_value[3:0]  = pend_shift;
             `STL_REG_TPEND_SHIFT: read_value[3:0]  = tree_pend_shift;
             `STL_REG_STALE_RATE:  read_value[15:0] = stale_rate;
-            `STL_REG_EVENT_MASK:  read_value[5:0]  = event_mask;
+            `STL_REG_EVENT_MASK:  read_value[`STL_EVENT_MASK_W-1:0] = event_mask;
             `STL_REG_ECC_INJECT: begin
                 read_value[0]     = ecc_inject_arm;
                 read_value[14:8]  = ecc_inject_bit_a;
@@ -350,6 +392,9 @@ module stl_csr_axil #(
             `STL_REG_FLOWLET_TICK_PERIOD: read_value = flowlet_tick_period;
             `STL_REG_SCAN_FORCE:  read_value[15:0] = scan_force;
             `STL_REG_FTICK:       read_value[`STL_FTICK_W-1:0] = HAS_FLOWLET ? ftick : {`STL_FTICK_W{1'b0}};
+            `STL_REG_RAMP_PERIOD: read_value = HAS_CONN ? ramp_period : 32'd0;
+            `STL_REG_CONN_SELECT: read_value[11:0] = conn_select_reg;
+            `STL_REG_RAMP_TIME:   read_value[15:0] = HAS_CONN ? ramp_time : 16'd0;
             default: begin
                 if (read_gcnt) begin
                     read_value = gcnt_flat[ar_addr_reg[5:2] * `STL_CNT_W +: `STL_CNT_W];
@@ -358,20 +403,43 @@ module stl_csr_axil #(
         endcase
     end
 
+    // Connection window fields
+    always @(*) begin
+        conn_value = 32'd0;
+        case (ar_addr_reg)
+            `STL_REG_CONN_COUNT:  conn_value[`STL_CONN_CNT_W-1:0] = win_count;
+            `STL_REG_CONN_LIMIT:  conn_value = {win_limit1, win_limit0};
+            `STL_REG_CONN_STATE: begin
+                conn_value[`STL_CS_STAGE]   = win_stage;
+                conn_value[`STL_CS_RAMPING] = win_ramping;
+                conn_value[`STL_CS_FULL0]   = win_full0;
+                conn_value[`STL_CS_FULL1]   = win_full1;
+                conn_value[`STL_CS_RAMP]    = win_ramp;
+                conn_value[`STL_CS_ARMED]   = win_armed;
+            end
+            default: begin
+            end
+        endcase
+    end
+
     always @(posedge clk) begin
         if (rst) begin
-            ar_full_reg  <= 1'b0;
-            cnt_wait_reg <= 1'b0;
-            cnt_rd_valid <= 1'b0;
-            rvalid_reg   <= 1'b0;
-            rdata_reg    <= 32'd0;
+            ar_full_reg   <= 1'b0;
+            cnt_wait_reg  <= 1'b0;
+            cnt_rd_valid  <= 1'b0;
+            conn_wait_reg <= 1'b0;
+            win_rd_valid  <= 1'b0;
+            win_rd_slot   <= {SLOT_W{1'b0}};
+            rvalid_reg    <= 1'b0;
+            rdata_reg     <= 32'd0;
         end else begin
             cnt_rd_valid <= 1'b0;
+            win_rd_valid <= 1'b0;
 
             if (s_axil_arvalid && s_axil_arready) begin
                 ar_full_reg <= 1'b1;
                 ar_addr_reg <= {s_axil_araddr[`STL_AXIL_ADDR_W-1:2], 2'b00};
-            end else if (read_go && !read_cnt || cnt_wait_reg && cnt_rd_done) begin
+            end else if (read_go && !read_window || cnt_answer || conn_answer) begin
                 ar_full_reg <= 1'b0;
             end
 
@@ -381,16 +449,28 @@ module stl_csr_axil #(
                 cnt_rd_group <= cnt_select_reg[15:12];
                 cnt_rd_index <= cnt_select_reg[11:0];
                 cnt_wait_reg <= 1'b1;
-            end else if (cnt_wait_reg && cnt_rd_done) begin
+            end else if (cnt_answer) begin
                 cnt_wait_reg <= 1'b0;
             end
 
-            if (read_go && !read_cnt) begin
+            // Connection window reads wait for the count store
+            if (read_go && read_conn) begin
+                win_rd_valid  <= 1'b1;
+                win_rd_slot   <= conn_select_reg[SLOT_W-1:0];
+                conn_wait_reg <= 1'b1;
+            end else if (conn_answer) begin
+                conn_wait_reg <= 1'b0;
+            end
+
+            if (read_go && !read_window) begin
                 rvalid_reg <= 1'b1;
                 rdata_reg  <= read_value;
-            end else if (cnt_wait_reg && cnt_rd_done) begin
+            end else if (cnt_answer) begin
                 rvalid_reg <= 1'b1;
                 rdata_reg  <= cnt_rd_data;
+            end else if (conn_answer) begin
+                rvalid_reg <= 1'b1;
+                rdata_reg  <= conn_value;
             end else if (s_axil_rready) begin
                 rvalid_reg <= 1'b0;
             end

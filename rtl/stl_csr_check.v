@@ -49,6 +49,8 @@ module stl_csr_check #(
     wire [3:0]        size_field  = command[`STL_PS_SIZE_LOG];
     wire [SLOT_W-1:0] slot        = slot_field[SLOT_W-1:0];
     wire [SLOT_W-1:0] base        = base_field[SLOT_W-1:0];
+    wire [15:0]       limit_field = command[`STL_MA_LIMIT];
+    wire [2:0]        ramp_field  = command[`STL_MA_RAMP];
 
     wire              pool_high   = ({24'd0, pool_field} >= (1 << POOL_W));
     wire              slot_high   = ({20'd0, slot_field} >= (1 << SLOT_W));
@@ -59,7 +61,7 @@ module stl_csr_check #(
     wire [31:0]       down_stamp  = stamp_pending ? pool_stamp : slot_stamp;
 
     // Fields that no check reads
-    wire              unused_fields = &{1'b0, command[50:41], command[39:28]};
+    wire              unused_fields = &{1'b0, command[39:28]};
 
     // ------------------------------------------------------------------------
     // Condition flags
@@ -71,6 +73,7 @@ module stl_csr_check #(
     reg        bad_unsupported_reg;
     reg        bad_slot_reg;
     reg        bad_weight_reg;
+    reg        bad_ramp_reg;
     reg        bad_source_reg;
     reg        bad_member_reg;
     reg        down_add_reg;
@@ -92,10 +95,13 @@ module stl_csr_check #(
                                     command[`STL_PS_WEIGHTED] && (HAS_WEIGHT == 0) ||
                                     (command[`STL_PS_DSEL] == 2'd3) ||
                                     command[51] ||
-                                    (command[`STL_PS_GAP] != 8'd0) && (HAS_FTAB == 0));
+                                    (command[`STL_PS_GAP] != 8'd0) && (HAS_FTAB == 0)) ||
+                                   op_add && (HAS_FTAB == 0) &&
+                                   ((limit_field != 16'd0) || (ramp_field != 3'd0));
             bad_slot_reg        <= (op_add || op_drain || op_down) && slot_high ||
                                    op_add && !(range_set && in_range);
             bad_weight_reg      <= op_add && (command[`STL_MA_WEIGHT] == 8'd0);
+            bad_ramp_reg        <= op_add && (ramp_field != 3'd0) && (limit_field == 16'd0);
             bad_source_reg      <= op_add && command[`STL_MA_SRC_VALID] && !source_free;
             bad_member_reg      <= (op_drain || op_down) &&
                                    ((slot_admin == `STL_ADMIN_ABSENT) || (slot_admin == `STL_ADMIN_DOWN));
@@ -121,6 +127,7 @@ module stl_csr_check #(
                   bad_unsupported_reg ? `STL_ERR_UNSUPPORTED :
                   bad_slot_reg        ? `STL_ERR_SLOT_RANGE  :
                   bad_weight_reg      ? `STL_ERR_WEIGHT      :
+                  bad_ramp_reg        ? `STL_ERR_RAMP        :
                   bad_source_reg      ? `STL_ERR_SOURCE_FULL :
                   bad_member_reg      ? `STL_ERR_NOT_MEMBER  :
                   bad_retiring        ? `STL_ERR_RETIRING    :

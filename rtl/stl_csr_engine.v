@@ -47,6 +47,10 @@ module stl_csr_engine #(
     localparam SRC_ROW_BITS = (1 << SRC_COL_W) * SRC_W;
     // Clocks from the descriptor write until no lookup of the old epoch is left
     localparam [5:0] FOLD_WAIT = 6'd32;
+    // MEMBER_ADD ends 10 clocks after its slot word is on the bus, so that
+    // the connection unit has the slot's shadow full bit in force before
+    // DONE_COUNT counts the command
+    localparam [5:0] ADD_WAIT  = 6'd9;
 
     // Slot record
     localparam SR_ADMIN  = 0;
@@ -58,7 +62,9 @@ module stl_csr_engine #(
     localparam SR_STP    = SR_STV + 1;
     localparam SR_STAMP  = SR_STP + 1;
     localparam SR_LIVE   = SR_STAMP + 32;
-    localparam SR_W      = SR_LIVE + 1;
+    localparam SR_LIMIT  = SR_LIVE + 1;
+    localparam SR_RAMP   = SR_LIMIT + 16;
+    localparam SR_W      = SR_RAMP + 3;
 
     // Pool state record
     localparam PS_VALID  = 0;
@@ -96,7 +102,8 @@ module stl_csr_engine #(
                      S_CM_FOLD    = 5'd19,
                      S_CM_END     = 5'd20,
                      S_DONE       = 5'd21,
-                     S_CM_UNMAP   = 5'd22;
+                     S_CM_UNMAP   = 5'd22,
+                     S_ADD_WAIT   = 5'd23;
 
     reg [4:0] state_reg;
     reg [4:0] state_next;
@@ -135,6 +142,9 @@ module stl_csr_engine #(
         input [POOL_W-1:0] pool;
         input              reset;
         input              inpool;
+        input [15:0]       limit;
+        input [2:0]        ramp;
+        input              clear;
         begin
             slot_word = {`STL_CFG_DATA_W{1'b0}};
             slot_word[`STL_CFGS_ADMIN]  = admin;
@@ -143,6 +153,9 @@ module stl_csr_engine #(
             slot_word[10 +: POOL_W]     = pool;
             slot_word[`STL_CFGS_RESET]  = reset;
             slot_word[`STL_CFGS_INPOOL] = inpool;
+            slot_word[`STL_CFGS_LIMIT]  = limit;
+            slot_word[`STL_CFGS_RAMP]   = ramp;
+            slot_word[`STL_CFGS_CLEAR]  = clear;
         end
     endfunction
 
@@ -168,6 +181,8 @@ module stl_csr_engine #(
     wire [7:0]        ma_weight   = cmd_reg[`STL_MA_WEIGHT];
     wire [11:0]       ma_src      = cmd_reg[`STL_MA_SRC];
     wire              ma_src_valid = cmd_reg[`STL_MA_SRC_VALID];
+    wire [15:0]       ma_limit    = cmd_reg[`STL_MA_LIMIT];
+    wire [2:0]        ma_ramp     = cmd_reg[`STL_MA_RAMP];
 
     // ------------------------------------------------------------------------
     // Range field copies
@@ -310,6 +325,8 @@ module stl_csr_engine #(
     wire              rec_stp    = slot_rec_reg[SR_STP];
     wire [31:0]       rec_stamp  = slot_rec_reg[SR_STAMP +: 32];
     wire              rec_live   = slot_rec_reg[SR_LIVE];
+    wire [15:0]       rec_limit  = slot_rec_reg[SR_LIMIT +: 16];
+    wire [2:0]        rec_ramp   = slot_rec_reg[SR_RAMP +: 3];
 
     // ------------------------------------------------------------------------
     // Source mapping
@@ -381,6 +398,9 @@ module stl_csr_engine #(
     wire [7:0] add_epoch    = epoch_after(pool_rec_reg[PS_EPOCH +: 8]);
     wire       member_copy  = !owner_parity_reg;
 
+    // A slot added again after it has retired starts its flow count afresh
+    wire       add_clear    = (HAS_FTAB != 0) && (rec_admin == `STL_ADMIN_DOWN);
+
     // ------------------------------------------------------------------------
     // Commit walk
     // ------------------------------------------------------------------------
@@ -403,6 +423,7 @@ module stl_csr_engine #(
 
     stl_csr_walk #(
         .HAS_TREE (HAS_TREE),
+        .HAS_FTAB (HAS_FTAB),
         .SLOT_W   (SLOT_W),
         .POOL_W   (POOL_W)
     ) u_walk (
@@ -444,8 +465,12 @@ module stl_csr_engine #(
     );
 
     always @(posedge clk) begin
-        if (state_reg == S_CM_DESC) begin
+        if (rst) begin
+            wait_reg <= 6'd0;
+        end else if (state_reg == S_CM_DESC) begin
             wait_reg <= FOLD_WAIT;
+        end else if (state_reg == S_ADD_SLOT) begin
+            wait_reg <= ADD_WAIT;
         end else if (wait_reg != 6'd0) begin
             wait_reg <= wait_reg - 1'b1;
         end
@@ -489,8 +514,9 @@ module stl_csr_engine #(
             end
             S_POOL_SET:   state_next = S_DONE;
             S_ADD_SLOT:   state_next = S_ADD_TSLOT;
-            S_ADD_TSLOT:  state_next = ma_src_valid ? S_ADD_SRC : S_DONE;
-            S_ADD_SRC:    state_next = S_DONE;
+            S_ADD_TSLOT:  state_next = ma_src_valid ? S_ADD_SRC : S_ADD_WAIT;
+            S_ADD_SRC:    state_next = S_ADD_WAIT;
+            S_ADD_WAIT:   if (wait_reg == 6'd0) state_next = S_DONE;
             S_MEMBER:     state_next = (op_down && rec_srcv) ? S_UNMAP_SRC : S_DONE;
             S_UNMAP_SRC:  state_next = op_commit ? S_CM_REBUILD : S_DONE;
             S_SNAP:       state_next = S_SNAP_WAIT;
@@ -617,6 +643,8 @@ module stl_csr_engine #(
                 slot_wr_data[SR_POOL +: POOL_W]   = cmd_pool;
                 slot_wr_data[SR_SRC +: 12]        = ma_src;
                 slot_wr_data[SR_SRCV]             = ma_src_valid;
+                slot_wr_data[SR_LIMIT +: 16]      = ma_limit;
+                slot_wr_data[SR_RAMP +: 3]        = ma_ramp;
             end
 
             S_ADD_TSLOT: begin
@@ -677,7 +705,8 @@ module stl_csr_engine #(
                 bus_kind  = `STL_CFG_SLOT;
                 bus_copy  = add_epoch[0];
                 bus_addr  = slot_addr(cmd_slot);
-                bus_data  = slot_word(`STL_ADMIN_UP, ma_weight, cmd_pool, 1'b1, 1'b1);
+                bus_data  = slot_word(`STL_ADMIN_UP, ma_weight, cmd_pool, 1'b1, 1'b1,
+                                      ma_limit, ma_ramp, add_clear);
             end
 
             S_ADD_TSLOT: begin
@@ -703,7 +732,7 @@ module stl_csr_engine #(
                 bus_copy  = member_copy;
                 bus_addr  = slot_addr(cmd_slot);
                 bus_data  = slot_word(op_down ? `STL_ADMIN_DOWN : `STL_ADMIN_DRAIN,
-                                      rec_weight, rec_pool, 1'b0, 1'b1);
+                                      rec_weight, rec_pool, 1'b0, 1'b1, rec_limit, rec_ramp, 1'b0);
             end
 
             S_UNMAP_SRC: begin

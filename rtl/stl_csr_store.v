@@ -18,10 +18,10 @@ module stl_csr_store #(
     // Slot records
     input  wire                     slot_rd_en,
     input  wire [SLOT_W-1:0]        slot_rd_addr,
-    output wire [POOL_W+57:0]       slot_rd_data,
+    output wire [POOL_W+76:0]       slot_rd_data,
     input  wire                     slot_wr_en,
     input  wire [SLOT_W-1:0]        slot_wr_addr,
-    input  wire [POOL_W+57:0]       slot_wr_data,
+    input  wire [POOL_W+76:0]       slot_wr_data,
 
     // Pool state and parameters, read at one address
     input  wire                     state_rd_en,
@@ -44,7 +44,7 @@ module stl_csr_store #(
     input  wire [32*`STL_CFGR_ENTRY_W-1:0] src_wr_data
 );
 
-    localparam SR_W         = POOL_W + 58;
+    localparam SR_W         = POOL_W + 77;
     localparam PS_W         = SLOT_W + 45;
     localparam PP_W         = 36;
     localparam SRC_ROW_W    = 9;

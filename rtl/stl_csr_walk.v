@@ -5,6 +5,7 @@
 
 module stl_csr_walk #(
     parameter HAS_TREE = 1,
+    parameter HAS_FTAB = 1,
     parameter SLOT_W   = 12,
     parameter POOL_W   = 8
 ) (
@@ -36,16 +37,16 @@ module stl_csr_walk #(
     // Slot store
     output wire                        slot_rd_en,
     output wire [SLOT_W-1:0]           slot_rd_addr,
-    input  wire [POOL_W+57:0]          slot_rd_data,
+    input  wire [POOL_W+76:0]          slot_rd_data,
     output reg                         slot_wr_en,
     output wire [SLOT_W-1:0]           slot_wr_addr,
-    output reg  [POOL_W+57:0]          slot_wr_data,
+    output reg  [POOL_W+76:0]          slot_wr_data,
     output wire [SLOT_W+44:0]          pool_record,
 
     // Source mapping of a slot made absent
     output wire                        unmap_req,
     output wire [SLOT_W-1:0]           unmap_slot,
-    output wire [POOL_W+57:0]          unmap_record,
+    output wire [POOL_W+76:0]          unmap_record,
 
     // Configuration bus
     output reg                         bus_valid,
@@ -67,7 +68,9 @@ module stl_csr_walk #(
     localparam SR_STP    = SR_STV + 1;
     localparam SR_STAMP  = SR_STP + 1;
     localparam SR_LIVE   = SR_STAMP + 32;
-    localparam SR_W      = SR_LIVE + 1;
+    localparam SR_LIMIT  = SR_LIVE + 1;
+    localparam SR_RAMP   = SR_LIMIT + 16;
+    localparam SR_W      = SR_RAMP + 3;
 
     // Pool parameters, kept as command bits 59:24
     localparam PP_POLICY   = `STL_PS_POLICY - 24;
@@ -110,6 +113,8 @@ module stl_csr_walk #(
         input [7:0]        weight;
         input [POOL_W-1:0] pool;
         input              inpool;
+        input [15:0]       limit;
+        input [2:0]        ramp;
         begin
             slot_word = {`STL_CFG_DATA_W{1'b0}};
             slot_word[`STL_CFGS_ADMIN]  = admin;
@@ -117,6 +122,8 @@ module stl_csr_walk #(
             slot_word[`STL_CFGS_POOL]   = 8'd0;
             slot_word[10 +: POOL_W]     = pool;
             slot_word[`STL_CFGS_INPOOL] = inpool;
+            slot_word[`STL_CFGS_LIMIT]  = limit;
+            slot_word[`STL_CFGS_RAMP]   = ramp;
         end
     endfunction
 
@@ -171,6 +178,8 @@ module stl_csr_walk #(
     // Second-pass data of the slot in stage 2
     wire [1:0]        p2_admin  = p2_rec_reg[SR_ADMIN +: 2];
     wire [7:0]        p2_weight = p2_rec_reg[SR_WEIGHT +: 8];
+    wire [15:0]       p2_limit  = p2_rec_reg[SR_LIMIT +: 16];
+    wire [2:0]        p2_ramp   = p2_rec_reg[SR_RAMP +: 3];
     wire              p2_owned  = (p2_rec_reg[SR_POOL +: POOL_W] == cm_pool_reg);
     wire              p2_member = p2_owned && (p2_admin != `STL_ADMIN_ABSENT);
     wire              p2_up     = p2_owned && (p2_admin == `STL_ADMIN_UP);
@@ -357,11 +366,12 @@ module stl_csr_walk #(
                 bus_valid = p2_valid_reg;
                 bus_addr  = slot_addr(p2_slot_reg);
                 bus_data  = slot_word(p2_member ? p2_admin : `STL_ADMIN_ABSENT,
-                                      p2_weight, cm_pool_reg, 1'b1);
+                                      p2_weight, cm_pool_reg, 1'b1, p2_limit, p2_ramp);
             end else if (p2_leaves) begin
                 bus_valid = p2_valid_reg;
                 bus_addr  = slot_addr(p2_slot_reg);
-                bus_data  = slot_word(`STL_ADMIN_ABSENT, p2_weight, cm_pool_reg, 1'b0);
+                bus_data  = slot_word(`STL_ADMIN_ABSENT, p2_weight, cm_pool_reg, 1'b0,
+                                      p2_limit, p2_ramp);
             end
         end
 
@@ -387,7 +397,8 @@ module stl_csr_walk #(
             bus_data[133 +: SLOT_W + 1] = up_count_reg;
         end
 
-        if (dirty_en && (HAS_TREE != 0)) begin
+        // The connection unit starts a ramp at the slot's dirty word
+        if (dirty_en && ((HAS_TREE != 0) || (HAS_FTAB != 0))) begin
             bus_valid = walk_run_reg;
             bus_kind  = `STL_CFG_DIRTY;
             bus_addr  = slot_addr(walk_slot);
@@ -398,7 +409,8 @@ module stl_csr_walk #(
             if (p2_new_reg || p2_owned) begin
                 bus_valid = p2_valid_reg;
                 bus_addr  = slot_addr(p2_slot_reg);
-                bus_data  = slot_word(p2_admin, p2_weight, cm_pool_reg, p2_new_reg);
+                bus_data  = slot_word(p2_admin, p2_weight, cm_pool_reg, p2_new_reg,
+                                      p2_limit, p2_ramp);
             end
         end
     end

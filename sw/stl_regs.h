@@ -32,6 +32,10 @@
 #define STL_REG_ECC_INJECT      0x064u
 #define STL_REG_FLOWLET_TICK_PERIOD 0x068u
 #define STL_REG_SCAN_FORCE      0x06Cu
+#define STL_REG_RAMP_PERIOD     0x070u
+#define STL_REG_CONN_SELECT     0x074u
+#define STL_REG_CONN_COUNT      0x078u
+#define STL_REG_CONN_LIMIT      0x07Cu
 #define STL_REG_GCNT_BASE       0x080u
 #define STL_REG_GCNT(index)     (STL_REG_GCNT_BASE + 4u * (unsigned)(index))
 #define STL_REG_CNT_SELECT      0x0C0u
@@ -40,6 +44,8 @@
 #define STL_REG_SCAN_PASSES     0x0CCu
 #define STL_REG_TICK            0x0D0u
 #define STL_REG_FTICK           0x0D4u
+#define STL_REG_CONN_STATE      0x0D8u
+#define STL_REG_RAMP_TIME       0x0DCu
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -54,9 +60,10 @@
 #define STL_RST_PEND_SHIFT      0x8u
 #define STL_RST_TPEND_SHIFT     0x2u
 #define STL_RST_STALE_RATE      0x0010u
-#define STL_RST_EVENT_MASK      0x3Eu
+#define STL_RST_EVENT_MASK      0x7Eu
 #define STL_RST_FLOWLET_TICK_PERIOD 0x0u
 #define STL_RST_SCAN_FORCE      0x0u
+#define STL_RST_RAMP_PERIOD     0x00010000u
 
 /* ----------------------------------------------------------------------------
  * Register fields
@@ -107,6 +114,24 @@
 #define STL_CNT_SELECT_GROUP_SHIFT      12
 #define STL_CNT_SELECT_GROUP_MASK       0x0000F000u
 
+#define STL_CONN_LIMIT_LIMIT0_SHIFT     0
+#define STL_CONN_LIMIT_LIMIT0_MASK      0x0000FFFFu
+#define STL_CONN_LIMIT_LIMIT1_SHIFT     16
+#define STL_CONN_LIMIT_LIMIT1_MASK      0xFFFF0000u
+
+#define STL_CONN_STATE_STAGE_SHIFT      0
+#define STL_CONN_STATE_STAGE_MASK       0x00000007u
+#define STL_CONN_STATE_RAMPING_SHIFT    3
+#define STL_CONN_STATE_RAMPING_MASK     0x00000008u
+#define STL_CONN_STATE_FULL0_SHIFT      4
+#define STL_CONN_STATE_FULL0_MASK       0x00000010u
+#define STL_CONN_STATE_FULL1_SHIFT      5
+#define STL_CONN_STATE_FULL1_MASK       0x00000020u
+#define STL_CONN_STATE_RAMP_SHIFT       8
+#define STL_CONN_STATE_RAMP_MASK        0x00000700u
+#define STL_CONN_STATE_ARMED_SHIFT      12
+#define STL_CONN_STATE_ARMED_MASK       0x00001000u
+
 /* ----------------------------------------------------------------------------
  * Commands (CMD_HI:CMD_LO)
  * ----------------------------------------------------------------------------
@@ -152,6 +177,10 @@
 #define STL_MEMBER_ADD_SOURCE_MASK      0x000000FFF0000000ull
 #define STL_MEMBER_ADD_SOURCE_VALID_SHIFT 40
 #define STL_MEMBER_ADD_SOURCE_VALID_MASK  0x0000010000000000ull
+#define STL_MEMBER_ADD_LIMIT_SHIFT      41
+#define STL_MEMBER_ADD_LIMIT_MASK       0x01FFFE0000000000ull
+#define STL_MEMBER_ADD_RAMP_SHIFT       57
+#define STL_MEMBER_ADD_RAMP_MASK        0x0E00000000000000ull
 
 #define STL_MEMBER_DRAIN_SLOT_SHIFT     0
 #define STL_MEMBER_DRAIN_SLOT_MASK      0x0000000000000FFFull
@@ -181,6 +210,30 @@
 #define STL_ERR_NOT_MEMBER              9u
 #define STL_ERR_RETIRING                10u
 #define STL_ERR_EXISTS                  11u
+#define STL_ERR_RAMP                    12u
+
+/* ----------------------------------------------------------------------------
+ * Decision status (decision bits 15:13)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_STS_HIT                     0u
+#define STL_STS_P2C                     1u
+#define STL_STS_ROOT                    2u
+#define STL_STS_FALLBACK                3u
+#define STL_STS_EMPTY                   4u
+#define STL_STS_NOPOOL                  5u
+#define STL_STS_LIMIT                   6u
+
+/* ----------------------------------------------------------------------------
+ * Event types (event bits 3:0, EVENT_MASK bit per type)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_EVT_EVICTED                 1u
+#define STL_EVT_REHOMED                 2u
+#define STL_EVT_ECC_CORR                3u
+#define STL_EVT_ECC_LOST                4u
+#define STL_EVT_POOL_EMPTY              5u
+#define STL_EVT_POOL_FULL               6u
 
 /* ----------------------------------------------------------------------------
  * Global counters (GCNT index)
@@ -216,5 +269,6 @@
 #define STL_CNT_POOL_FALLBK             6u
 #define STL_CNT_POOL_EMPTY              7u
 #define STL_CNT_POOL_FLOWLT             8u
+#define STL_CNT_POOL_LIMIT              9u
 
 #endif

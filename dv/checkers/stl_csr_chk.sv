@@ -29,6 +29,9 @@ module stl_csr_chk #(
     input  logic [4:0]                  queue_level,
     input  logic                        cmd_pop,
     input  logic                        engine_busy,
+    input  logic                        done_valid,
+    input  logic                        win_rd_valid,
+    input  logic                        win_rd_done,
     input  logic                        cfg_valid,
     input  logic [`STL_CFG_KIND_W-1:0]  cfg_kind,
     input  logic [`STL_CFG_ADDR_W-1:0]  cfg_addr,
@@ -168,6 +171,49 @@ module stl_csr_chk #(
             cfg_data[`STL_DESC_VALID] &&
             cfg_data[`STL_DESC_EPOCH] == 8'(last_epoch[cfg_addr[POOL_W-1:0]] + 8'd1));
 
+    // Limit, ramp code and count clear are member configuration of the flow
+    // table builds, and a ramp code always comes with a limit
+    slot_word_fields: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_SLOT |->
+            cfg_data[`STL_CFG_DATA_W-1:`STL_CFGS_CLEAR+1] == '0 &&
+            (cfg_data[`STL_CFGS_RAMP] == '0 || cfg_data[`STL_CFGS_LIMIT] != '0) &&
+            (HAS_FTAB != 0 || {cfg_data[`STL_CFGS_CLEAR], cfg_data[`STL_CFGS_RAMP],
+                               cfg_data[`STL_CFGS_LIMIT]} == '0));
+
+    clear_only_on_add: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_SLOT && cfg_data[`STL_CFGS_CLEAR] |->
+            cfg_data[`STL_CFGS_RESET] && cfg_data[`STL_CFGS_ADMIN] == `STL_ADMIN_UP);
+
+    // The connection unit needs eight clocks after MEMBER_ADD's slot word to
+    // put the shadow full bit in force before the command is counted
+    add_settles_before_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_SLOT && cfg_data[`STL_CFGS_RESET] |->
+            !done_valid [*8]);
+
+    // ------------------------------------------------------------------------
+    // Connection window
+    // ------------------------------------------------------------------------
+    logic win_waiting;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            win_waiting <= 1'b0;
+        end else if (win_rd_done) begin
+            win_waiting <= 1'b0;
+        end else if (win_rd_valid) begin
+            win_waiting <= 1'b1;
+        end
+    end
+
+    window_needs_ftab: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_valid |-> HAS_FTAB != 0);
+
+    one_window_read: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_valid |-> !win_waiting);
+
+    window_read_waits: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_waiting |-> !s_axil_rvalid);
+
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
@@ -179,5 +225,15 @@ module stl_csr_chk #(
 
     commit_seen: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC);
+
+    limit_added: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_SLOT && cfg_data[`STL_CFGS_RESET] &&
+        cfg_data[`STL_CFGS_RAMP] != '0);
+
+    count_cleared: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_SLOT && cfg_data[`STL_CFGS_CLEAR]);
+
+    window_read: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_valid);
 
 endmodule

@@ -12,6 +12,8 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 CMD_LO, CMD_HI, STATUS, ERR_INFO, ERR_COUNT, ERR_CLEAR, DONE_COUNT = 0x0C, 0x10, 0x08, 0x14, 0x18, 0x1C, 0x20
 ERR_CMD_LO, ERR_CMD_HI = 0x24, 0x28
 FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK = 0x68, 0x6C, 0xD4
+EVENT_MASK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT = 0x60, 0x70, 0x74, 0x78, 0x7C
+CONN_STATE, RAMP_TIME = 0xD8, 0xDC
 ABSENT, UP, DRAIN, DOWN = 0, 1, 2, 3
 DESC, SLOT, LIST, SRC, TSLOT, DIRTY = 1, 2, 3, 4, 5, 6
 
@@ -21,8 +23,8 @@ def pool_set(pool, base, size_log, policy=0, dsel=0, weighted=0, alpha=2, hyst=1
             policy << 24 | size_log << 20 | base << 8 | pool)
 
 
-def member_add(slot, pool, weight=1, source=None):
-    word = 2 << 60 | weight << 20 | pool << 12 | slot
+def member_add(slot, pool, weight=1, source=None, limit=0, ramp=0):
+    word = 2 << 60 | ramp << 57 | limit << 41 | weight << 20 | pool << 12 | slot
     if source is not None:
         word |= 1 << 40 | source << 28
     return word
@@ -59,6 +61,8 @@ class Model:
         self.slot_source = {}
         self.down_done = {}
         self.live = {}
+        self.limit = {}
+        self.ramp = {}
         self.unmapped = 0
 
     def in_range(self, slot, rng):
@@ -99,12 +103,17 @@ class Model:
         if op == 2:
             pool, weight = (word >> 12) & 0xFF, (word >> 20) & 0xFF
             source, has_source = (word >> 28) & 0xFFF, (word >> 40) & 1
+            limit, ramp = (word >> 41) & 0xFFFF, (word >> 57) & 7
             if pool >= 1 << self.pool_w:
                 return 2
+            if (limit or ramp) and not self.has_ftab:
+                return 5
             if slot >= 1 << self.slot_w or pool not in self.shadow or not self.in_range(slot, self.shadow[pool]):
                 return 6
             if weight == 0:
                 return 7
+            if ramp and not limit:
+                return 12
             if has_source and len(self.sources.get(source, [])) == 4:
                 return 8
             state = self.admin.get(slot, ABSENT)
@@ -131,6 +140,8 @@ class Model:
             slot, pool = word & 0xFFF, (word >> 12) & 0xFF
             self.admin[slot] = UP
             self.slot_pool[slot] = pool
+            self.limit[slot] = (word >> 41) & 0xFFFF
+            self.ramp[slot] = (word >> 57) & 7
             self.down_done.pop(slot, None)
             if (word >> 40) & 1:
                 source = (word >> 28) & 0xFFF
@@ -176,6 +187,10 @@ class Model:
             self.sources[source].remove(slot)
             self.unmapped += 1
 
+    def clears(self, word):
+        """A MEMBER_ADD of a slot that is down in the shadow state clears its count."""
+        return int(self.has_ftab and self.admin.get(word & 0xFFF, ABSENT) == DOWN)
+
     def members(self, pool):
         base, size = self.active[pool]
         return {s: self.admin.get(s, ABSENT) if self.slot_pool.get(s) == pool else ABSENT
@@ -189,6 +204,9 @@ class Model:
 class Receiver:
     def __init__(self):
         self.admin = [dict(), dict()]
+        self.config = [dict(), dict()]
+        self.adds = []
+        self.cycle = 0
         self.inpool = {}
         self.lists = [dict(), dict()]
         self.desc = {}
@@ -209,6 +227,14 @@ class Receiver:
         elif kind == SLOT:
             self.admin[copy][addr] = data & 3
             self.inpool[addr] = ((data >> 19) & 1, (data >> 10) & 0xFF)
+            limit, ramp, clear = (data >> 20) & 0xFFFF, (data >> 36) & 7, (data >> 39) & 1
+            assert data >> 40 == 0, f"slot word {data:#x} has bits above the clear bit"
+            self.config[copy][addr] = (limit, ramp)
+            if (data >> 18) & 1:
+                self.adds.append(dict(slot=addr, copy=copy, limit=limit, ramp=ramp, clear=clear,
+                                      cycle=self.cycle))
+            else:
+                assert not clear, f"clear bit on a slot word that is no MEMBER_ADD ({data:#x})"
         elif kind == LIST:
             self.lists[copy][(addr >> 13, addr & 0x1FFF)] = data & 0x1FF
         elif kind == SRC:
@@ -246,6 +272,10 @@ class Bench:
         self.dones = []
         self.responses = []
         self.restarts = []
+        self.ramp_restarts = []
+        self.settles = []
+        self.windows = []
+        self.window_delay = 0
         self.bvalid = 0
         self.passes = 0
         self.hold_init = False
@@ -261,6 +291,7 @@ class Bench:
             if int(dut.rst.value):
                 continue
             if int(dut.cfg_valid.value):
+                self.rx.cycle = self.cycle
                 self.rx.take(int(dut.cfg_kind.value), int(dut.cfg_copy.value),
                              int(dut.cfg_addr.value), int(dut.cfg_data.value))
             if int(dut.u_engine.cmd_pop.value):
@@ -273,16 +304,51 @@ class Bench:
             self.bvalid = bvalid
             if int(dut.flowlet_restart.value):
                 self.restarts.append(self.cycle)
+            if int(dut.ramp_restart.value):
+                self.ramp_restarts.append(self.cycle)
+
+    def window_answer(self, slot):
+        """Fields of a connection window answer, random but for the slot."""
+        rng = random.Random(len(self.windows) * 4099 + slot)
+        fields = dict(slot=slot, count=rng.getrandbits(17), limit0=rng.getrandbits(16),
+                      limit1=rng.getrandbits(16), stage=rng.randrange(5), ramping=rng.getrandbits(1),
+                      armed=rng.getrandbits(1), ramp=rng.getrandbits(3), full0=rng.getrandbits(1),
+                      full1=rng.getrandbits(1))
+        self.windows.append(fields)
+        return fields
+
+    def drive_window(self, fields):
+        dut = self.dut
+        for name in ("count", "limit0", "limit1", "stage", "ramping", "armed", "ramp", "full0", "full1"):
+            getattr(dut, "win_" + name).value = fields[name]
 
     async def peers(self):
         dut = self.dut
         snap_wait = 0
         cnt_wait = 0
+        win_wait = 0
+        win_slot = 0
+        junk = dict(count=0x1FFFF, limit0=0xFFFF, limit1=0xFFFF, stage=7, ramping=1, armed=1, ramp=7,
+                    full0=1, full1=1)
         while True:
             await RisingEdge(dut.clk)
             dut.snap_done.value = 0
             dut.cnt_rd_done.value = 0
             dut.ecc_inject_done.value = 0
+            dut.win_rd_done.value = 0
+            self.drive_window(junk)
+
+            # The connection unit answers a window read after a varying delay
+            if win_wait:
+                win_wait -= 1
+                if win_wait == 0:
+                    dut.win_rd_done.value = 1
+                    self.drive_window(self.window_answer(win_slot))
+            if int(dut.win_rd_valid.value):
+                assert win_wait == 0, "window read while one is outstanding"
+                win_slot = int(dut.win_rd_slot.value)
+                win_wait = 1 + self.window_delay % 5
+                self.window_delay += 1
             if snap_wait:
                 snap_wait -= 1
                 dut.snap_done.value = 1 if snap_wait == 0 else 0
@@ -301,8 +367,10 @@ class Bench:
     async def reset(self):
         dut = self.dut
         for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
-                     "tick", "ftick", "scan_passes", "gcnt_flat"):
+                     "tick", "ftick", "scan_passes", "gcnt_flat", "ramp_time", "win_rd_done"):
             getattr(dut, name).value = 0
+        self.drive_window(dict(count=0, limit0=0, limit1=0, stage=0, ramping=0, armed=0, ramp=0,
+                               full0=0, full1=0))
         dut.rst.value = 1
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -326,6 +394,9 @@ class Bench:
         code = self.model.check(word, self.passes)
         if expect is not None:
             assert code == expect, f"model gives {code} for {word:#x}, test expects {expect}"
+        clear = self.model.clears(word)
+        adds = len(self.rx.adds)
+        dirty = len(self.rx.dirty)
         before = await self.read(DONE_COUNT)
         errors = await self.read(ERR_COUNT)
         assert await self.push(word) == 0
@@ -337,8 +408,13 @@ class Bench:
         if code == 0:
             self.model.apply(word, self.passes)
             assert await self.read(ERR_COUNT) == errors, f"command {word:#x} failed"
+            if word >> 60 == 2:
+                self.check_add(word, adds, clear)
+            if word >> 60 == 5:
+                self.check_dirty(word & 0xFF, dirty)
         else:
             assert await self.read(ERR_COUNT) == errors + 1, f"command {word:#x} passed, expected {code}"
+            assert len(self.rx.adds) == adds, f"failed command {word:#x} sent a MEMBER_ADD slot word"
             await self.write(ERR_CLEAR, 0)
             info = await self.read(ERR_INFO)
             assert info == 0
@@ -347,16 +423,43 @@ class Bench:
     async def run_error(self, word, code):
         await self.write(ERR_CLEAR, 0)
         before = await self.read(DONE_COUNT)
+        writes = self.rx.writes
         assert self.model.check(word, self.passes) == code
         await self.push(word)
         while await self.read(DONE_COUNT) != before + 1:
             pass
+        assert self.rx.writes == writes, f"failed command {word:#x} wrote the configuration bus"
         info = await self.read(ERR_INFO)
         assert info == (1 << 31 | (word >> 60) << 8 | code), f"ERR_INFO {info:#x} for {word:#x}, code {code}"
         assert await self.read(ERR_CMD_LO) == word & 0xFFFFFFFF
         assert await self.read(ERR_CMD_HI) == word >> 32
         await self.write(ERR_CLEAR, 0)
         return self.dones[-1] - self.pops[-1]
+
+    def check_add(self, word, adds, clear):
+        """The slot word of a MEMBER_ADD and its distance from the command's end."""
+        assert len(self.rx.adds) == adds + 1, f"MEMBER_ADD {word:#x} sent {len(self.rx.adds) - adds} slot words"
+        add = self.rx.adds[-1]
+        slot = word & 0xFFF
+        expect = dict(slot=slot, limit=self.model.limit[slot], ramp=self.model.ramp[slot], clear=clear)
+        got = {name: add[name] for name in expect}
+        assert got == expect, f"MEMBER_ADD {word:#x}: slot word {got}, expected {expect}"
+        self.settles.append(self.dones[-1] - add["cycle"])
+        assert self.settles[-1] >= 8, f"MEMBER_ADD ended {self.settles[-1]} clocks after its slot word"
+
+    def check_dirty(self, pool, dirty):
+        """A commit marks every slot of its new range dirty, for the tree and the ramps."""
+        base, size = self.model.active[pool]
+        expect = list(range(base, base + (1 << size)))
+        if not (self.model.has_tree or self.model.has_ftab):
+            expect = []
+        assert self.rx.dirty[dirty:] == expect, f"commit of pool {pool}: dirty words {self.rx.dirty[dirty:]}"
+
+    def check_config(self, slot, copies=(0, 1)):
+        expect = (self.model.limit.get(slot, 0), self.model.ramp.get(slot, 0))
+        for c in copies:
+            got = self.rx.config[c].get(slot, (0, 0))
+            assert got == expect, f"slot {slot} copy {c}: limit and ramp {got}, expected {expect}"
 
     def check_pool(self, pool):
         expect = self.model.members(pool)
@@ -373,6 +476,7 @@ class Bench:
             for c in (0, 1):
                 assert self.rx.admin[c].get(s, ABSENT) == a, f"slot {s} copy {c}: {self.rx.admin[c].get(s)} != {a}"
             assert self.rx.inpool[s] == (1, pool), f"slot {s} inpool {self.rx.inpool.get(s)}"
+            self.check_config(s)
 
 
 @cocotb.test()
@@ -384,9 +488,18 @@ async def test_registers(dut):
     assert build & 0xF == (int(dut.HAS_TREE.value) | int(dut.HAS_WEIGHT.value) << 1 |
                            int(dut.HAS_ECC.value) << 2 | int(dut.HAS_FTAB.value) << 3)
     assert (build >> 8) & 0xF == bench.slot_w
+    has_ftab = bench.model.has_ftab
     for addr, value in ((0x40, 0x10000), (0x44, 0x40), (0x48, 2), (0x4C, 0x10), (0x50, 0),
-                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0x3E), (0x64, 0), (0xFFC, 0)):
+                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0x7E), (0x64, 0), (0xFFC, 0),
+                        (RAMP_PERIOD, 0x10000 if has_ftab else 0), (CONN_SELECT, 0), (RAMP_TIME, 0)):
         assert await bench.read(addr) == value, hex(addr)
+    assert int(dut.event_mask.value) == 0x7E
+    await bench.write(EVENT_MASK, 0xFFFFFFFF)
+    assert await bench.read(EVENT_MASK) == 0x7F
+    assert int(dut.event_mask.value) == 0x7F
+    await bench.write(EVENT_MASK, 0x15)
+    assert await bench.read(EVENT_MASK) == 0x15
+    assert int(dut.event_mask.value) == 0x15
     await bench.write(0x44, 0xFFFFFFFF)
     assert await bench.read(0x44) == 0xFF
     assert int(dut.idle_timeout.value) == 0xFF
@@ -402,7 +515,6 @@ async def test_registers(dut):
     dut._log.info("initialization ended at clock %d", bench.cycle)
 
     # Flowlet registers, present only with the flow table
-    has_ftab = bench.model.has_ftab
     for addr in (FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK):
         assert await bench.read(addr) == 0, hex(addr)
     dut.ftick.value = 0xBEEF
@@ -426,6 +538,63 @@ async def test_registers(dut):
         assert await bench.read(FLOWLET_TICK_PERIOD) == (value if has_ftab else 0)
         assert int(dut.flowlet_tick_period.value) == (value if has_ftab else 0)
         bench.restarts.clear()
+    assert bench.ramp_restarts == [], "ramp restart strobe without a write of RAMP_PERIOD"
+
+    # Ramp period and ramp time, present only with the flow table, with the
+    # restart strobe made as for the flowlet tick
+    dut.ramp_time.value = 0xBEEF
+    assert await bench.read(RAMP_TIME) == (0xBEEF if has_ftab else 0)
+    await bench.write(RAMP_TIME, 0x1234)
+    assert await bench.read(RAMP_TIME) == (0xBEEF if has_ftab else 0)
+    for value in (0xCAFEF00D, 1, 0):
+        bench.responses.clear()
+        await bench.write(RAMP_PERIOD, value)
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        assert len(bench.responses) == 1
+        assert bench.ramp_restarts == (bench.responses if has_ftab else []), (bench.ramp_restarts, bench.responses)
+        assert await bench.read(RAMP_PERIOD) == (value if has_ftab else 0)
+        if has_ftab:
+            assert int(dut.ramp_period.value) == value
+        bench.ramp_restarts.clear()
+    assert bench.restarts == [], "flowlet restart strobe on a write of RAMP_PERIOD"
+
+
+@cocotb.test()
+async def test_conn_window(dut):
+    """CONN_COUNT, CONN_LIMIT and CONN_STATE read the connection unit's window."""
+    bench = Bench(dut)
+    await bench.reset()
+    has_ftab = bench.model.has_ftab
+    await bench.write(CONN_SELECT, 0xFFFFFFFF)
+    assert await bench.read(CONN_SELECT) == (0xFFF if has_ftab else 0)
+
+    rng = random.Random(11)
+    for _ in range(40):
+        select = rng.getrandbits(12)
+        await bench.write(CONN_SELECT, select)
+        assert await bench.read(CONN_SELECT) == (select if has_ftab else 0)
+        register = rng.choice((CONN_COUNT, CONN_LIMIT, CONN_STATE))
+        reads = len(bench.windows)
+        got = await bench.read(register)
+        if not has_ftab:
+            assert got == 0 and len(bench.windows) == reads, f"{register:#x} reads {got:#x} without the flow table"
+            continue
+        assert len(bench.windows) == reads + 1, "one window read per register read"
+        fields = bench.windows[-1]
+        assert fields["slot"] == select & ((1 << bench.slot_w) - 1), (fields["slot"], select)
+        if register == CONN_COUNT:
+            expect = fields["count"]
+        elif register == CONN_LIMIT:
+            expect = fields["limit1"] << 16 | fields["limit0"]
+        else:
+            expect = (fields["stage"] | fields["ramping"] << 3 | fields["full0"] << 4 | fields["full1"] << 5 |
+                      fields["ramp"] << 8 | fields["armed"] << 12)
+        assert got == expect, f"{register:#x} reads {got:#x}, the window gave {expect:#x}"
+
+    # Plain reads answer as before after window reads
+    assert await bench.read(0x000) == 0x53544C42
+    assert await bench.read(RAMP_TIME) == 0
 
 
 @cocotb.test()
@@ -672,3 +841,85 @@ async def test_source_unmap(dut):
     bench.check_pool(5)
     assert bench.rx.sources[7] == [0, 33]
     sources_match()
+
+
+@cocotb.test()
+async def test_limits(dut):
+    """Limit and ramp code of MEMBER_ADD, their checks and their slot words."""
+    bench = Bench(dut)
+    await bench.reset()
+    while not (await bench.read(STATUS)) & 1:
+        pass
+    has_ftab = bench.model.has_ftab
+    await bench.run(pool_set(1, 0, 4))
+    await bench.run(member_add(12, 1, source=5))
+    await bench.run(member_add(13, 1, source=5))
+    await bench.run(member_add(14, 1, source=5))
+    await bench.run(member_add(15, 1, source=5))
+
+    # Check order around RAMP and UNSUPPORTED
+    if has_ftab:
+        await bench.run_error(member_add(1, 1, ramp=3), 12)
+        await bench.run_error(member_add(1, 1, weight=0, ramp=3), 7)
+        await bench.run_error(member_add(40, 1, ramp=3), 6)
+        await bench.run_error(member_add(1, 1, ramp=1, source=5), 12)
+        await bench.run_error(member_add(1, 1, limit=9, ramp=1, source=5), 8)
+        await bench.run_error(member_add(12, 1, limit=9, ramp=1), 11)
+    else:
+        await bench.run_error(member_add(1, 1, limit=100), 5)
+        await bench.run_error(member_add(1, 1, limit=100, ramp=2), 5)
+        await bench.run_error(member_add(1, 1, ramp=2), 5)
+        await bench.run_error(member_add(40, 1, limit=1), 5)
+        await bench.run_error(member_add(1, 1, weight=0, ramp=7), 5)
+
+    # Members with and without limits
+    if has_ftab:
+        added = {1: (100, 3), 2: (5, 0), 3: (0xFFFF, 7), 4: (1, 1)}
+    else:
+        added = {1: (0, 0), 2: (0, 0), 3: (0, 0), 4: (0, 0)}
+    for slot, (limit, ramp) in added.items():
+        await bench.run(member_add(slot, 1, weight=slot, limit=limit, ramp=ramp), 0)
+        bench.check_config(slot, copies=(1,))
+    await bench.run(member_add(5, 1), 0)
+    await bench.run(commit(1))
+    bench.check_pool(1)
+
+    # Drain and down keep the slot's limit and ramp code in the shadow copy
+    await bench.run(member_drain(1))
+    bench.check_config(1, copies=(0,))
+    await bench.run(member_down(2))
+    bench.check_config(2, copies=(0,))
+    await bench.run(member_down(3))
+    await bench.run(commit(1))
+    bench.check_pool(1)
+
+    # A slot added again after it has retired clears its count, and the
+    # new limit and ramp code replace the old ones
+    if has_ftab:
+        await bench.run(commit(1))
+        bench.passes += 2
+        await Timer(20, "ns")
+    await bench.run(member_add(2, 1, limit=7 if has_ftab else 0, ramp=2 if has_ftab else 0), 0)
+    assert bench.rx.adds[-1]["clear"] == has_ftab
+    await bench.run(member_add(6, 1), 0)
+    assert bench.rx.adds[-1]["clear"] == 0
+    await bench.run(commit(1))
+    bench.check_pool(1)
+
+    # A range change that leaves a slot absent keeps its limit, and a slot
+    # that is absent, not down, keeps its count when it is added again
+    await bench.run(pool_set(1, 0, 1))
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    for slot in (3, 4):
+        assert bench.rx.admin[0][slot] == ABSENT and bench.rx.admin[1][slot] == ABSENT
+        bench.check_config(slot)
+    await bench.run(pool_set(1, 0, 4))
+    await bench.run(member_add(4, 1, limit=3 if has_ftab else 0), 0)
+    assert bench.rx.adds[-1]["clear"] == 0
+    await bench.run(commit(1))
+    bench.check_pool(1)
+
+    settles = sorted(set(bench.settles))
+    dut._log.info("MEMBER_ADD ends %s clocks after its slot word", settles)
+    assert min(settles) >= 8

@@ -86,7 +86,15 @@ def spec_maps():
     errors = {name: int(code) for code, name, _ in table_after(lines, "5.3 Errors")}
     counters = {name: int(index) for index, name, _ in table_after(lines, "10.1 Global counters")}
     groups = {name: int(group) for group, name, _, _ in table_after(lines, "10.2 Snapshot counters")}
-    return registers, fields, bits_of(opcode_bits), opcodes, commands, errors, counters, groups
+
+    # Decision status and event type values, listed as "0 HIT, 1 P2C, ..."
+    def values(heading, field):
+        description = next(row[2] for row in table_after(lines, heading) if row[1] == field)
+        return {name: int(value) for value, name in re.findall(r"(\d+) ([A-Z][A-Z0-9_]+)", description)}
+
+    codes = dict(errors=errors, counters=counters, groups=groups,
+                 statuses=values("3.2 Decision", "status"), events=values("3.4 Event", "type"))
+    return registers, fields, bits_of(opcode_bits), opcodes, commands, codes
 
 
 # ----------------------------------------------------------------------------
@@ -135,7 +143,7 @@ def header_fields(plain, prefix):
 # ----------------------------------------------------------------------------
 
 def compare_header():
-    registers, fields, opcode_bits, opcodes, commands, errors, counters, groups = spec_maps()
+    registers, fields, opcode_bits, opcodes, commands, codes = spec_maps()
     plain, functions = header_macros()
     problems = []
 
@@ -203,19 +211,28 @@ def compare_header():
             problems.append(f"{name} is not a command of the spec")
 
     # Codes and indices
-    for table, prefix in ((errors, "STL_ERR_"), (counters, "STL_GCNT_"), (groups, "STL_CNT_")):
+    for table, prefix in ((codes["errors"], "STL_ERR_"), (codes["counters"], "STL_GCNT_"),
+                          (codes["groups"], "STL_CNT_"), (codes["statuses"], "STL_STS_"),
+                          (codes["events"], "STL_EVT_")):
         for name, value in table.items():
             expect(prefix + name, value)
-    return problems, registers, fields
+
+    # Status and event values of the header that the spec does not list
+    for table, prefix in ((codes["statuses"], "STL_STS_"), (codes["events"], "STL_EVT_")):
+        for name in plain:
+            if name.startswith(prefix) and name[len(prefix):] not in table:
+                problems.append(f"{name} is not a value of the spec")
+    return problems, registers, fields, codes
 
 
 @cocotb.test()
 async def test_header_against_spec(dut):
     """Every offset, field, opcode, command field and code of the header."""
-    problems, registers, fields = compare_header()
+    problems, registers, fields, codes = compare_header()
     dut._log.info("spec: %d registers, %d field rows", len(registers),
                   sum(len(rows) for rows in fields.values()))
     assert len(registers) >= 27, "register map table not found in full"
+    assert len(codes["statuses"]) >= 6 and len(codes["events"]) >= 5, "status or event values not found"
     assert not problems, "\n".join(problems)
 
 
@@ -230,7 +247,8 @@ async def test_reset_values(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
                  "tick", "ftick", "scan_passes", "gcnt_flat", "s_axil_awprot", "s_axil_arprot",
-                 "s_axil_wstrb"):
+                 "s_axil_wstrb", "ramp_time", "win_rd_done", "win_count", "win_limit0", "win_limit1",
+                 "win_stage", "win_ramping", "win_armed", "win_ramp", "win_full0", "win_full1"):
         getattr(dut, name).value = 0
     axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
 
@@ -245,7 +263,21 @@ async def test_reset_values(dut):
                     await RisingEdge(dut.clk)
                 dut.cnt_rd_done.value = 1
 
+    # The connection unit answers a window read a few clocks later. After
+    # reset every count and limit is zero and every slot is at stage 4.
+    async def connection_unit():
+        while True:
+            await RisingEdge(dut.clk)
+            dut.win_rd_done.value = 0
+            dut.win_stage.value = 0
+            if int(dut.win_rd_valid.value):
+                for _ in range(2):
+                    await RisingEdge(dut.clk)
+                dut.win_rd_done.value = 1
+                dut.win_stage.value = 4
+
     cocotb.start_soon(counter_unit())
+    cocotb.start_soon(connection_unit())
     dut.rst.value = 1
     for _ in range(3):
         await RisingEdge(dut.clk)
@@ -270,6 +302,6 @@ async def test_reset_values(dut):
             got = await read(offset + 4 * index)
             assert got == expected, f"{name} at {offset + 4 * index:#05x} reads {got:#x}, reset is {expected:#x}"
             checked += 1
-    for offset in (0x02C, 0x070, 0x0D8, 0xFFC):
+    for offset in (0x02C, 0x030, 0x0E0, 0xFFC):
         assert await read(offset) == 0, f"unlisted address {offset:#05x} must read zero"
     dut._log.info("%d register reads match the spec", checked)
