@@ -25,6 +25,7 @@ module stl_age #(
 );
 
     localparam PASS_DELAY = `STL_LAT_DEFAULT;
+    localparam SPACING    = 16'd9;
 
     // ------------------------------------------------------------------------
     // Tick
@@ -105,28 +106,28 @@ module stl_age #(
     // A request made at one edge is granted at the next at the earliest, so
     // it is raised two clocks short of the interval. since_grant_reg counts
     // the clocks after the last grant and saturates.
+    //
+    // An interval below nine acts as nine. A scan op sends its live count
+    // decrements one a clock, up to nine, and they must end before the next
+    // scan op sends its own.
     reg             interval_on_reg;
-    reg             interval_one_reg;
     reg [15:0]      threshold_reg;
     reg [15:0]      since_grant_reg;
     reg             request_reg;
     reg [BKT_W-1:0] index_reg;
 
-    wire request_next = scan_grant ? interval_one_reg :
-                                     (since_grant_reg >= threshold_reg);
+    wire request_next = !scan_grant && (since_grant_reg >= threshold_reg);
 
     always @(posedge clk) begin
         if (rst) begin
-            interval_on_reg  <= 1'b0;
-            interval_one_reg <= 1'b0;
-            threshold_reg    <= 16'd0;
-            since_grant_reg  <= 16'd0;
-            request_reg      <= 1'b0;
-            index_reg        <= {BKT_W{1'b0}};
+            interval_on_reg <= 1'b0;
+            threshold_reg   <= SPACING - 16'd2;
+            since_grant_reg <= 16'd0;
+            request_reg     <= 1'b0;
+            index_reg       <= {BKT_W{1'b0}};
         end else begin
-            interval_on_reg  <= (scan_interval != 16'd0);
-            interval_one_reg <= (scan_interval == 16'd1);
-            threshold_reg    <= (scan_interval > 16'd2) ? scan_interval - 16'd2 : 16'd0;
+            interval_on_reg <= (scan_interval != 16'd0);
+            threshold_reg   <= (scan_interval > SPACING) ? scan_interval - 16'd2 : SPACING - 16'd2;
 
             if (scan_grant) begin
                 since_grant_reg <= 16'd0;

@@ -70,7 +70,6 @@ module stl_ftab #(
     localparam STASH   = `STL_STASH;
     localparam ENT_W   = `STL_ENT_W;
     localparam CHK_W   = `STL_ENT_CHECK_W;
-    localparam CODE_W  = (HAS_ECC != 0) ? ENT_W + CHK_W : ENT_W;
     localparam FP_W    = `STL_FP_W;
     localparam SLOT_F  = `STL_SLOT_MAX_W;
     localparam CTX_W   = `STL_CTX_W;
@@ -80,26 +79,6 @@ module stl_ftab #(
 
     // Older operations checked by the early hazard check, by clock distance
     localparam NEAR    = 11;
-
-    // ------------------------------------------------------------------------
-    // Initialization sweep
-    // ------------------------------------------------------------------------
-    reg [BKT_W-1:0] sweep_reg;
-    reg             init_done_reg;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            sweep_reg     <= {BKT_W{1'b0}};
-            init_done_reg <= 1'b0;
-        end else if (!init_done_reg) begin
-            sweep_reg <= sweep_reg + 1'b1;
-            if (&sweep_reg) begin
-                init_done_reg <= 1'b1;
-            end
-        end
-    end
-
-    assign ftab_init_done = init_done_reg;
 
     // ------------------------------------------------------------------------
     // Pipeline registers shared by every stage
@@ -238,270 +217,73 @@ module stl_ftab #(
     end
 
     // ------------------------------------------------------------------------
-    // Writes of the selector's decision
+    // Ways and stash
     // ------------------------------------------------------------------------
-    wire [WAYS-1:0]        way_write;
-    wire [WAYS*CODE_W-1:0] way_code;
-    wire [WAYS*CODE_W-1:0] way_rd_data;
-    wire [WAYS-1:0]        ram_wr_en;
-
-    // Write stage at L17, between the encoder and the RAM
-    reg  [WAYS-1:0]        write_en_reg;
-    reg  [WAYS-1:0]        write_way_reg;
-    reg  [WAYS*BKT_W-1:0]  write_addr_reg;
-    reg  [WAYS*CODE_W-1:0] write_code_reg;
-
-    // Injection
-    reg                    inject_used_reg;
-    reg                    inject_done_reg;
-    wire                   inject_fire;
-    wire                   inject_lost;
-
-    assign inject_fire = init_done_reg && ecc_inject_arm && !inject_used_reg &&
-                         wb_new_flow && (|wb_new[WAYS-1:0]);
-    assign inject_lost = ecc_inject_double && (ecc_inject_bit_a != ecc_inject_bit_b);
-
-    always @(posedge clk) begin
-        if (rst) begin
-            inject_used_reg <= 1'b0;
-            inject_done_reg <= 1'b0;
-        end else begin
-            inject_done_reg <= inject_fire;
-            if (inject_fire) begin
-                inject_used_reg <= 1'b1;
-            end else if (!ecc_inject_arm) begin
-                inject_used_reg <= 1'b0;
-            end
-        end
-    end
-
-    // Without SECDED the arm is only cleared, since there is no check to trip
-    assign ecc_inject_done  = inject_done_reg;
-    assign view_inject_corr = (HAS_ECC != 0) && inject_fire && !inject_lost;
-    assign view_inject_lost = (HAS_ECC != 0) && inject_fire && inject_lost;
-
-    // Syndrome of the injected write
-    generate
-        if (HAS_ECC != 0) begin : g_inject_syndrome
-            // A clean word has syndrome zero, so the word with the mask
-            // applied has the syndrome of the mask alone.
-            wire [CODE_W-1:0] mask =
-                ({{(CODE_W-1){1'b0}}, 1'b1} << ecc_inject_bit_a) |
-                ({{(CODE_W-1){1'b0}}, ecc_inject_double} << ecc_inject_bit_b);
-            wire [CHK_W-1:0]  mask_syndrome;
-            // verilator lint_off UNUSEDSIGNAL
-            wire [ENT_W-1:0]  mask_data;
-            wire              mask_corrected;
-            wire              mask_uncorrectable;
-            // verilator lint_on UNUSEDSIGNAL
-
-            stl_secded_dec #(
-                .DATA_W  (ENT_W),
-                .CHECK_W (CHK_W)
-            ) u_mask_dec (
-                .code          (mask),
-                .data          (mask_data),
-                .syndrome      (mask_syndrome),
-                .corrected     (mask_corrected),
-                .uncorrectable (mask_uncorrectable)
-            );
-
-            assign view_inject_syndrome = inject_fire ? mask_syndrome : {CHK_W{1'b0}};
-        end else begin : g_plain_syndrome
-            assign view_inject_syndrome = {CHK_W{1'b0}};
-        end
-    endgenerate
-
-    genvar way;
-    generate
-        for (way = 0; way < WAYS; way = way + 1) begin : g_way
-            wire [ENT_W-1:0]  wr_entry;
-            wire [CODE_W-1:0] clean;
-            wire [BKT_W-1:0]  wr_addr;
-
-            assign way_write[way] = wb_new[way] || wb_inv[way] || wb_scrub[way];
-            assign wr_entry = wb_new[way] ? wb_entry :
-                           wb_inv[way] ? {ENT_W{1'b0}} :
-                           wb_scrub_data[way*ENT_W +: ENT_W];
-
-            if (HAS_ECC != 0) begin : g_ecc
-                wire [CODE_W-1:0] inject_mask =
-                    ({{(CODE_W-1){1'b0}}, 1'b1} << ecc_inject_bit_a) |
-                    ({{(CODE_W-1){1'b0}}, ecc_inject_double} << ecc_inject_bit_b);
-
-                stl_secded_enc #(
-                    .DATA_W  (ENT_W),
-                    .CHECK_W (CHK_W)
-                ) u_enc (
-                    .data (wr_entry),
-                    .code (clean)
-                );
-                assign way_code[way*CODE_W +: CODE_W] =
-                    (inject_fire && wb_new[way]) ? (clean ^ inject_mask) : clean;
-            end else begin : g_plain
-                assign clean = wr_entry;
-                assign way_code[way*CODE_W +: CODE_W] = clean;
-            end
-
-            assign ram_wr_en[way] = !init_done_reg || way_write[way];
-            assign wr_addr = !init_done_reg ? sweep_reg :
-                             (way < `STL_LOC_B_LSB) ? wb_bkt_a : wb_bkt_b;
-
-            always @(posedge clk) begin
-                if (rst) begin
-                    write_en_reg[way]  <= 1'b0;
-                    write_way_reg[way] <= 1'b0;
-                end else begin
-                    write_en_reg[way]  <= ram_wr_en[way];
-                    write_way_reg[way] <= init_done_reg && way_write[way];
-                end
-            end
-
-            always @(posedge clk) begin
-                if (ram_wr_en[way]) begin
-                    write_addr_reg[way*BKT_W +: BKT_W]   <= wr_addr;
-                    write_code_reg[way*CODE_W +: CODE_W] <= way_write[way] ?
-                        way_code[way*CODE_W +: CODE_W] : {CODE_W{1'b0}};
-                end
-            end
-
-            stl_ram_1r1w #(
-                .WIDTH  (CODE_W),
-                .ADDR_W (BKT_W)
-            ) u_way_ram (
-                .clk     (clk),
-                .wr_en   (write_en_reg[way]),
-                .wr_addr (write_addr_reg[way*BKT_W +: BKT_W]),
-                .wr_data (write_code_reg[way*CODE_W +: CODE_W]),
-                .rd_en   (in_ram_valid[way]),
-                .rd_addr ((way < `STL_LOC_B_LSB) ? in_bkt_a : in_bkt_b),
-                .rd_data (way_rd_data[way*CODE_W +: CODE_W])
-            );
-        end
-    endgenerate
+    wire [WAYS*ENT_W-1:0]  raw_data;
+    wire [STASH*ENT_W-1:0] stash_data;
+    wire [STASH-1:0]       stash_hit4;
+    wire [WAYS*ENT_W-1:0]  dec_data;
+    wire [WAYS-1:0]        dec_hit;
+    wire [WAYS-1:0]        dec_corr;
+    wire [WAYS-1:0]        dec_lost;
+    wire [WAYS-1:0]        dec_stored;
+    wire [WAYS*CHK_W-1:0]  dec_syndrome;
 
     // Observed by the power test
     // verilator lint_off UNUSEDSIGNAL
-    wire way_write_any = |ram_wr_en;
+    wire                   way_write_any;
     // verilator lint_on UNUSEDSIGNAL
 
-    // ------------------------------------------------------------------------
-    // Stash
-    // ------------------------------------------------------------------------
-    reg [ENT_W-1:0] stash_reg [0:STASH-1];
+    stl_ftab_store #(
+        .HAS_ECC (HAS_ECC),
+        .BKT_W   (BKT_W)
+    ) u_store (
+        .clk               (clk),
+        .rst               (rst),
+        .init_done         (ftab_init_done),
+        .rd_valid          (in_ram_valid),
+        .rd_bkt_a          (in_bkt_a),
+        .rd_bkt_b          (in_bkt_b),
+        .stash_fp          (fp_reg[3]),
+        .way_fp            (fp_reg[4]),
+        .key_eq13          (key_eq13_reg),
+        .bkt_a_eq13        (bkt_a_eq13_reg),
+        .bkt_b_eq13        (bkt_b_eq13_reg),
+        .bkt_a_eq14        (bkt_a_eq14_reg),
+        .bkt_b_eq14        (bkt_b_eq14_reg),
+        .ecc_inject_arm    (ecc_inject_arm),
+        .ecc_inject_bit_a  (ecc_inject_bit_a),
+        .ecc_inject_bit_b  (ecc_inject_bit_b),
+        .ecc_inject_double (ecc_inject_double),
+        .ecc_inject_done   (ecc_inject_done),
+        .inject_corr       (view_inject_corr),
+        .inject_lost       (view_inject_lost),
+        .inject_syndrome   (view_inject_syndrome),
+        .wb_bkt_a          (wb_bkt_a),
+        .wb_bkt_b          (wb_bkt_b),
+        .wb_new            (wb_new),
+        .wb_entry          (wb_entry),
+        .wb_new_flow       (wb_new_flow),
+        .wb_inv            (wb_inv),
+        .wb_scrub          (wb_scrub),
+        .wb_scrub_data     (wb_scrub_data),
+        .way_write_any     (way_write_any),
+        .raw_data          (raw_data),
+        .stash_data        (stash_data),
+        .stash_hit         (stash_hit4),
+        .dec_data          (dec_data),
+        .dec_hit           (dec_hit),
+        .dec_corr          (dec_corr),
+        .dec_lost          (dec_lost),
+        .dec_stored        (dec_stored),
+        .dec_syndrome      (dec_syndrome)
+    );
 
-    integer entry;
-    always @(posedge clk) begin
-        for (entry = 0; entry < STASH; entry = entry + 1) begin
-            if (rst) begin
-                stash_reg[entry] <= {ENT_W{1'b0}};
-            end else if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
-                stash_reg[entry] <= wb_entry;
-            end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
-                stash_reg[entry] <= {ENT_W{1'b0}};
-            end
-        end
-    end
-
-    genvar stash_index;
-    generate
-        for (stash_index = 0; stash_index < STASH; stash_index = stash_index + 1) begin : g_stash_view
-            assign view_stash[stash_index*ENT_W +: ENT_W] = stash_reg[stash_index];
-        end
-    endgenerate
-
-    // ------------------------------------------------------------------------
-    // L4: read data with the writes of thirteen and fourteen ahead
-    // ------------------------------------------------------------------------
-    // The RAM returns the new word for a read in the clock of its write, so
-    // only the two writes after the read need a bypass. The one thirteen
-    // ahead is still being encoded and wins over the registered one.
-    reg  [CODE_W-1:0] code_reg [0:WAYS-1];
-    reg  [STASH-1:0]  stash_hit4_reg;
-    reg  [STASH-1:0]  stash_match;
-
-    always @(*) begin
-        for (entry = 0; entry < STASH; entry = entry + 1) begin
-            stash_match[entry] = stash_reg[entry][`STL_ENT_VALID] &&
-                                 (stash_reg[entry][`STL_ENT_FP] == fp_reg[3]);
-            if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
-                stash_match[entry] = key_eq13_reg;
-            end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
-                stash_match[entry] = 1'b0;
-            end
-        end
-    end
-
-    integer way_index;
-    always @(posedge clk) begin
-        stash_hit4_reg <= stash_match;
-        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-            if (way_write[way_index] &&
-                ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq13_reg : bkt_b_eq13_reg)) begin
-                code_reg[way_index] <= way_code[way_index*CODE_W +: CODE_W];
-            end else if (write_way_reg[way_index] &&
-                         ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq14_reg : bkt_b_eq14_reg)) begin
-                code_reg[way_index] <= write_code_reg[way_index*CODE_W +: CODE_W];
-            end else begin
-                code_reg[way_index] <= way_rd_data[way_index*CODE_W +: CODE_W];
-            end
-        end
-    end
+    assign view_stash = stash_data;
 
     // ------------------------------------------------------------------------
-    // L5: SECDED and the write of twelve ahead
+    // L5 to L14: writes merged into the view
     // ------------------------------------------------------------------------
-    wire [WAYS*ENT_W-1:0] dec_data;
-    wire [WAYS-1:0]       dec_hit;
-    wire [WAYS-1:0]       dec_corr;
-    wire [WAYS-1:0]       dec_lost;
-    wire [WAYS-1:0]       dec_stored;
-    wire [WAYS*CHK_W-1:0] dec_syndrome;
-
-    generate
-        for (way = 0; way < WAYS; way = way + 1) begin : g_dec
-            wire [ENT_W-1:0]  data;
-            wire              raw_valid = code_reg[way][`STL_ENT_VALID];
-            wire [FP_W-1:0]   raw_fp    = code_reg[way][`STL_ENT_FP];
-
-            if (HAS_ECC != 0) begin : g_ecc
-                wire [CHK_W-1:0] syndrome;
-                wire             corrected;
-                wire             uncorrectable;
-
-                stl_secded_dec #(
-                    .DATA_W  (ENT_W),
-                    .CHECK_W (CHK_W)
-                ) u_dec (
-                    .code          (code_reg[way]),
-                    .data          (data),
-                    .syndrome      (syndrome),
-                    .corrected     (corrected),
-                    .uncorrectable (uncorrectable)
-                );
-
-                assign dec_corr[way]                    = corrected;
-                assign dec_lost[way]                    = uncorrectable;
-                assign dec_syndrome[way*CHK_W +: CHK_W] = syndrome;
-            end else begin : g_plain
-                assign data                             = code_reg[way][ENT_W-1:0];
-                assign dec_corr[way]                    = 1'b0;
-                assign dec_lost[way]                    = 1'b0;
-                assign dec_syndrome[way*CHK_W +: CHK_W] = {CHK_W{1'b0}};
-            end
-
-            // A lost way reads as empty, and only its stored valid bit is kept
-            wire [ENT_W-1:0] data_empty = data & ~({{(ENT_W-1){1'b0}}, 1'b1} << `STL_ENT_VALID);
-
-            assign dec_data[way*ENT_W +: ENT_W] = dec_lost[way] ? data_empty : data;
-            assign dec_stored[way] = dec_lost[way] && raw_valid;
-
-            // The early hit uses the stored fingerprint, and any ECC error
-            // sends the lookup through selection instead.
-            assign dec_hit[way] = raw_valid && (raw_fp == fp_reg[4]);
-        end
-    endgenerate
-
     // View registers, stage 5 to 14
     reg [WAYS*ENT_W-1:0] view_data_reg     [5:14];
     reg [WAYS-1:0]       view_hit_reg      [5:14];
@@ -519,6 +301,8 @@ module stl_ftab #(
 
     // Exact hits on the corrected data, formed at L6
     wire [WAYS-1:0]       exact_hit;
+
+    genvar way;
 
     generate
         for (way = 0; way < WAYS; way = way + 1) begin : g_exact
@@ -623,6 +407,9 @@ module stl_ftab #(
     wire [TICK_W-1:0]  tick4  = ctx_reg[4][`STL_CTX_TICK];
     wire [FTICK_W-1:0] ftick4 = ctx_reg[4][`STL_CTX_FTICK];
 
+    integer way_index;
+    integer entry;
+
     // Both ages are taken per location, beside the key compare, so that only
     // the compare against the gap is left for L6.
     always @(*) begin
@@ -633,7 +420,7 @@ module stl_ftab #(
         for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
             // A way that the scan op twelve ahead scrubs reads as corrected,
             // so its fields come from the scrub data and not the raw word
-            early_source = code_reg[way_index][ENT_W-1:0];
+            early_source = raw_data[way_index*ENT_W +: ENT_W];
             if ((way_index < `STL_LOC_B_LSB) ? bkt_a_eq12_reg : bkt_b_eq12_reg) begin
                 if (wb_new[way_index]) begin
                     early_source = wb_entry;
@@ -649,13 +436,13 @@ module stl_ftab #(
             end
         end
         for (entry = 0; entry < STASH; entry = entry + 1) begin
-            stash_hit5[entry] = stash_hit4_reg[entry];
+            stash_hit5[entry] = stash_hit4[entry];
             if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
                 stash_hit5[entry] = key_eq12_reg;
             end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
                 stash_hit5[entry] = 1'b0;
             end
-            early_source = wb_new[`STL_LOC_STASH_LSB+entry] ? wb_entry : stash_reg[entry];
+            early_source = wb_new[`STL_LOC_STASH_LSB+entry] ? wb_entry : stash_data[entry*ENT_W +: ENT_W];
             if (stash_hit5[entry]) begin
                 early_member      = early_member | early_source[`STL_ENT_SLOT];
                 early_mark        = early_mark | early_source[`STL_ENT_MARK];

@@ -79,6 +79,8 @@ module stl_ingress #(
 
     generate
         if (HAS_FTAB != 0) begin : g_force
+            localparam SPACING = 16'd9;
+
             reg        on_reg;
             reg [15:0] span_reg;
             reg        armed_reg;
@@ -86,10 +88,10 @@ module stl_ingress #(
             reg [15:0] quiet_reg;
             reg        force_reg;
 
-            // Slots are at least two clocks apart, so a setting of one for
-            // both registers still leaves every other clock to lookups.
+            // Slots are at least nine clocks apart, the least spacing of
+            // any two scan ops.
             wire [15:0] larger     = (scan_interval > scan_force) ? scan_interval : scan_force;
-            wire [15:0] span       = (larger > 16'd2) ? larger : 16'd2;
+            wire [15:0] span       = (larger > SPACING) ? larger : SPACING;
             wire        force_next = armed_reg && init_done &&
                                      !scan_take && (quiet_reg >= threshold_reg);
 

@@ -39,6 +39,9 @@ module stl_ingress_chk #(
     // A setting of SCAN_INTVL or SCAN_FORCE is checked from the fourth edge on
     localparam int SETTLE = 4;
 
+    // Least clocks between two scan ops
+    localparam int SPACING = 9;
+
     // ------------------------------------------------------------------------
     // Reference pipeline
     // ------------------------------------------------------------------------
@@ -104,7 +107,7 @@ module stl_ingress_chk #(
     end
 
     wire [15:0] larger     = (scan_interval > scan_force) ? scan_interval : scan_force;
-    wire [15:0] span       = (larger > 16'd2) ? larger : 16'd2;
+    wire [15:0] span       = (larger > 16'(SPACING)) ? larger : 16'(SPACING);
     wire        stable     = (settled >= SETTLE) && reset_seen &&
                              scan_interval == interval_seen && scan_force == force_seen;
     wire        force_on   = (HAS_FTAB != 0) && scan_interval != 16'd0 && scan_force != 16'd0;
@@ -170,6 +173,10 @@ module stl_ingress_chk #(
     no_force_without_setting: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && !force_on |-> s_lookup_tready == (init_done && credit_ok));
 
+    // Holds for forced and requested scan ops, and while a setting changes
+    scan_ops_spaced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant |-> quiet >= SPACING - 1);
+
     // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
@@ -183,6 +190,9 @@ module stl_ingress_chk #(
 
     forced_slot_seen: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && forced && s_lookup_tvalid);
+
+    scan_op_at_spacing: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && quiet == SPACING - 1);
 
     forced_without_request: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         held_off && scan_grant && !scan_req_valid);

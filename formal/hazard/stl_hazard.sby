@@ -63,23 +63,23 @@ cover: smtbmc yices
 window_cover: smtbmc yices
 
 [script]
-dense: read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window_cover: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window04: read_slang -D FORMAL -D HAZARD_GAP=4 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window05: read_slang -D FORMAL -D HAZARD_GAP=5 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window06: read_slang -D FORMAL -D HAZARD_GAP=6 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window07: read_slang -D FORMAL -D HAZARD_GAP=7 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window08: read_slang -D FORMAL -D HAZARD_GAP=8 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window09: read_slang -D FORMAL -D HAZARD_GAP=9 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window10: read_slang -D FORMAL -D HAZARD_GAP=10 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window11: read_slang -D FORMAL -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window12: read_slang -D FORMAL -D HAZARD_GAP=12 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window13: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window14: read_slang -D FORMAL -D HAZARD_GAP=14 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window15: read_slang -D FORMAL -D HAZARD_GAP=15 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window16: read_slang -D FORMAL -D HAZARD_GAP=16 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-flowlet01: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=1 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-flowlet11: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab.v stl_sel_view.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+dense: read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window_cover: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window04: read_slang -D FORMAL -D HAZARD_GAP=4 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window05: read_slang -D FORMAL -D HAZARD_GAP=5 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window06: read_slang -D FORMAL -D HAZARD_GAP=6 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window07: read_slang -D FORMAL -D HAZARD_GAP=7 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window08: read_slang -D FORMAL -D HAZARD_GAP=8 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window09: read_slang -D FORMAL -D HAZARD_GAP=9 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window10: read_slang -D FORMAL -D HAZARD_GAP=10 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window11: read_slang -D FORMAL -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window12: read_slang -D FORMAL -D HAZARD_GAP=12 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window13: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window14: read_slang -D FORMAL -D HAZARD_GAP=14 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window15: read_slang -D FORMAL -D HAZARD_GAP=15 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window16: read_slang -D FORMAL -D HAZARD_GAP=16 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+flowlet01: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=1 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+flowlet11: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 prep -top stl_hazard_formal
 memory_map
 opt -fast
@@ -90,8 +90,11 @@ opt -fast
 ../../rtl/stl_secded_enc.v
 ../../rtl/stl_secded_dec.v
 ../../rtl/stl_ftab_merge.v
+../../rtl/stl_ftab_store.v
 ../../rtl/stl_ftab.v
 ../../rtl/stl_sel_view.v
+../../rtl/stl_sel_place.v
+../../rtl/stl_sel_conn.v
 ../../rtl/stl_sel.v
 ../../dv/checkers/stl_hazard_ref.sv
 stl_hazard_formal.sv

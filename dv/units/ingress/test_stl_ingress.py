@@ -15,6 +15,10 @@ CLOCK_NS = 2
 
 # A setting of SCAN_INTVL or SCAN_FORCE applies from the third clock on
 SETTLE_CLOCKS = 3
+
+# Least clocks between two scan ops, which the scanner keeps for its requests
+SPACING = 9
+
 DEFS = Path(__file__).resolve().parents[3] / "rtl" / "stl_defs.vh"
 
 
@@ -268,7 +272,7 @@ class Bench:
             dut.s_lookup_tvalid.value = int(valid)
             dut.s_lookup_tdata.value = (self.rng.getrandbits(8) << 312) | (flags << 304) | key
             dut.credit_ok.value = int(self.rng.random() < credit_chance)
-            scan_valid = self.rng.random() < scan_chance
+            scan_valid = self.rng.random() < scan_chance and self.request_allowed()
             scan_index = self.rng.getrandbits(self.bkt_w)
             dut.scan_req_valid.value = int(scan_valid)
             dut.scan_req_index.value = scan_index
@@ -337,7 +341,10 @@ class Bench:
             self.scan_setting = None
 
     def span(self):
-        return max(self.scan_interval, self.scan_force, 2)
+        return max(self.scan_interval, self.scan_force, SPACING)
+
+    def request_allowed(self):
+        return self.last_grant is None or self.cycle - self.last_grant >= SPACING
 
     def forced_slot(self):
         """Whether this clock is a forced slot, or None while a new setting settles."""
@@ -457,7 +464,8 @@ async def test_forced_slot_spacing(dut):
     bench = Bench(dut, 15)
     await bench.reset()
     # A lookup offered in every clock leaves the scanner only the forced slots
-    for interval, force, span in ((3, 7, 7), (5, 2, 5), (16, 16, 16), (2, 1, 2), (1, 1, 2)):
+    for interval, force, span in ((3, 7, 9), (5, 2, 9), (8, 8, 9), (10, 3, 10), (16, 16, 16), (2, 1, 9),
+                                  (1, 1, 9)):
         bench.set_scan(interval, force)
         await bench.run(SETTLE_CLOCKS + 2 * span, 1.0, 1.0, 1.0, 0.0, [4])
         before = bench.forced

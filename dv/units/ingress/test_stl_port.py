@@ -15,6 +15,7 @@ SCAN_INTVL = 0x04C
 FLOWLET_TICK_PERIOD = 0x068
 SCAN_FORCE = 0x06C
 FTICK = 0x0D4
+SCAN_SPACING = 9
 CTX_FTICK = (263, 248)
 LOOKUP_W = 320
 
@@ -201,7 +202,7 @@ async def test_forced_slots(dut):
         last = port.edge
         low = [edge for edge in port.ready_low if first <= edge <= last]
         grants = [edge for edge in port.grants if first <= edge <= last]
-        span = max(interval, force)
+        span = max(interval, force, SCAN_SPACING)
         if port.has_ftab and interval and force:
             gaps = {later - earlier for earlier, later in zip(low, low[1:])}
             assert gaps == {span}, f"SCAN_INTVL {interval}, SCAN_FORCE {force}: stalls {gaps} clocks apart"
