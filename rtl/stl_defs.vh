@@ -108,6 +108,7 @@
 `define STL_STS_FALLBACK    3'd3
 `define STL_STS_EMPTY       3'd4
 `define STL_STS_NOPOOL      3'd5
+`define STL_STS_LIMIT       3'd6
 
 // ----------------------------------------------------------------------------
 // Telemetry stream payload (s_tel_tdata)
@@ -137,6 +138,7 @@
 `define STL_EVT_ECC_CORR    4'd3
 `define STL_EVT_ECC_LOST    4'd4
 `define STL_EVT_POOL_EMPTY  4'd5
+`define STL_EVT_POOL_FULL   4'd6
 
 // ----------------------------------------------------------------------------
 // Commands (CMD_HI:CMD_LO)
@@ -165,6 +167,8 @@
 `define STL_MA_WEIGHT       27:20
 `define STL_MA_SRC          39:28
 `define STL_MA_SRC_VALID    40
+`define STL_MA_LIMIT        56:41
+`define STL_MA_RAMP         59:57
 
 `define STL_MS_SLOT         11:0
 `define STL_EC_POOL         7:0
@@ -184,6 +188,7 @@
 `define STL_ERR_NOT_MEMBER  8'd9
 `define STL_ERR_RETIRING    8'd10
 `define STL_ERR_EXISTS      8'd11
+`define STL_ERR_RAMP        8'd12
 
 // ----------------------------------------------------------------------------
 // Member admin states
@@ -235,6 +240,9 @@
 `define STL_CFGS_POOL       17:10
 `define STL_CFGS_RESET      18
 `define STL_CFGS_INPOOL     19
+`define STL_CFGS_LIMIT      35:20
+`define STL_CFGS_RAMP       38:36
+`define STL_CFGS_CLEAR      39
 
 `define STL_CFGL_BANK       15:13
 `define STL_CFGL_ROW        12:0
@@ -282,7 +290,7 @@
 // ----------------------------------------------------------------------------
 // Counter requests (selector to output)
 // ----------------------------------------------------------------------------
-`define STL_CF_W            8
+`define STL_CF_W            9
 `define STL_CF_LOOKUP       0
 `define STL_CF_HIT          1
 `define STL_CF_NEW          2
@@ -291,6 +299,7 @@
 `define STL_CF_EMPTY        5
 `define STL_CF_MEMBER       6
 `define STL_CF_FLOWLET      7
+`define STL_CF_LIMIT        8
 
 `define STL_GC_INSERTED     4'd0
 `define STL_GC_LIVE         4'd1
@@ -318,6 +327,7 @@
 `define STL_CG_POOL_FALLBK  4'd6
 `define STL_CG_POOL_EMPTY   4'd7
 `define STL_CG_POOL_FLOWLET 4'd8
+`define STL_CG_POOL_LIMIT   4'd9
 
 // ----------------------------------------------------------------------------
 // Register map (byte addresses)
@@ -346,6 +356,10 @@
 `define STL_REG_ECC_INJECT  12'h064
 `define STL_REG_FLOWLET_TICK_PERIOD 12'h068
 `define STL_REG_SCAN_FORCE  12'h06C
+`define STL_REG_RAMP_PERIOD 12'h070
+`define STL_REG_CONN_SELECT 12'h074
+`define STL_REG_CONN_COUNT  12'h078
+`define STL_REG_CONN_LIMIT  12'h07C
 `define STL_REG_GCNT_BASE   12'h080
 `define STL_REG_CNT_SELECT  12'h0C0
 `define STL_REG_CNT_DATA    12'h0C4
@@ -353,6 +367,8 @@
 `define STL_REG_SCAN_PASSES 12'h0CC
 `define STL_REG_TICK        12'h0D0
 `define STL_REG_FTICK       12'h0D4
+`define STL_REG_CONN_STATE  12'h0D8
+`define STL_REG_RAMP_TIME   12'h0DC
 
 `define STL_ID_VALUE        32'h53544C42
 
@@ -364,9 +380,19 @@
 `define STL_RST_PEND_SHIFT  4'd8
 `define STL_RST_TPEND_SHIFT 4'd2
 `define STL_RST_STALE_RATE  16'd16
-`define STL_RST_EVENT_MASK  6'h3E
+`define STL_RST_EVENT_MASK  7'h7E
 `define STL_RST_FLOWLET_TICK_PERIOD 32'd0
 `define STL_RST_SCAN_FORCE  16'd0
+`define STL_RST_RAMP_PERIOD 32'd65536
+
+`define STL_EVENT_MASK_W    7
+
+`define STL_CS_STAGE        2:0
+`define STL_CS_RAMPING      3
+`define STL_CS_FULL0        4
+`define STL_CS_FULL1        5
+`define STL_CS_RAMP         10:8
+`define STL_CS_ARMED        12
 
 // ----------------------------------------------------------------------------
 // Flow table entry
@@ -411,5 +437,30 @@
 // Pending count row, two generations {C1, C0}
 // ----------------------------------------------------------------------------
 `define STL_PEND_ROW_W      16
+
+// ----------------------------------------------------------------------------
+// Connection limits
+// ----------------------------------------------------------------------------
+`define STL_CONN_CNT_W      17
+`define STL_CONN_LIM_W      16
+`define STL_CONN_STAGE_W    3
+`define STL_CONN_STAGE_TOP  3'd4
+
+// Configuration events kept for the walker and for the lanes
+`define STL_CONN_EVENTS     7
+`define STL_CONN_LAND       4
+
+// Bank that holds a slot's live count, or none after a clear
+`define STL_CONN_SRC_INC    2'd0
+`define STL_CONN_SRC_DEC    2'd1
+`define STL_CONN_SRC_SCAN   2'd2
+`define STL_CONN_SRC_ZERO   2'd3
+
+// Ramp record of a slot
+`define STL_CONN_RR_W       21
+`define STL_CONN_RR_STAMP   15:0
+`define STL_CONN_RR_RAMP    18:16
+`define STL_CONN_RR_ARMED   19
+`define STL_CONN_RR_HOLD    20
 
 `endif

@@ -41,6 +41,10 @@ module stl_load #(
     output reg  [(1<<SLOT_W)-1:0]              keep_map1,
     output reg  [(1<<SLOT_W)-1:0]              stale_map,
 
+    // Full maps of the live counts
+    input  wire [(1<<SLOT_W)-1:0]              full_map0,
+    input  wire [(1<<SLOT_W)-1:0]              full_map1,
+
     // Pending increments from the selector
     input  wire                                pend_inc_valid,
     input  wire [SLOT_W-1:0]                   pend_inc_slot,
@@ -516,6 +520,7 @@ module stl_load #(
 
             stl_load_feeder #(
                 .HAS_WEIGHT (HAS_WEIGHT),
+                .HAS_FTAB   (HAS_FTAB),
                 .SLOT_W     (SLOT_W),
                 .POOL_W     (POOL_W),
                 .INIT_W     (INIT_W),
@@ -550,6 +555,8 @@ module stl_load #(
                 .up_map0          (up_map0),
                 .up_map1          (up_map1),
                 .stale_map        (stale_map),
+                .full_map0        (full_map0),
+                .full_map1        (full_map1),
                 .pend_zero0_next  (zero0_next),
                 .pend_zero1_next  (zero1_next),
                 .load_zero_next   (load_zero_next),
@@ -563,7 +570,7 @@ module stl_load #(
             );
         end else begin : g_no_feeder
             wire unused_feeder = &{1'b0, tree_pend_shift, tel_wr_load_en,
-                                   i2_slot_reg, c1_copy_reg, inc_mark};
+                                   i2_slot_reg, c1_copy_reg, inc_mark, full_map0, full_map1};
             assign tree_upd_valid   = 1'b0;
             assign tree_upd_slot    = {SLOT_W{1'b0}};
             assign tree_upd_pool    = {POOL_W{1'b0}};

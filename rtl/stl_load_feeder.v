@@ -5,6 +5,7 @@
 
 module stl_load_feeder #(
     parameter HAS_WEIGHT = `STL_DEF_HAS_WEIGHT,
+    parameter HAS_FTAB   = `STL_DEF_HAS_FTAB,
     parameter SLOT_W     = `STL_DEF_SLOT_W,
     parameter POOL_W     = `STL_DEF_POOL_W,
     parameter INIT_W     = `STL_DEF_SLOT_W,
@@ -45,6 +46,8 @@ module stl_load_feeder #(
     input  wire [(1<<SLOT_W)-1:0]      up_map0,
     input  wire [(1<<SLOT_W)-1:0]      up_map1,
     input  wire [(1<<SLOT_W)-1:0]      stale_map,
+    input  wire [(1<<SLOT_W)-1:0]      full_map0,
+    input  wire [(1<<SLOT_W)-1:0]      full_map1,
     input  wire [(1<<SLOT_W)-1:0]      pend_zero0_next,
     input  wire [(1<<SLOT_W)-1:0]      pend_zero1_next,
     input  wire [(1<<SLOT_W)-1:0]      load_zero_next,
@@ -113,7 +116,8 @@ module stl_load_feeder #(
     wire [LOW_W-1:0]      pick_bit   = first_low(work_reg);
     wire [SLOT_W-1:0]     pick_slot  = {group_reg, pick_bit};
     wire [GROUP_SIZE-1:0] work_rest  = work_reg & (work_reg - 1'b1);
-    wire                  load_group = (work_rest == {GROUP_SIZE{1'b0}}) && next_valid_reg;
+    wire                  load_group = (work_rest == {GROUP_SIZE{1'b0}}) && next_valid_reg &&
+                                       !init_active;
 
     // The picked slot is cleared through a one-hot group register and the
     // lowest work bit, so no address bit fans out to every dirty bit.
@@ -140,6 +144,27 @@ module stl_load_feeder #(
             end
         end
     end
+
+    // Full-bit changes in either copy. The last maps load without reset, so
+    // a mark that they raise in the clocks after reset waits for the end of
+    // the initialization sweep before it is picked.
+    wire [N_SLOTS-1:0] full_vec;
+
+    generate
+        if (HAS_FTAB != 0) begin : g_full_marks
+            reg [N_SLOTS-1:0] full_last0_reg;
+            reg [N_SLOTS-1:0] full_last1_reg;
+
+            always @(posedge clk) begin
+                full_last0_reg <= full_map0;
+                full_last1_reg <= full_map1;
+            end
+
+            assign full_vec = (full_map0 ^ full_last0_reg) | (full_map1 ^ full_last1_reg);
+        end else begin : g_no_full_marks
+            assign full_vec = {N_SLOTS{1'b0}};
+        end
+    endgenerate
 
     // Group summaries
     reg [GROUPS-1:0] group_any;
@@ -172,7 +197,7 @@ module stl_load_feeder #(
             group_hot_reg  <= {{(GROUPS-1){1'b0}}, 1'b1};
             work_reg       <= {GROUP_SIZE{1'b0}};
         end else begin
-            dirty_reg      <= (dirty_reg & ~pick_vec) | mark_vec;
+            dirty_reg      <= (dirty_reg & ~pick_vec) | mark_vec | full_vec;
             group_any_reg  <= group_any;
             next_group_reg <= next_group;
             next_valid_reg <= |group_any_reg;
@@ -317,6 +342,8 @@ module stl_load_feeder #(
     reg                    f2_up0_reg;
     reg                    f2_up1_reg;
     reg                    f2_stale_reg;
+    reg                    f2_full0_reg;
+    reg                    f2_full1_reg;
     reg                    f2_zero0_reg;
     reg                    f2_zero1_reg;
     reg                    f2_load_zero_reg;
@@ -340,6 +367,8 @@ module stl_load_feeder #(
             f2_up0_reg   <= up_map0[f1_slot_reg];
             f2_up1_reg   <= up_map1[f1_slot_reg];
             f2_stale_reg <= stale_map[f1_slot_reg];
+            f2_full0_reg <= full_map0[f1_slot_reg];
+            f2_full1_reg <= full_map1[f1_slot_reg];
             f2_zero0_reg <= pend_zero0_next[f1_slot_reg];
             f2_zero1_reg <= pend_zero1_next[f1_slot_reg];
             f2_load_zero_reg <= load_zero_next[f1_slot_reg];
@@ -358,6 +387,8 @@ module stl_load_feeder #(
     reg                        f3_up0_reg;
     reg                        f3_up1_reg;
     reg                        f3_stale_reg;
+    reg                        f3_full0_reg;
+    reg                        f3_full1_reg;
     reg                        f3_zero0_reg;
     reg                        f3_zero1_reg;
     reg  [SENT_W-1:0]          f3_sent_reg;
@@ -368,13 +399,14 @@ module stl_load_feeder #(
     wire                       f3_weighted = desc_data[2];
     wire [`STL_LEVEL_W-1:0]    f3_size_log = desc_data[3 +: `STL_LEVEL_W];
     wire                       f3_up       = f3_parity ? f3_up1_reg : f3_up0_reg;
+    wire                       f3_full     = f3_parity ? f3_full1_reg : f3_full0_reg;
     wire [`STL_PEND_W-1:0]     f3_half0    = f3_zero0_reg ? {`STL_PEND_W{1'b0}} : f3_pend_reg[0 +: `STL_PEND_W];
     wire [`STL_PEND_W-1:0]     f3_half1    = f3_zero1_reg ? {`STL_PEND_W{1'b0}} :
                                                             f3_pend_reg[`STL_PEND_W +: `STL_PEND_W];
     wire [`STL_PEND_W:0]       f3_total    = {1'b0, f3_half0} + {1'b0, f3_half1};
     wire [`STL_PEND_W-1:0]     f3_pend     = f3_total[`STL_PEND_W] ? {`STL_PEND_W{1'b1}} :
                                                                      f3_total[`STL_PEND_W-1:0];
-    wire [`STL_CLASS_W-1:0]    f3_class    = (!f3_inpool_reg || !f3_up) ? `STL_CLASS_OUT :
+    wire [`STL_CLASS_W-1:0]    f3_class    = (!f3_inpool_reg || !f3_up || f3_full) ? `STL_CLASS_OUT :
                                              f3_stale_reg ? `STL_CLASS_STALE : `STL_CLASS_FRESH;
 
     reg                        f4_valid_reg;
@@ -459,6 +491,8 @@ module stl_load_feeder #(
             f3_up0_reg     <= f2_up0_reg;
             f3_up1_reg     <= f2_up1_reg;
             f3_stale_reg   <= f2_stale_reg;
+            f3_full0_reg   <= f2_full0_reg;
+            f3_full1_reg   <= f2_full1_reg;
             f3_zero0_reg   <= f2_zero0_reg;
             f3_zero1_reg   <= f2_zero1_reg;
             f3_sent_reg    <= fwd3 ? sent_wr_data : sent_data;

@@ -29,7 +29,7 @@ module stl_out #(
     input  wire [`STL_EV_W-1:0]            ev0_data,
     input  wire                            ev1_valid,
     input  wire [`STL_EV_W-1:0]            ev1_data,
-    input  wire [5:0]                      event_mask,
+    input  wire [6:0]                      event_mask,
 
     input  wire                            cnt_valid,
     input  wire [POOL_W-1:0]               cnt_pool,

@@ -11,7 +11,7 @@ module stl_out_evq (
     input  wire [`STL_EV_W-1:0] ev0_data,
     input  wire                 ev1_valid,
     input  wire [`STL_EV_W-1:0] ev1_data,
-    input  wire [5:0]           event_mask,
+    input  wire [6:0]           event_mask,
 
     output wire                 m_event_tvalid,
     input  wire                 m_event_tready,
@@ -28,7 +28,7 @@ module stl_out_evq (
     // ------------------------------------------------------------------------
     wire [3:0] type0   = ev0_data[`STL_EV_TYPE];
     wire [3:0] type1   = ev1_data[`STL_EV_TYPE];
-    wire [7:0] type_on = {2'b00, event_mask};
+    wire [7:0] type_on = {1'b0, event_mask};
     wire       keep0   = ev0_valid && !type0[3] && type_on[type0[2:0]];
     wire       keep1   = ev1_valid && !type1[3] && type_on[type1[2:0]];
 

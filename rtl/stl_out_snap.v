@@ -28,7 +28,7 @@ module stl_out_snap #(
 
     localparam CNT_W       = `STL_CNT_W;
     localparam SLOT_FIELDS = 2;
-    localparam POOL_FIELDS = 7;
+    localparam POOL_FIELDS = 8;
     localparam SWEEP_W     = (SLOT_W > POOL_W) ? SLOT_W : POOL_W;
 
     localparam [1:0] S_INIT   = 2'd0;
@@ -130,8 +130,9 @@ module stl_out_snap #(
     reg                   upd_new_reg;
     reg [POOL_FIELDS-1:0] upd_counts_reg;
 
-    // Pool fields in group order (POOL_LOOKUP up to POOL_FLOWLT)
-    wire [POOL_FIELDS-1:0] pool_flags = {cnt_flags[`STL_CF_FLOWLET],
+    // Pool fields in group order (POOL_LOOKUP up to POOL_LIMIT)
+    wire [POOL_FIELDS-1:0] pool_flags = {cnt_flags[`STL_CF_LIMIT],
+                                         cnt_flags[`STL_CF_FLOWLET],
                                          cnt_flags[`STL_CF_EMPTY:`STL_CF_LOOKUP]};
 
     always @(posedge clk) begin
@@ -184,8 +185,8 @@ module stl_out_snap #(
 
     wire       rd_slot    = (rd_group_reg <= `STL_CG_SLOT_NEW) && slot_index_fits;
     wire       rd_pool    = (rd_group_reg >= `STL_CG_POOL_LOOKUP) &&
-                            (rd_group_reg <= `STL_CG_POOL_FLOWLET) && pool_index_fits;
-    // Pool groups 2 to 8 take fields 0 to 6, counted modulo 8
+                            (rd_group_reg <= `STL_CG_POOL_LIMIT) && pool_index_fits;
+    // Pool groups 2 to 9 take fields 0 to 7, counted modulo 8
     wire [2:0] rd_field   = rd_slot ? {2'b00, rd_group_reg[0]} : rd_group_reg[2:0] - 3'd2;
     wire       slot_ready;
     wire       pool_ready;
@@ -197,20 +198,7 @@ module stl_out_snap #(
     wire [POOL_FIELDS*CNT_W-1:0] pool_rd_row;
     wire [CNT_W-1:0]             slot_field = rd_field_reg[0] ? slot_rd_row[CNT_W +: CNT_W] :
                                                                 slot_rd_row[0 +: CNT_W];
-    reg  [CNT_W-1:0]             pool_field;
-
-    always @(*) begin
-        case (rd_field_reg)
-            3'd0:    pool_field = pool_rd_row[0 * CNT_W +: CNT_W];
-            3'd1:    pool_field = pool_rd_row[1 * CNT_W +: CNT_W];
-            3'd2:    pool_field = pool_rd_row[2 * CNT_W +: CNT_W];
-            3'd3:    pool_field = pool_rd_row[3 * CNT_W +: CNT_W];
-            3'd4:    pool_field = pool_rd_row[4 * CNT_W +: CNT_W];
-            3'd5:    pool_field = pool_rd_row[5 * CNT_W +: CNT_W];
-            3'd6:    pool_field = pool_rd_row[6 * CNT_W +: CNT_W];
-            default: pool_field = {CNT_W{1'b0}};
-        endcase
-    end
+    wire [CNT_W-1:0]             pool_field = pool_rd_row[rd_field_reg * CNT_W +: CNT_W];
 
     always @(posedge clk) begin
         if (rst) begin

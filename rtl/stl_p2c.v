@@ -31,6 +31,12 @@ module stl_p2c #(
     input  wire [(1<<SLOT_W)-1:0]              up_map0,
     input  wire [(1<<SLOT_W)-1:0]              up_map1,
     input  wire [(1<<SLOT_W)-1:0]              stale_map,
+    input  wire [(1<<SLOT_W)-1:0]              full_map0,
+    input  wire [(1<<SLOT_W)-1:0]              full_map1,
+    input  wire [3:0]                          full_chg_valid,
+    input  wire [4*SLOT_W-1:0]                 full_chg_slot,
+    input  wire [3:0]                          full_chg_old0,
+    input  wire [3:0]                          full_chg_old1,
 
     output wire [POOL_W-1:0]                   root_pool,
     input  wire [`STL_NODE_W-1:0]              root_value,
@@ -103,17 +109,17 @@ module stl_p2c #(
     endgenerate
 
     // Context fields by stage (0 is the input)
-    wire [`STL_EPOCH_W-1:0] epoch0    = in_ctx[`STL_CTX_EPOCH];
     wire [`STL_EPOCH_W-1:0] epoch1    = stage_ctx[1][`STL_CTX_EPOCH];
     wire [`STL_EPOCH_W-1:0] epoch2    = stage_ctx[2][`STL_CTX_EPOCH];
     wire [`STL_EPOCH_W-1:0] epoch3    = stage_ctx[3][`STL_CTX_EPOCH];
     wire [`STL_EPOCH_W-1:0] epoch5    = stage_ctx[5][`STL_CTX_EPOCH];
-    wire [SLOT_F-1:0]       base0     = in_ctx[`STL_CTX_BASE];
     wire [SLOT_F-1:0]       base1     = stage_ctx[1][`STL_CTX_BASE];
+    wire [SLOT_F-1:0]       base3     = stage_ctx[3][`STL_CTX_BASE];
     wire [SLOT_F-1:0]       base5     = stage_ctx[5][`STL_CTX_BASE];
-    wire [3:0]              size0     = in_ctx[`STL_CTX_SIZE_LOG];
+    wire [3:0]              size3     = stage_ctx[3][`STL_CTX_SIZE_LOG];
     wire [3:0]              size5     = stage_ctx[5][`STL_CTX_SIZE_LOG];
     wire [`STL_FP_W-1:0]    fp0       = in_ctx[`STL_CTX_FP];
+    wire [`STL_FP_W-1:0]    fp3       = stage_ctx[3][`STL_CTX_FP];
     wire [`STL_FTICK_W-1:0] ftick0    = in_ctx[`STL_CTX_FTICK];
     wire [`STL_GAP_W-1:0]   gap0      = in_ctx[`STL_CTX_GAP];
     wire [BANKS*LEN_W-1:0]  lens0     = in_ctx[`STL_CTX_LENS];
@@ -126,7 +132,7 @@ module stl_p2c #(
     wire [`STL_POOL_MAX_W-1:0] pool4  = stage_ctx[4][`STL_CTX_POOL];
 
     // Field bits that some builds leave unread
-    wire unused_fields = ^{epoch0, epoch1, epoch2, epoch3, epoch5, base0, base1, base5, size5, pool4};
+    wire unused_fields = ^{epoch1, epoch2, epoch3, epoch5, base1, base3, base5, size5, fp3, pool4};
 
     // ------------------------------------------------------------------------
     // Stage 1: draw the candidate banks
@@ -311,7 +317,8 @@ module stl_p2c #(
             // Class
             wire [SLOT_W-1:0]       slot3 = {row3_reg[k*ROW_W +: ROW_W], k[2:0]};
             wire                    up3    = epoch3[0] ? up_map1[slot3] : up_map0[slot3];
-            wire [CLASS_W-1:0]      class3 = !up3              ? `STL_CLASS_OUT   :
+            wire                    full3  = epoch3[0] ? full_map1[slot3] : full_map0[slot3];
+            wire [CLASS_W-1:0]      class3 = !up3 || full3     ? `STL_CLASS_OUT   :
                                              stale_map[slot3]  ? `STL_CLASS_STALE :
                                                                  `STL_CLASS_FRESH;
 
@@ -412,6 +419,31 @@ module stl_p2c #(
     end
 
     // ------------------------------------------------------------------------
+    // Full-bit writes of the edge before the last
+    // ------------------------------------------------------------------------
+    // Stages 4 and 6 must judge a lookup on one version of the full maps.
+    // Stage 6 puts back the bits written at the two edges since stage 4,
+    // from these records and from the ones arriving now.
+    reg [3:0]          prior_chg_valid_reg;
+    reg [4*SLOT_W-1:0] prior_chg_slot_reg;
+    reg [3:0]          prior_chg_old0_reg;
+    reg [3:0]          prior_chg_old1_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            prior_chg_valid_reg <= 4'd0;
+        end else begin
+            prior_chg_valid_reg <= full_chg_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        prior_chg_slot_reg <= full_chg_slot;
+        prior_chg_old0_reg <= full_chg_old0;
+        prior_chg_old1_reg <= full_chg_old1;
+    end
+
+    // ------------------------------------------------------------------------
     // Pool root, read in stage 5 and checked in stage 6
     // ------------------------------------------------------------------------
     wire              root_ok7;
@@ -428,14 +460,32 @@ module stl_p2c #(
             end
 
             wire [SLOT_F-1:0]  root_slot = root5_reg[SLOT_F-1:0];
+            wire [SLOT_W-1:0]  root_index = root_slot[SLOT_W-1:0];
             wire               unused_root_key = ^root5_reg[`STL_NODE_W-CLASS_W-1:SLOT_F];
             wire [SLOT_F-1:0]  keep      = {SLOT_F{1'b1}} << size5;
-            wire               up5       = epoch5[0] ? up_map1[root_slot[SLOT_W-1:0]] :
-                                                       up_map0[root_slot[SLOT_W-1:0]];
+            wire               up5       = epoch5[0] ? up_map1[root_index] : up_map0[root_index];
             wire               in_pool   = ((root_slot ^ base5) & keep) == {SLOT_F{1'b0}};
+
+            // Full bit as stage 4 saw it, the older write winning
+            wire [7:0]          undo_valid = {prior_chg_valid_reg, full_chg_valid};
+            wire [8*SLOT_W-1:0] undo_slot  = {prior_chg_slot_reg, full_chg_slot};
+            wire [7:0]          undo_old   = epoch5[0] ? {prior_chg_old1_reg, full_chg_old1} :
+                                                         {prior_chg_old0_reg, full_chg_old0};
+            reg                 full5;
+            integer             u;
+
+            always @(*) begin
+                full5 = epoch5[0] ? full_map1[root_index] : full_map0[root_index];
+                for (u = 0; u < 8; u = u + 1) begin
+                    if (undo_valid[u] && undo_slot[u*SLOT_W +: SLOT_W] == root_index) begin
+                        full5 = undo_old[u];
+                    end
+                end
+            end
+
             wire               root_ok   = root5_reg[`STL_NODE_W-1 -: CLASS_W] == `STL_CLASS_FRESH &&
-                                           in_pool && up5 &&
-                                           !stale_map[root_slot[SLOT_W-1:0]];
+                                           in_pool && up5 && !full5 &&
+                                           !stale_map[root_index];
             reg                root_ok6_reg;
             reg [SLOT_W-1:0]   root_slot6_reg;
             reg                root_ok7_reg;
@@ -444,7 +494,7 @@ module stl_p2c #(
             always @(posedge clk) begin
                 if (run[5]) begin
                     root_ok6_reg   <= root_ok;
-                    root_slot6_reg <= root_slot[SLOT_W-1:0];
+                    root_slot6_reg <= root_index;
                 end
                 if (run[6]) begin
                     root_ok7_reg   <= root_ok6_reg;
@@ -465,47 +515,35 @@ module stl_p2c #(
     endgenerate
 
     // ------------------------------------------------------------------------
-    // Ring fallback, stages 1 to 4, carried to stage 7
+    // Ring fallback, stages 4 to 7
     // ------------------------------------------------------------------------
-    wire             ring_found4;
-    wire [SLOT_W-1:0] ring_slot4;
+    wire              ring_found7;
+    wire [SLOT_W-1:0] ring_slot7;
 
     stl_p2c_ring #(
         .SLOT_W (SLOT_W)
     ) u_ring (
-        .clk        (clk),
-        .run        (run[3:0]),
-        .copy       (epoch0[0]),
-        .base       (base0[SLOT_W-1:0]),
-        .size_log   (size0),
-        .offset     (fp0[SLOT_W-1:0]),
-        .up_map0    (up_map0),
-        .up_map1    (up_map1),
-        .ring_found (ring_found4),
-        .ring_slot  (ring_slot4)
+        .clk             (clk),
+        .run             (run[6:3]),
+        .copy            (epoch3[0]),
+        .base            (base3[SLOT_W-1:0]),
+        .size_log        (size3),
+        .offset          (fp3[SLOT_W-1:0]),
+        .up_map0         (up_map0),
+        .up_map1         (up_map1),
+        .full_map0       (full_map0),
+        .full_map1       (full_map1),
+        .full_chg_valid  (full_chg_valid),
+        .full_chg_slot   (full_chg_slot),
+        .full_chg_old0   (full_chg_old0),
+        .full_chg_old1   (full_chg_old1),
+        .prior_chg_valid (prior_chg_valid_reg),
+        .prior_chg_slot  (prior_chg_slot_reg),
+        .prior_chg_old0  (prior_chg_old0_reg),
+        .prior_chg_old1  (prior_chg_old1_reg),
+        .ring_found      (ring_found7),
+        .ring_slot       (ring_slot7)
     );
-
-    reg              ring_found5_reg;
-    reg              ring_found6_reg;
-    reg              ring_found7_reg;
-    reg [SLOT_W-1:0] ring_slot5_reg;
-    reg [SLOT_W-1:0] ring_slot6_reg;
-    reg [SLOT_W-1:0] ring_slot7_reg;
-
-    always @(posedge clk) begin
-        if (run[4]) begin
-            ring_found5_reg <= ring_found4;
-            ring_slot5_reg  <= ring_slot4;
-        end
-        if (run[5]) begin
-            ring_found6_reg <= ring_found5_reg;
-            ring_slot6_reg  <= ring_slot5_reg;
-        end
-        if (run[6]) begin
-            ring_found7_reg <= ring_found6_reg;
-            ring_slot7_reg  <= ring_slot6_reg;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Stage 8: winner and result
@@ -552,11 +590,11 @@ module stl_p2c #(
             end else if (root_ok7) begin
                 out_sel_status <= `STL_STS_ROOT;
                 out_sel_slot   <= root_slot7;
-            end else if (ring_found7_reg) begin
+            end else if (ring_found7) begin
                 out_sel_status <= `STL_STS_FALLBACK;
-                out_sel_slot   <= ring_slot7_reg;
+                out_sel_slot   <= ring_slot7;
             end else begin
-                out_sel_status <= `STL_STS_EMPTY;
+                out_sel_status <= `STL_STS_LIMIT;
                 out_sel_slot   <= {SLOT_W{1'b0}};
             end
         end

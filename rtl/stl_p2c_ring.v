@@ -1,26 +1,39 @@
 // ============================================================================
-// stl_p2c_ring.v : consistent-hash ring search over the up map
+// stl_p2c_ring.v : consistent-hash ring search over the free map
 // ============================================================================
 `include "stl_defs.vh"
 
 module stl_p2c_ring #(
     parameter SLOT_W = `STL_DEF_SLOT_W
 ) (
-    input  wire                  clk,
-    input  wire [3:0]            run,
+    input  wire                   clk,
+    input  wire [6:3]             run,
 
-    input  wire                  copy,
-    input  wire [SLOT_W-1:0]     base,
-    input  wire [3:0]            size_log,
-    input  wire [SLOT_W-1:0]     offset,
+    input  wire                   copy,
+    input  wire [SLOT_W-1:0]      base,
+    input  wire [3:0]             size_log,
+    input  wire [SLOT_W-1:0]      offset,
 
     input  wire [(1<<SLOT_W)-1:0] up_map0,
     input  wire [(1<<SLOT_W)-1:0] up_map1,
+    input  wire [(1<<SLOT_W)-1:0] full_map0,
+    input  wire [(1<<SLOT_W)-1:0] full_map1,
 
-    output reg                   ring_found,
-    output reg  [SLOT_W-1:0]     ring_slot
+    // Full-bit writes of the last edge and of the edge before it
+    input  wire [3:0]             full_chg_valid,
+    input  wire [4*SLOT_W-1:0]    full_chg_slot,
+    input  wire [3:0]             full_chg_old0,
+    input  wire [3:0]             full_chg_old1,
+    input  wire [3:0]             prior_chg_valid,
+    input  wire [4*SLOT_W-1:0]    prior_chg_slot,
+    input  wire [3:0]             prior_chg_old0,
+    input  wire [3:0]             prior_chg_old1,
+
+    output reg                    ring_found,
+    output reg  [SLOT_W-1:0]      ring_slot
 );
 
+    localparam N_SLOTS = (1 << SLOT_W);
     localparam WORD_W  = 64;
     localparam BIT_W   = 6;
     localparam GROUP_W = SLOT_W - BIT_W;
@@ -54,8 +67,12 @@ module stl_p2c_ring #(
         end
     endfunction
 
+    // Slots that are up and not full, per copy
+    wire [N_SLOTS-1:0] free_map0 = up_map0 & ~full_map0;
+    wire [N_SLOTS-1:0] free_map1 = up_map1 & ~full_map1;
+
     // ------------------------------------------------------------------------
-    // Stage 1: group occupancy and the start word
+    // Stage 4: group occupancy and the start word
     // ------------------------------------------------------------------------
     // Both map copies are reduced and read before the copy is chosen, so the
     // choice selects words and not every slot of the map.
@@ -66,40 +83,40 @@ module stl_p2c_ring #(
 
     always @(*) begin
         for (i = 0; i < GROUPS; i = i + 1) begin
-            group_any0[i] = |up_map0[i*WORD_W +: WORD_W];
-            group_any1[i] = |up_map1[i*WORD_W +: WORD_W];
+            group_any0[i] = |free_map0[i*WORD_W +: WORD_W];
+            group_any1[i] = |free_map1[i*WORD_W +: WORD_W];
         end
     end
 
     wire [GROUPS-1:0]  group_any_next = copy ? group_any1 : group_any0;
-    wire [WORD_W-1:0]  start_word0    = up_map0[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
-    wire [WORD_W-1:0]  start_word1    = up_map1[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
+    wire [WORD_W-1:0]  start_word0    = free_map0[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
+    wire [WORD_W-1:0]  start_word1    = free_map1[start[SLOT_W-1:BIT_W]*WORD_W +: WORD_W];
 
     reg [GROUPS-1:0] group_any_reg;
     reg [WORD_W-1:0] start_word_reg;
     reg [SLOT_W-1:0] start_reg;
-    reg [3:0]        size1_reg;
-    reg              copy1_reg;
+    reg [3:0]        size4_reg;
+    reg              copy4_reg;
 
     always @(posedge clk) begin
-        if (run[0]) begin
+        if (run[3]) begin
             group_any_reg  <= group_any_next;
             start_word_reg <= copy ? start_word1 : start_word0;
             start_reg      <= start;
-            size1_reg      <= size_log;
-            copy1_reg      <= copy;
+            size4_reg      <= size_log;
+            copy4_reg      <= copy;
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 2: choose the group
+    // Stage 5: choose the group
     // ------------------------------------------------------------------------
     wire [GROUP_W-1:0] start_group = start_reg[SLOT_W-1:BIT_W];
     wire [BIT_W-1:0]   start_bit   = start_reg[BIT_W-1:0];
-    wire               wide        = size1_reg >= BIT_W;
-    wire [WORD_W-1:0]  start_pool  = start_word_reg & pool_bits(start_bit, size1_reg);
+    wire               wide        = size4_reg >= BIT_W;
+    wire [WORD_W-1:0]  start_pool  = start_word_reg & pool_bits(start_bit, size4_reg);
     wire               start_high  = |(start_pool & at_or_above(start_bit));
-    wire [GROUP_W-1:0] group_keep  = {GROUP_W{1'b1}} << (size1_reg - BIT_W);
+    wire [GROUP_W-1:0] group_keep  = {GROUP_W{1'b1}} << (size4_reg - BIT_W);
     reg  [GROUPS-1:0]  group_pool;
     reg  [GROUPS-1:0]  group_high;
     reg  [GROUP_W-1:0] first_high;
@@ -125,18 +142,18 @@ module stl_p2c_ring #(
 
     reg [GROUP_W-1:0] group_reg;
     reg [BIT_W-1:0]   low_bit_reg;
-    reg               found2_reg;
-    reg [BIT_W-1:0]   start_bit2_reg;
-    reg [3:0]         size2_reg;
-    reg               copy2_reg;
+    reg               found5_reg;
+    reg [BIT_W-1:0]   start_bit5_reg;
+    reg [3:0]         size5_reg;
+    reg               copy5_reg;
 
     always @(posedge clk) begin
-        if (run[1]) begin
-            start_bit2_reg <= start_bit;
-            size2_reg      <= size1_reg;
-            copy2_reg      <= copy1_reg;
+        if (run[4]) begin
+            start_bit5_reg <= start_bit;
+            size5_reg      <= size4_reg;
+            copy5_reg      <= copy4_reg;
             low_bit_reg    <= {BIT_W{1'b0}};
-            found2_reg     <= 1'b1;
+            found5_reg     <= 1'b1;
             if (start_high) begin
                 group_reg   <= start_group;
                 low_bit_reg <= start_bit;
@@ -146,32 +163,59 @@ module stl_p2c_ring #(
                 group_reg   <= first_any;
             end else begin
                 group_reg   <= start_group;
-                found2_reg  <= !wide && |start_pool;
+                found5_reg  <= !wide && |start_pool;
             end
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 3: fetch and mask the chosen word
+    // Stage 6: fetch and mask the chosen word
     // ------------------------------------------------------------------------
-    wire [WORD_W-1:0]  word0     = up_map0[group_reg*WORD_W +: WORD_W];
-    wire [WORD_W-1:0]  word1     = up_map1[group_reg*WORD_W +: WORD_W];
-    wire [WORD_W-1:0]  word      = copy2_reg ? word1 : word0;
+    // The maps have moved on by two edges since stage 4. The full bits
+    // written at those edges are put back to their values before them, the
+    // older edge last so that its value wins, and the word then matches the
+    // occupancy that chose it.
+    wire [WORD_W-1:0] free_word = copy5_reg ? free_map1[group_reg*WORD_W +: WORD_W] :
+                                              free_map0[group_reg*WORD_W +: WORD_W];
+    wire [WORD_W-1:0] up_word   = copy5_reg ? up_map1[group_reg*WORD_W +: WORD_W] :
+                                              up_map0[group_reg*WORD_W +: WORD_W];
+
+    wire [7:0]          undo_valid = {prior_chg_valid, full_chg_valid};
+    wire [8*SLOT_W-1:0] undo_slot  = {prior_chg_slot, full_chg_slot};
+    wire [7:0]          undo_old   = copy5_reg ? {prior_chg_old1, full_chg_old1} :
+                                                 {prior_chg_old0, full_chg_old0};
+    reg  [WORD_W-1:0]   undo_mask;
+    reg  [WORD_W-1:0]   undo_full;
+    reg  [SLOT_W-1:0]   undo_one;
+
+    always @(*) begin
+        undo_mask = {WORD_W{1'b0}};
+        undo_full = {WORD_W{1'b0}};
+        for (i = 0; i < 8; i = i + 1) begin
+            undo_one = undo_slot[i*SLOT_W +: SLOT_W];
+            if (undo_valid[i] && undo_one[SLOT_W-1:BIT_W] == group_reg) begin
+                undo_mask[undo_one[BIT_W-1:0]] = 1'b1;
+                undo_full[undo_one[BIT_W-1:0]] = undo_old[i];
+            end
+        end
+    end
+
+    wire [WORD_W-1:0] word = (free_word & ~undo_mask) | (up_word & ~undo_full & undo_mask);
 
     reg [WORD_W-1:0]  word_reg;
-    reg [GROUP_W-1:0] group3_reg;
-    reg               found3_reg;
+    reg [GROUP_W-1:0] group6_reg;
+    reg               found6_reg;
 
     always @(posedge clk) begin
-        if (run[2]) begin
-            word_reg   <= word & pool_bits(start_bit2_reg, size2_reg) & at_or_above(low_bit_reg);
-            group3_reg <= group_reg;
-            found3_reg <= found2_reg;
+        if (run[5]) begin
+            word_reg   <= word & pool_bits(start_bit5_reg, size5_reg) & at_or_above(low_bit_reg);
+            group6_reg <= group_reg;
+            found6_reg <= found5_reg;
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 4: first set bit
+    // Stage 7: first set bit
     // ------------------------------------------------------------------------
     reg [BIT_W-1:0] first_bit;
 
@@ -185,9 +229,9 @@ module stl_p2c_ring #(
     end
 
     always @(posedge clk) begin
-        if (run[3]) begin
-            ring_found <= found3_reg && |word_reg;
-            ring_slot  <= {group3_reg, first_bit};
+        if (run[6]) begin
+            ring_found <= found6_reg && |word_reg;
+            ring_slot  <= {group6_reg, first_bit};
         end
     end
 

@@ -64,6 +64,12 @@ module stl_sel #(
     output reg  [`STL_EV_W-1:0]                      ev_data,
     output reg                                       pend_inc_valid,
     output reg  [SLOT_W-1:0]                         pend_inc_slot,
+    output wire                                      conn_inc_valid,
+    output wire [SLOT_W-1:0]                         conn_inc_slot,
+    output wire                                      conn_dec_valid,
+    output wire [SLOT_W-1:0]                         conn_dec_slot,
+    output wire                                      conn_scan_valid,
+    output wire [SLOT_W-1:0]                         conn_scan_slot,
     output reg                                       cnt_valid,
     output reg  [POOL_W-1:0]                         cnt_pool,
     output reg  [SLOT_W-1:0]                         cnt_slot,
@@ -78,7 +84,6 @@ module stl_sel #(
     output reg                                       gcnt_scan
 );
 
-    localparam N_SLOTS = (1 << SLOT_W);
     localparam N_POOLS = (1 << POOL_W);
     localparam WAYS    = `STL_LOC_WAYS;
     localparam STASH   = `STL_STASH;
@@ -227,6 +232,8 @@ module stl_sel #(
     reg  [LOCS-1:0]         loc_valid;
     reg  [LOCS-1:0]         loc_hit;
     reg  [LOCS*ENT_W-1:0]   loc_entry;
+    reg  [LOCS*SLOT_W-1:0]  loc_member;
+    reg  [LOCS-1:0]         loc_closing;
     reg  [LOCS*TICK_W-1:0]  loc_age;
     reg  [ENT_W-1:0]        one_entry;
 
@@ -236,6 +243,9 @@ module stl_sel #(
             one_entry = v_entry[location*ENT_W +: ENT_W];
             loc_valid[location] = one_entry[`STL_ENT_VALID];
             loc_entry[location*ENT_W +: ENT_W] = near_new[location] ? wb_entry : one_entry;
+            loc_member[location*SLOT_W +: SLOT_W] =
+                loc_entry[location*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_W];
+            loc_closing[location] = loc_entry[location*ENT_W + `STL_ENT_CLOSING];
             loc_age[location*TICK_W +: TICK_W] = near_new[location] ? v_age_new :
                                                  v_age[location*TICK_W +: TICK_W];
         end
@@ -278,14 +288,17 @@ module stl_sel #(
     wire boundary     = (hit_flowlet_age > {{(FTICK_W-GAP_W){1'b0}}, gap}) ||
                         (hit_age[TICK_W-1:1] != {(TICK_W-1){1'b0}});
     wire sel_empty    = (upcnt == 13'd0) || (v_sel_status == `STL_STS_EMPTY);
+    wire sel_limit    = !sel_empty && (v_sel_status == `STL_STS_LIMIT);
+    wire sel_none     = sel_empty || sel_limit;
 
     wire rule_hit    = resolved && hit_any && member_ok;
     wire rule_rehome = resolved && hit_any && !member_ok;
     wire rule_miss   = resolved && !hit_any;
     wire empty       = (rule_rehome || rule_miss) && sel_empty;
-    wire selected    = (rule_rehome || rule_miss) && !empty;
+    wire limit       = (rule_rehome || rule_miss) && sel_limit;
+    wire selected    = (rule_rehome || rule_miss) && !sel_none;
     wire flowlet     = rule_hit && flowlet_mode && hit_mark && !fin && !reset_bit &&
-                       boundary && !sel_empty;
+                       boundary && !sel_none;
     wire kept        = rule_hit && !flowlet;
     wire delete      = (rule_hit || (rule_rehome && selected)) && reset_bit;
     wire rehome      = rule_rehome && selected && !reset_bit;
@@ -305,13 +318,6 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Insert placement
     // ------------------------------------------------------------------------
-    function [2:0] count4;
-        input [3:0] bits;
-        begin
-            count4 = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
-        end
-    endfunction
-
     function [LOCS-1:0] lowest;
         input [LOCS-1:0] bits;
         begin
@@ -319,72 +325,64 @@ module stl_sel #(
         end
     endfunction
 
-    wire [2:0]      count_a   = count4(loc_valid[3:0]);
-    wire [2:0]      count_b   = count4(loc_valid[7:4]);
-    wire            room      = (count_a != 3'd4) || (count_b != 3'd4);
-    wire            take_b    = count_b < count_a;
-    wire [LOCS-1:0] free      = ~loc_valid;
-    wire [LOCS-1:0] free_a    = {12'd0, free[3:0]};
-    wire [LOCS-1:0] free_b    = {8'd0, free[7:4], 4'd0};
-    wire [LOCS-1:0] free_s    = {free[15:8], 8'd0};
+    wire [LOCS-1:0] place_loc;
+    wire            evict;
+    wire [2:0]      victim;
 
-    // Oldest way, the lower location winning ties
-    reg  [2:0]        victim;
-    reg  [TICK_W-1:0] pair_age [0:5];
-    reg  [2:0]        pair_way [0:5];
-
-    always @(*) begin
-        for (location = 0; location < 4; location = location + 1) begin
-            if (loc_age[(2*location+1)*TICK_W +: TICK_W] > loc_age[2*location*TICK_W +: TICK_W]) begin
-                pair_way[location] = {location[1:0], 1'b1};
-            end else begin
-                pair_way[location] = {location[1:0], 1'b0};
-            end
-            pair_age[location] = loc_age[pair_way[location]*TICK_W +: TICK_W];
-        end
-        pair_way[4] = (pair_age[1] > pair_age[0]) ? pair_way[1] : pair_way[0];
-        pair_age[4] = (pair_age[1] > pair_age[0]) ? pair_age[1] : pair_age[0];
-        pair_way[5] = (pair_age[3] > pair_age[2]) ? pair_way[3] : pair_way[2];
-        pair_age[5] = (pair_age[3] > pair_age[2]) ? pair_age[3] : pair_age[2];
-        victim      = (pair_age[5] > pair_age[4]) ? pair_way[5] : pair_way[4];
-    end
-
-    wire [LOCS-1:0] place_loc = room ? lowest(take_b ? free_b : free_a) :
-                                (|free_s) ? lowest(free_s) :
-                                ({{(LOCS-1){1'b0}}, 1'b1} << victim);
-    wire            evict     = !room && !(|free_s);
+    stl_sel_place u_place (
+        .loc_valid (loc_valid),
+        .loc_age   (loc_age),
+        .place_loc (place_loc),
+        .evict     (evict),
+        .victim    (victim)
+    );
 
     wire [SLOT_F-1:0] victim_member = loc_entry[victim*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_F];
     wire [FP_W-1:0]   victim_fp     = loc_entry[victim*ENT_W + `STL_ENT_FP_LSB +: FP_W];
+    wire              evicted       = insert && evict;
 
     // ------------------------------------------------------------------------
     // Scan op
     // ------------------------------------------------------------------------
-    wire [N_SLOTS-1:0] keep_any  = keep_map0 | keep_map1;
-    wire [LOCS-1:0]    scan_loc  = {({{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0]), {WAYS{1'b1}}};
+    wire [LOCS-1:0] purge;
+    wire [LOCS-1:0] closed;
+    wire [LOCS-1:0] aged;
 
-    reg  [LOCS-1:0]    purge;
-    reg  [LOCS-1:0]    closed;
-    reg  [LOCS-1:0]    aged;
-    reg                retired;
-    reg  [TICK_W-1:0]  one_age;
-    reg  [SLOT_W-1:0]  one_member;
-
-    always @(*) begin
-        for (location = 0; location < LOCS; location = location + 1) begin
-            one_age    = loc_age[location*TICK_W +: TICK_W];
-            one_member = loc_entry[location*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_W];
-            retired    = near_new[location] ? !(|wb_keep_reg) : !keep_any[one_member];
-
-            purge[location]  = retired;
-            closed[location] = !retired && loc_entry[location*ENT_W + `STL_ENT_CLOSING] && (one_age >= close_timeout);
-            aged[location]   = !retired && !closed[location] && (idle_timeout != {TICK_W{1'b0}}) &&
-                               (one_age >= idle_timeout);
-        end
-        purge  = purge  & loc_valid & scan_loc & {LOCS{scan_op}};
-        closed = closed & loc_valid & scan_loc & {LOCS{scan_op}};
-        aged   = aged   & loc_valid & scan_loc & {LOCS{scan_op}};
-    end
+    // Live count requests of both kinds of operation
+    stl_sel_conn #(
+        .SLOT_W (SLOT_W)
+    ) u_conn (
+        .clk             (clk),
+        .rst             (rst),
+        .lookup          (lookup),
+        .count_inc       (rehome || insert || flowlet),
+        .count_dec       (evicted || delete || rehome || flowlet),
+        .evicted         (evicted),
+        .victim          (victim),
+        .hit_member      (hit_member[SLOT_W-1:0]),
+        .sel_slot        (v_sel_slot),
+        .scan_op         (scan_op),
+        .stash_index     (bkt_a[`STL_STASH_W-1:0]),
+        .loc_valid       (loc_valid),
+        .loc_member      (loc_member),
+        .loc_closing     (loc_closing),
+        .loc_age         (loc_age),
+        .near_new        (near_new),
+        .near_keep       (wb_keep_reg),
+        .keep_map0       (keep_map0),
+        .keep_map1       (keep_map1),
+        .idle_timeout    (idle_timeout),
+        .close_timeout   (close_timeout),
+        .purge           (purge),
+        .closed          (closed),
+        .aged            (aged),
+        .conn_inc_valid  (conn_inc_valid),
+        .conn_inc_slot   (conn_inc_slot),
+        .conn_dec_valid  (conn_dec_valid),
+        .conn_dec_slot   (conn_dec_slot),
+        .conn_scan_valid (conn_scan_valid),
+        .conn_scan_slot  (conn_scan_slot)
+    );
 
     wire [LOCS-1:0] scan_delete = purge | closed | aged;
 
@@ -483,20 +481,26 @@ module stl_sel #(
     end
 
     // ------------------------------------------------------------------------
-    // Pool empty episodes
+    // Pool empty and pool full episodes
     // ------------------------------------------------------------------------
     reg  [N_POOLS-1:0] had_member_reg;
+    reg  [N_POOLS-1:0] had_room_reg;
     wire [POOL_W-1:0]  pool_index = pool[POOL_W-1:0];
     wire               with_member = rule_hit || selected;
     wire               empty_event = empty && had_member_reg[pool_index];
+    wire               full_event  = limit && had_room_reg[pool_index];
 
     always @(posedge clk) begin
         if (rst) begin
             had_member_reg <= {N_POOLS{1'b1}};
+            had_room_reg   <= {N_POOLS{1'b1}};
         end else if (with_member) begin
             had_member_reg[pool_index] <= 1'b1;
+            had_room_reg[pool_index]   <= 1'b1;
         end else if (empty) begin
             had_member_reg[pool_index] <= 1'b0;
+        end else if (limit) begin
+            had_room_reg[pool_index] <= 1'b0;
         end
     end
 
@@ -506,6 +510,7 @@ module stl_sel #(
     wire [2:0] status = !pvalid    ? `STL_STS_NOPOOL :
                         kept       ? `STL_STS_HIT :
                         empty      ? `STL_STS_EMPTY :
+                        limit      ? `STL_STS_LIMIT :
                                      v_sel_status;
     wire [SLOT_F-1:0] member = kept ? hit_member :
                                (selected || flowlet) ? sel_member : {SLOT_F{1'b0}};
@@ -527,14 +532,14 @@ module stl_sel #(
             gcnt_scan      <= 1'b0;
         end else begin
             dec_valid      <= lookup;
-            ev_valid       <= rehome || (insert && evict) || empty_event;
+            ev_valid       <= rehome || evicted || empty_event || full_event;
             pend_inc_valid <= selected || flowlet;
             cnt_valid      <= lookup;
             gcnt_inserted  <= insert;
             gcnt_aged      <= count16(aged);
             gcnt_closed    <= count16(closed);
             gcnt_reset     <= delete;
-            gcnt_evicted   <= insert && evict;
+            gcnt_evicted   <= evicted;
             gcnt_ecc_lost  <= count16({8'd0, ecc_lost & way_stored});
             gcnt_purged    <= count16(purge);
             gcnt_scan      <= scan_op;
@@ -559,7 +564,8 @@ module stl_sel #(
             pend_inc_slot <= v_sel_slot;
             cnt_pool      <= pool_index;
             cnt_slot      <= member[SLOT_W-1:0];
-            cnt_flags     <= {flowlet,
+            cnt_flags     <= {limit,
+                              flowlet,
                               has_member,
                               status == `STL_STS_EMPTY,
                               status == `STL_STS_FALLBACK,
@@ -575,7 +581,7 @@ module stl_sel #(
                 ev_data[`STL_EV_SLOT]  <= hit_member;
                 ev_data[`STL_EV_SLOT2] <= sel_member;
                 ev_data[`STL_EV_FP]    <= fp;
-            end else if (insert && evict) begin
+            end else if (evicted) begin
                 ev_data[`STL_EV_TYPE]      <= `STL_EVT_EVICTED;
                 ev_data[`STL_EV_POOL]      <= pool;
                 ev_data[`STL_EV_SLOT]      <= victim_member;
@@ -585,7 +591,7 @@ module stl_sel #(
                 ev_data[`STL_EV_LOC_INDEX] <= {{(13-BKT_W){1'b0}}, (victim[2] ? bkt_b : bkt_a)};
                 ev_data[`STL_EV_FP]        <= victim_fp;
             end else begin
-                ev_data[`STL_EV_TYPE] <= `STL_EVT_POOL_EMPTY;
+                ev_data[`STL_EV_TYPE] <= limit ? `STL_EVT_POOL_FULL : `STL_EVT_POOL_EMPTY;
                 ev_data[`STL_EV_POOL] <= pool;
             end
         end

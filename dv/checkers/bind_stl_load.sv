@@ -58,6 +58,8 @@ bind stl_load_feeder stl_load_feeder_chk #(
     .pick_valid     (pick_valid),
     .pick_slot      (pick_slot),
     .mark_valid     (mark_valid),
+    .full_map0      (full_map0),
+    .full_map1      (full_map1),
     .tree_upd_valid (tree_upd_valid),
     .sent_init      (SENT_INIT),
     .last_valid     (f6_valid_reg),

@@ -299,7 +299,9 @@ module stl_hazard_ref #(
         lookup      = op_valid && !scan;
         resolved    = lookup && pvalid;
         sel_member  = {{(SLOT_F-SLOT_W){1'b0}}, op_slot};
-        empty       = (upcnt == 13'd0) || (op_status == `STL_STS_EMPTY);
+        // No member from the selection, EMPTY or LIMIT
+        empty       = (upcnt == 13'd0) || (op_status == `STL_STS_EMPTY) ||
+                      (op_status == `STL_STS_LIMIT);
         rule_hit    = resolved && hit && member_ok;
         closing_new = fin ? 1'b1 : (syn ? 1'b0 : hit_entry[`STL_ENT_CLOSING]);
 
@@ -360,7 +362,7 @@ module stl_hazard_ref #(
                      (select && !empty) ? sel_member : {SLOT_F{1'b0}};
         dec_status = !pvalid ? `STL_STS_NOPOOL :
                      keep_hit ? `STL_STS_HIT :
-                     empty ? `STL_STS_EMPTY : op_status;
+                     empty && upcnt == 13'd0 ? `STL_STS_EMPTY : op_status;
     end
 
     // ------------------------------------------------------------------------

@@ -15,6 +15,8 @@ module stl_load_feeder_chk #(
     input  logic                    pick_valid,
     input  logic [SLOT_W-1:0]       pick_slot,
     input  logic [MARKS-1:0]        mark_valid,
+    input  logic [(1<<SLOT_W)-1:0]  full_map0,
+    input  logic [(1<<SLOT_W)-1:0]  full_map1,
     input  logic                    tree_upd_valid,
     input  logic [SENT_W-1:0]       sent_init,
     input  logic                    last_valid,
@@ -70,6 +72,30 @@ module stl_load_feeder_chk #(
             oldest_wait <= oldest_wait + 1;
         end
     end
+
+    // Full maps of the last two clocks
+    logic [(1<<SLOT_W)-1:0] full_last0;
+    logic [(1<<SLOT_W)-1:0] full_last1;
+    logic [(1<<SLOT_W)-1:0] full_older0;
+    logic [(1<<SLOT_W)-1:0] full_older1;
+    logic [1:0]             full_known;
+
+    always_ff @(posedge clk) begin
+        full_last0  <= full_map0;
+        full_last1  <= full_map1;
+        full_older0 <= full_last0;
+        full_older1 <= full_last1;
+        if (rst || init_active) begin
+            full_known <= 2'b00;
+        end else begin
+            full_known <= {full_known[0], 1'b1};
+        end
+    end
+
+    // A full bit that changed in either copy leaves its slot dirty, so the
+    // tree learns the slot's new class
+    full_change_marks_slot: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
+        (((full_last0 ^ full_older0) | (full_last1 ^ full_older1)) & ~dirty) == '0);
 
     picked_slot_was_dirty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         pick_valid |-> dirty[pick_slot]);

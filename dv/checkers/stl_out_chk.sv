@@ -109,6 +109,11 @@ module stl_out_chk (
     event_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_event_tvalid && !m_event_tready |=> m_event_tvalid && $stable(m_event_tdata));
 
+    event_type_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_event_tvalid |-> m_event_tdata[`STL_EV_TYPE] inside {`STL_EVT_EVICTED, `STL_EVT_REHOMED,
+                                                               `STL_EVT_ECC_CORR, `STL_EVT_ECC_LOST,
+                                                               `STL_EVT_POOL_EMPTY, `STL_EVT_POOL_FULL});
+
     event_level_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         event_level <= EV_DEPTH);
 
@@ -148,6 +153,13 @@ module stl_out_chk (
 
     decision_backpressure: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         m_decision_tvalid && !m_decision_tready);
+
+    pool_full_sent: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_event_tvalid && m_event_tready && m_event_tdata[`STL_EV_TYPE] == `STL_EVT_POOL_FULL);
+
+    limit_sent: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_decision_tvalid && m_decision_tready &&
+        m_decision_tdata[`STL_DEC_STATUS] == `STL_STS_LIMIT);
 
     new_flowlet_sent: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         m_decision_tvalid && m_decision_tready && m_decision_tdata[`STL_DEC_FLOWLET]);

@@ -17,6 +17,12 @@ module stl_p2c_chk #(
     input  logic [`STL_BANKS-1:0]       state_rd_en,
     input  logic [(1<<SLOT_W)-1:0]      up_map0,
     input  logic [(1<<SLOT_W)-1:0]      up_map1,
+    input  logic [(1<<SLOT_W)-1:0]      full_map0,
+    input  logic [(1<<SLOT_W)-1:0]      full_map1,
+    input  logic [3:0]                  full_chg_valid,
+    input  logic [4*SLOT_W-1:0]         full_chg_slot,
+    input  logic [3:0]                  full_chg_old0,
+    input  logic [3:0]                  full_chg_old1,
     input  logic                        out_valid,
     input  logic [`STL_VIEW_COPIES-1:0] out_valid_copy,
     input  logic [`STL_CTX_W-1:0]       out_ctx,
@@ -35,6 +41,9 @@ module stl_p2c_chk #(
     );
 
     localparam int STAGES = 8;
+
+    // Clocks from the class stage, which reads the full maps, to the output
+    localparam int FULL_AGE = 5;
 
     // ------------------------------------------------------------------------
     // Lookups in flight
@@ -62,6 +71,58 @@ module stl_p2c_chk #(
     end
 
     // ------------------------------------------------------------------------
+    // Full maps of the last clocks and their change records
+    // ------------------------------------------------------------------------
+    logic [(1<<SLOT_W)-1:0] full_seen0 [1:FULL_AGE];
+    logic [(1<<SLOT_W)-1:0] full_seen1 [1:FULL_AGE];
+    logic [FULL_AGE:1]      full_known;
+    logic [(1<<SLOT_W)-1:0] chg_named;
+    logic                   chg_old_wrong;
+
+    always_ff @(posedge clk) begin
+        full_seen0[1] <= full_map0;
+        full_seen1[1] <= full_map1;
+        for (int j = 2; j <= FULL_AGE; j++) begin
+            full_seen0[j] <= full_seen0[j-1];
+            full_seen1[j] <= full_seen1[j-1];
+        end
+        if (rst) begin
+            full_known <= '0;
+        end else begin
+            full_known <= {full_known[FULL_AGE-1:1], 1'b1};
+        end
+    end
+
+    // Copies read by lookups that are between the class stage and the word
+    // fetch of the ring
+    logic [1:0]              copy_between;
+    logic [`STL_EPOCH_W-1:0] between_epoch;
+
+    always_comb begin
+        copy_between = 2'b00;
+        for (int j = 3; j <= 4; j++) begin
+            between_epoch = flight[j].ctx[`STL_CTX_EPOCH];
+            if (flight[j].need) begin
+                copy_between[between_epoch[0]] = 1'b1;
+            end
+        end
+    end
+
+    always_comb begin
+        chg_named     = '0;
+        chg_old_wrong = 1'b0;
+        for (int r = 0; r < 4; r++) begin
+            if (full_chg_valid[r]) begin
+                chg_named[full_chg_slot[r*SLOT_W +: SLOT_W]] = 1'b1;
+                if (full_chg_old0[r] != full_seen0[1][full_chg_slot[r*SLOT_W +: SLOT_W]] ||
+                    full_chg_old1[r] != full_seen1[1][full_chg_slot[r*SLOT_W +: SLOT_W]]) begin
+                    chg_old_wrong = 1'b1;
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Fields of the lookup reading the lists and of the one leaving
     // ------------------------------------------------------------------------
     logic [`STL_BANKS*`STL_LEN_W-1:0] lens;
@@ -74,6 +135,7 @@ module stl_p2c_chk #(
     logic [`STL_BANKS-1:0]            nonempty;
     logic                             in_pool;
     logic                             member_up;
+    logic                             member_full;
     logic                             member_status;
 
     always_comb begin
@@ -89,6 +151,8 @@ module stl_p2c_chk #(
         end
         in_pool       = ((`STL_SLOT_MAX_W'(out_sel_slot) ^ base) >> size_log) == '0;
         member_up     = epoch[0] ? up_map1[out_sel_slot] : up_map0[out_sel_slot];
+        member_full   = epoch[0] ? full_seen1[FULL_AGE][out_sel_slot] :
+                                   full_seen0[FULL_AGE][out_sel_slot];
         member_status = out_sel_status inside {`STL_STS_P2C, `STL_STS_ROOT, `STL_STS_FALLBACK};
     end
 
@@ -118,7 +182,27 @@ module stl_p2c_chk #(
 
     status_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel |->
-        out_sel_status inside {`STL_STS_P2C, `STL_STS_ROOT, `STL_STS_FALLBACK, `STL_STS_EMPTY});
+        out_sel_status inside {`STL_STS_P2C, `STL_STS_ROOT, `STL_STS_FALLBACK, `STL_STS_EMPTY,
+                               `STL_STS_LIMIT});
+
+    limit_needs_up_members: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid && out_need_sel && out_sel_status == `STL_STS_LIMIT |-> upcnt != '0 &&
+        out_sel_slot == '0);
+
+    // The maps of the class stage are the ones that the ring and the root
+    // check must see as well
+    member_not_full: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[FULL_AGE])
+        out_valid && out_need_sel && member_status |-> !member_full);
+
+    // The count unit names every full bit it changes in a copy that a lookup
+    // between its two reads of the maps uses, with the value before the
+    // change, or the ring and root cannot undo it
+    full_change_records: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
+        !chg_old_wrong);
+
+    full_changes_named: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
+        (!copy_between[0] || ((full_map0 ^ full_seen0[1]) & ~chg_named) == '0) &&
+        (!copy_between[1] || ((full_map1 ^ full_seen1[1]) & ~chg_named) == '0));
 
     empty_pool_is_empty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && upcnt == '0 |-> out_sel_status == `STL_STS_EMPTY);
@@ -146,6 +230,9 @@ module stl_p2c_chk #(
 
     took_ring: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && out_sel_status == `STL_STS_FALLBACK);
+
+    found_limit: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid && out_need_sel && out_sel_status == `STL_STS_LIMIT);
 
     eight_candidates: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         list_rd_en == '1);

@@ -26,6 +26,15 @@ module stl_sel_chk #(
     input  logic [`STL_EV_W-1:0]     ev_data,
     input  logic                     pend_inc_valid,
     input  logic [SLOT_W-1:0]        pend_inc_slot,
+    input  logic                     conn_inc_valid,
+    input  logic [SLOT_W-1:0]        conn_inc_slot,
+    input  logic                     conn_dec_valid,
+    input  logic [SLOT_W-1:0]        conn_dec_slot,
+    input  logic                     conn_scan_valid,
+    input  logic [SLOT_W-1:0]        conn_scan_slot,
+    input  logic [SLOT_W-1:0]        hit_member,
+    input  logic [`STL_LOC_N-1:0]    scan_delete,
+    input  logic [`STL_LOC_N*SLOT_W-1:0] loc_member,
     input  logic                     cnt_valid,
     input  logic [POOL_W-1:0]        cnt_pool,
     input  logic [SLOT_W-1:0]        cnt_slot,
@@ -68,6 +77,65 @@ module stl_sel_chk #(
     end
 
     // ------------------------------------------------------------------------
+    // Decision-time values, held to the clock of the outputs
+    // ------------------------------------------------------------------------
+    logic [SLOT_W-1:0]               old_member;
+    logic [`STL_LOC_N-1:0]           delete_seen;
+    logic [`STL_LOC_N*SLOT_W-1:0]    member_seen;
+
+    always_ff @(posedge clk) begin
+        old_member  <= hit_member;
+        delete_seen <= scan_delete;
+        member_seen <= loc_member;
+    end
+
+    // ------------------------------------------------------------------------
+    // Scan decrements expected, in location order
+    // ------------------------------------------------------------------------
+    localparam int SPOTS = `STL_LOC_WAYS + 1;
+
+    logic [SLOT_W-1:0] want_slot [SPOTS];
+    int                want_total;
+    int                want_sent;
+    int                since_scan;
+    logic [SLOT_W-1:0] fresh_slot [SPOTS];
+    int                fresh_total;
+    logic [SLOT_W-1:0] list_slot [SPOTS];
+    int                list_total;
+    int                list_sent;
+
+    always_comb begin
+        fresh_total = 0;
+        for (int s = 0; s < SPOTS; s++) begin
+            fresh_slot[s] = '0;
+        end
+        for (int l = 0; l < `STL_LOC_N; l++) begin
+            if (delete_seen[l]) begin
+                fresh_slot[fresh_total] = member_seen[l*SLOT_W +: SLOT_W];
+                fresh_total++;
+            end
+        end
+        for (int s = 0; s < SPOTS; s++) begin
+            list_slot[s] = gcnt_scan ? fresh_slot[s] : want_slot[s];
+        end
+        list_total = gcnt_scan ? fresh_total : want_total;
+        list_sent  = gcnt_scan ? 0 : want_sent;
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            want_total <= 0;
+            want_sent  <= 0;
+            since_scan <= SPOTS;
+        end else begin
+            want_slot  <= list_slot;
+            want_total <= list_total;
+            want_sent  <= list_sent + int'(conn_scan_valid);
+            since_scan <= gcnt_scan ? 1 : since_scan + 1;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Fields of the decided operation
     // ------------------------------------------------------------------------
     op_t                        op;
@@ -78,6 +146,10 @@ module stl_sel_chk #(
     logic                       kept;
     logic [3:0]                 event_type;
     logic                       flowlet;
+    logic                       by_eviction;
+    logic                       adds_member;
+    logic                       removes_member;
+    logic [SLOT_W-1:0]          removed_slot;
 
     always_comb begin
         op         = flight[1];
@@ -89,6 +161,11 @@ module stl_sel_chk #(
                                                      keep_map0[member[SLOT_W-1:0]];
         event_type = ev_data[`STL_EV_TYPE];
         flowlet    = dec_data[`STL_DEC_FLOWLET];
+        by_eviction    = ev_valid && event_type == `STL_EVT_EVICTED;
+        adds_member    = dec_data[`STL_DEC_INSERT] || dec_data[`STL_DEC_REHOME] || flowlet;
+        removes_member = by_eviction || dec_data[`STL_DEC_DELETE] || dec_data[`STL_DEC_REHOME] ||
+                         flowlet;
+        removed_slot   = by_eviction ? SLOT_W'(ev_data[`STL_EV_SLOT]) : old_member;
     end
 
     // ------------------------------------------------------------------------
@@ -120,7 +197,59 @@ module stl_sel_chk #(
 
     empty_changes_nothing: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && status == `STL_STS_EMPTY |->
-        member == '0 && dec_data[52:48] == '0 && wb_new == '0 && !pend_inc_valid);
+        member == '0 && dec_data[52:48] == '0 && wb_new == '0 && !pend_inc_valid &&
+        !conn_inc_valid && !conn_dec_valid);
+
+    // A RST on a hit that would rehome deletes nothing at LIMIT, as at EMPTY
+    limit_changes_nothing: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && status == `STL_STS_LIMIT |->
+        op.need && op.status == `STL_STS_LIMIT && op.ctx[`STL_CTX_UPCNT] != '0 &&
+        member == '0 && dec_data[52:48] == '0 && wb_new == '0 && !pend_inc_valid &&
+        !conn_inc_valid && !conn_dec_valid && (!ev_valid || event_type == `STL_EVT_POOL_FULL));
+
+    limit_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cnt_valid |-> cnt_flags[`STL_CF_LIMIT] == (status == `STL_STS_LIMIT));
+
+    pool_full_event: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_valid && event_type == `STL_EVT_POOL_FULL |->
+        dec_valid && status == `STL_STS_LIMIT &&
+        ev_data[`STL_EV_POOL] == op.ctx[`STL_CTX_POOL] &&
+        ev_data[`STL_EV_W-1:16] == '0 && ev_data[7:4] == '0);
+
+    // ------------------------------------------------------------------------
+    // Live count requests
+    // ------------------------------------------------------------------------
+    count_inc_of_new_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        conn_inc_valid |-> dec_valid && adds_member && conn_inc_slot == member[SLOT_W-1:0]);
+
+    count_dec_of_old_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        conn_dec_valid |-> dec_valid && removes_member && conn_dec_slot == removed_slot);
+
+    // A missing request is allowed only as half of a cancelled pair
+    count_inc_sent: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && adds_member && !conn_inc_valid |->
+        removes_member && !conn_dec_valid && removed_slot == member[SLOT_W-1:0]);
+
+    count_dec_sent: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && removes_member && !conn_dec_valid |->
+        adds_member && !conn_inc_valid && removed_slot == member[SLOT_W-1:0]);
+
+    count_pair_differs: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        conn_inc_valid && conn_dec_valid |-> conn_inc_slot != conn_dec_slot);
+
+    count_none_without_table: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        HAS_FTAB == 0 |-> !conn_inc_valid && !conn_dec_valid && !conn_scan_valid);
+
+    // Every entry a scan op removes is decremented once, from the decision
+    // edge on, one a clock in location order
+    scan_decrements: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        conn_scan_valid == (list_sent < list_total) &&
+        (!conn_scan_valid || conn_scan_slot == list_slot[list_sent]));
+
+    // Scan ops are spaced so that one op's decrements end before the next
+    // op is decided, and the serializer never drops a decrement
+    scan_ops_spaced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        HAS_FTAB != 0 && gcnt_scan |-> since_scan >= SPOTS && want_sent == want_total);
 
     // Every decision that takes a new member, a new flowlet included, must
     // have had the sampler started at L6
@@ -164,7 +293,8 @@ module stl_sel_chk #(
         gcnt_scan == (op.valid && op.ctx[`STL_CTX_SCAN]));
 
     event_kind: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        ev_valid |-> event_type inside {`STL_EVT_REHOMED, `STL_EVT_EVICTED, `STL_EVT_POOL_EMPTY});
+        ev_valid |-> event_type inside {`STL_EVT_REHOMED, `STL_EVT_EVICTED, `STL_EVT_POOL_EMPTY,
+                                        `STL_EVT_POOL_FULL});
 
     rehome_event: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_REHOME] |-> ev_valid && event_type == `STL_EVT_REHOMED);
@@ -181,12 +311,25 @@ module stl_sel_chk #(
     pool_empty: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid && event_type == `STL_EVT_POOL_EMPTY);
 
+    pool_full: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_valid && event_type == `STL_EVT_POOL_FULL);
+
+    count_pair_cancelled: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && adds_member && removes_member && !conn_inc_valid);
+
+    nine_scan_decrements: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        gcnt_scan && list_total == SPOTS);
+
     flowlet_started: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && flowlet);
 
     flowlet_kept_at_empty: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_HIT] && op.ctx[`STL_CTX_GAP] != '0 && op.need &&
         (op.status == `STL_STS_EMPTY || op.ctx[`STL_CTX_UPCNT] == '0));
+
+    flowlet_kept_at_limit: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        dec_valid && dec_data[`STL_DEC_HIT] && op.ctx[`STL_CTX_GAP] != '0 && op.need &&
+        op.status == `STL_STS_LIMIT);
 
     closing_marked: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_CLOSING]);

@@ -9,6 +9,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
 
 CLOCK_NS = 2
 STAGES = 8
@@ -18,7 +19,13 @@ STS_P2C = 1
 STS_ROOT = 2
 STS_FALLBACK = 3
 STS_EMPTY = 4
-STATUS_NAMES = {1: "P2C", 2: "ROOT", 3: "FALLBACK", 4: "EMPTY"}
+STS_LIMIT = 6
+STATUS_NAMES = {1: "P2C", 2: "ROOT", 3: "FALLBACK", 4: "EMPTY", 6: "LIMIT"}
+
+# A lookup that the sampler takes at edge e judges its candidates, ring and
+# root on the full maps as they stand just after edge e + FULL_READ
+FULL_READ = 2
+CHG_RECORDS = 4
 
 CLASS_FRESH = 0
 CLASS_STALE = 1
@@ -145,7 +152,11 @@ class MemberState:
 
 
 class Lookup:
-    def __init__(self, pool, epoch, fp, need_sel=1, scan=0, upcnt=None, gap=0, ftick=0):
+    """One lookup. Its writes are full-bit writes (offset, slot, full0, full1)
+    that land offset edges after the edge at which the sampler takes it."""
+
+    def __init__(self, pool, epoch, fp, need_sel=1, scan=0, upcnt=None, gap=0, ftick=0,
+                 writes=()):
         self.pool = pool
         self.epoch = epoch
         self.fp = fp
@@ -154,6 +165,7 @@ class Lookup:
         self.need_sel = need_sel
         self.scan = scan
         self.upcnt = upcnt
+        self.writes = list(writes)
         self.ctx = None
 
 
@@ -165,11 +177,13 @@ class Expected:
         self.state_reads = state_reads
 
 
-def predict(state, lookup, pend_shift, has_tree, has_weight):
+def predict(state, lookup, pend_shift, has_tree, has_weight, full=(frozenset(), frozenset())):
+    """Expected result, with full the two full maps as the lookup reads them."""
     pool = lookup.pool
     copy = lookup.epoch & 1
     lens = state.lens.get((copy, pool.index), [0] * BANKS)
     up = state.up[copy]
+    full = full[copy]
     base_row = pool.base >> 3
 
     reads = {}
@@ -187,7 +201,7 @@ def predict(state, lookup, pend_shift, has_tree, has_weight):
             key = min(0xFFFF, state.load[slot] + (state.pend[slot] << pend_shift))
             if has_weight and pool.weighted:
                 key = (key * recip(state.weight[copy][slot])) >> 16
-            if slot not in up:
+            if slot not in up or slot in full:
                 cls = CLASS_OUT
             elif slot in state.stale:
                 cls = CLASS_STALE
@@ -206,15 +220,15 @@ def predict(state, lookup, pend_shift, has_tree, has_weight):
         root_class = root >> 28
         root_slot = root & 0xFFF
         if (root_class == CLASS_FRESH and root_slot in pool.slots and root_slot in up
-                and root_slot not in state.stale):
+                and root_slot not in full and root_slot not in state.stale):
             return Expected(STS_ROOT, root_slot, reads, state_reads)
     size = 1 << pool.size_log
     start = lookup.fp % size
     for step in range(size):
         slot = pool.base + (start + step) % size
-        if slot in up:
+        if slot in up and slot not in full:
             return Expected(STS_FALLBACK, slot, reads, state_reads)
-    return Expected(STS_EMPTY, None, reads, state_reads)
+    return Expected(STS_LIMIT, None, reads, state_reads)
 
 
 # ----------------------------------------------------------------------------
@@ -232,6 +246,11 @@ class Bench:
         self.rng = random.Random(int(cocotb.RANDOM_SEED))
         self.pend_shift = 0
         self.cycle = 0
+        self.full = [set(), set()]
+        self.full_frozen = (frozenset(), frozenset())
+        self.full_plan = {}
+        self.full_hist = {}
+        self.full_mattered = 0
         self.pending = []
         self.inputs = []
         self.seen = []
@@ -257,12 +276,19 @@ class Bench:
         dut.state_rd_pend.value = 0
         dut.state_rd_weight.value = 0
         dut.root_value.value = 0
+        dut.full_map0.value = 0
+        dut.full_map1.value = 0
+        dut.full_chg_valid.value = 0
+        dut.full_chg_slot.value = 0
+        dut.full_chg_old0.value = 0
+        dut.full_chg_old1.value = 0
         self.apply_maps()
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst.value = 0
         cocotb.start_soon(self.banks())
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.full_maps())
         await RisingEdge(dut.clk)
 
     def apply_maps(self):
@@ -273,6 +299,71 @@ class Bench:
     def set_pend_shift(self, value):
         self.pend_shift = value
         self.dut.pend_shift.value = value
+
+    # ---- full maps, written just after rising edges ----------------------
+
+    @staticmethod
+    def edge_now():
+        """Number of the rising edge at the current time (edge k at 2k ns)."""
+        return round(get_sim_time("ns") / CLOCK_NS)
+
+    def plan_full(self, edge, slot, full0, full1):
+        """Write both full bits of a slot at an edge, as the count unit does."""
+        self.full_plan.setdefault(edge, []).append((slot, full0, full1))
+
+    async def full_maps(self):
+        """Drive the maps and the change records of every edge, and keep the
+        maps as they stood after each edge."""
+        dut = self.dut
+        last = None
+        while True:
+            await RisingEdge(dut.clk)
+            edge = self.edge_now()
+            assert last is None or edge == last + 1, f"edge {edge} follows edge {last}"
+            last = edge
+            writes = self.full_plan.pop(edge, [])
+            assert len(writes) <= CHG_RECORDS, f"{len(writes)} full-bit writes at edge {edge}"
+            records = [(slot, slot in self.full[0], slot in self.full[1]) for slot, _, _ in writes]
+            for slot, *bits in writes:
+                for copy in (0, 1):
+                    if bits[copy]:
+                        self.full[copy].add(slot)
+                    else:
+                        self.full[copy].discard(slot)
+            if writes:
+                self.full_frozen = (frozenset(self.full[0]), frozenset(self.full[1]))
+                dut.full_map0.value = sum(1 << slot for slot in self.full[0])
+                dut.full_map1.value = sum(1 << slot for slot in self.full[1])
+            self.full_hist[edge] = self.full_frozen
+
+            # Records sit in random places, and unused places carry noise
+            places = self.rng.sample(range(CHG_RECORDS), len(records))
+            valid = slots = old0 = old1 = 0
+            for place in range(CHG_RECORDS):
+                if place in places:
+                    slot, bit0, bit1 = records[places.index(place)]
+                    valid |= 1 << place
+                else:
+                    slot = self.rng.randrange(self.state.slots)
+                    bit0, bit1 = self.rng.randrange(2), self.rng.randrange(2)
+                slots |= slot << (place * self.slot_w)
+                old0 |= int(bit0) << place
+                old1 |= int(bit1) << place
+            dut.full_chg_valid.value = valid
+            dut.full_chg_slot.value = slots
+            dut.full_chg_old0.value = old0
+            dut.full_chg_old1.value = old1
+
+    async def load_full(self, full0, full1):
+        """Bring both full maps to the given sets, four slots an edge."""
+        slots = sorted((set(full0) ^ self.full[0]) | (set(full1) ^ self.full[1]))
+        edge = self.edge_now() + 1
+        for first in range(0, len(slots), CHG_RECORDS):
+            for slot in slots[first:first + CHG_RECORDS]:
+                self.plan_full(edge, slot, slot in full0, slot in full1)
+            edge += 1
+        while self.edge_now() < edge + 1:
+            await RisingEdge(self.dut.clk)
 
     # ---- load banks: one-clock reads ------------------------------------
 
@@ -350,7 +441,9 @@ class Bench:
             assert int(dut.sample_start.value) == (
                 int(dut.in_valid.value) & int(dut.in_need_sel.value)), "sample_start"
             if int(dut.in_valid.value):
-                self.inputs.append(self.cycle)
+                # The sampler takes the lookup at the next rising edge
+                edge = round((get_sim_time("ns") + CLOCK_NS / 2) / CLOCK_NS)
+                self.inputs.append((self.cycle, edge))
             if int(dut.out_valid.value):
                 self.seen.append((self.cycle, int(dut.out_ctx.value), int(dut.out_need_sel.value),
                                   int(dut.out_sel_status.value), int(dut.out_sel_slot.value)))
@@ -378,9 +471,12 @@ class Bench:
             dut.in_valid.value = 1
             dut.in_ctx.value = lookup.ctx
             dut.in_need_sel.value = lookup.need_sel
-            self.pending.append((lookup, predict(self.state, lookup, self.pend_shift,
-                                                 self.has_tree, self.has_weight)))
+            self.pending.append(lookup)
             await RisingEdge(dut.clk)
+            edge = self.edge_now()
+            for offset, slot, full0, full1 in lookup.writes:
+                assert offset > 0, "a write must land after the lookup is taken"
+                self.plan_full(edge + offset, slot, full0, full1)
             dut.in_valid.value = 0
             dut.in_need_sel.value = self.rng.randrange(2)
             dut.in_ctx.value = self.rng.randrange(1 << CTX_W)
@@ -406,8 +502,16 @@ class Bench:
             f"{len(self.inputs)} lookups seen at the input, {len(self.pending)} sent")
         assert len(seen) == len(self.pending), (
             f"{len(seen)} results for {len(self.pending)} lookups")
-        for cycle, (lookup, expected) in zip(self.inputs, self.pending):
+        for (cycle, edge), lookup in zip(self.inputs, self.pending):
             label = f"lookup at clock {cycle} (pool {lookup.pool.index}, fp {lookup.fp:#018x})"
+            full = self.full_hist[edge + FULL_READ]
+            expected = predict(self.state, lookup, self.pend_shift, self.has_tree, self.has_weight,
+                               full)
+            if lookup.need_sel and full != (frozenset(), frozenset()):
+                plain = predict(self.state, lookup, self.pend_shift, self.has_tree,
+                                self.has_weight)
+                if (plain.status, plain.slot) != (expected.status, expected.slot):
+                    self.full_mattered += 1
             result = seen.get(cycle + STAGES)
             if result is None:
                 self.fail(f"{label}: no result {STAGES} clocks later")
@@ -637,3 +741,191 @@ async def test_flowlet_seed(dut):
     assert bench.statuses.get(STS_P2C, 0) == len(lookups), f"statuses {bench.statuses}"
     # A flowlet tick of zero leaves the fingerprint as it is
     assert all(len(found) == 7 for found in draws.values()), "flowlet ticks must change the draw"
+
+
+# ----------------------------------------------------------------------------
+# Full members
+# ----------------------------------------------------------------------------
+
+def stale_ring_pool(bench, pool, copy, members):
+    """Members that are all stale, so that selection reaches the ring."""
+    bench.fill(pool, copy, members)
+    bench.state.stale |= set(members)
+    bench.state.roots.pop(pool.index, None)
+    bench.apply_maps()
+
+
+@cocotb.test()
+async def test_full_candidates(dut):
+    """A full candidate takes class 2 and loses to the other candidates."""
+    bench = Bench(dut)
+    await bench.reset()
+    pool = Pool(30, 2048, 8, dsel=2)
+    members = list(pool.slots)
+    bench.fill(pool, 0, members)
+    bench.fill(pool, 1, members)
+    # Full members carry the lowest keys, so they would win if they were eligible
+    full0 = set(bench.rng.sample(members, 96))
+    full1 = set(bench.rng.sample(members, 96))
+    for slot in members:
+        bench.state.load[slot] = 0 if slot in full0 | full1 else 1000 + bench.rng.randrange(1000)
+        bench.state.pend[slot] = 0
+    await bench.load_full(full0, full1)
+    lookups = [Lookup(pool, bench.rng.randrange(256), bench.random_fp()) for _ in range(300)]
+    await bench.run(lookups, gap_choices=(0, 1))
+    dut._log.info("statuses %s, %d results changed by full bits",
+                  {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())},
+                  bench.full_mattered)
+    assert bench.statuses == {STS_P2C: 300}, f"statuses {bench.statuses}"
+    assert bench.full_mattered > 100, "full candidates were rarely drawn"
+
+
+@cocotb.test()
+async def test_ring_skips_full(dut):
+    """The ring passes over full slots; a pool whose up slots are all full gets LIMIT."""
+    bench = Bench(dut)
+    await bench.reset()
+    pools = [Pool(60 + size_log, (size_log + 2) * 256, size_log) for size_log in (1, 3, 6, 7, 8)]
+    full = set()
+    for target in pools:
+        members = [slot for slot in target.slots if bench.rng.random() < 0.5] or [target.base]
+        stale_ring_pool(bench, target, 1, members)
+        if target.size_log == 3:
+            full |= set(members)
+        else:
+            full |= {slot for slot in members if bench.rng.random() < 0.7}
+    # Full slots that are not up, and up slots out of the range, change nothing
+    full |= {bench.rng.randrange(bench.state.slots) for _ in range(20)}
+    await bench.load_full(set(), full)
+    lookups = [Lookup(bench.rng.choice(pools), 7, bench.random_fp()) for _ in range(400)]
+    await bench.run(lookups, gap_choices=(0, 1))
+    dut._log.info("statuses %s, %d results changed by full bits",
+                  {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())},
+                  bench.full_mattered)
+    assert bench.statuses.get(STS_LIMIT, 0) > 20, "no pool was found full"
+    assert bench.statuses.get(STS_FALLBACK, 0) > 150, "the ring rarely found a free slot"
+    assert set(bench.statuses) == {STS_FALLBACK, STS_LIMIT}, f"statuses {bench.statuses}"
+    assert bench.full_mattered > 100, "full slots rarely lay in the ring's way"
+
+
+@cocotb.test()
+async def test_full_between_levels(dut):
+    """Full-bit writes between the ring's two levels, and before the root check,
+    are put back to the maps of the first level."""
+    bench = Bench(dut)
+    await bench.reset()
+
+    # Pool 40 covers two ring words. The search starts at slot 1100, the ring's
+    # first level picks the word of slot 1130, and slot 1030 is free too.
+    pool = Pool(40, 1024, 7)
+    stale_ring_pool(bench, pool, 0, [1030, 1130])
+    fp = (bench.random_fp() & ~0x7F) | (1100 - pool.base)
+    cases = [
+        [(3, 1130, 1, 0), (6, 1130, 0, 0)],                    # filled after the first level
+        [(4, 1130, 1, 0), (6, 1130, 0, 0)],                    # filled at the word fetch
+        [(3, 1130, 1, 0), (4, 1130, 1, 0), (6, 1130, 0, 0)],   # both edges, older value wins
+        [(3, 1130, 1, 0), (4, 1130, 0, 0)],                    # filled and freed again
+        [(2, 1130, 1, 0), (6, 1130, 0, 0)],                    # full at the first level
+        [(1, 1130, 1, 0), (3, 1130, 0, 0)],                    # freed after the first level
+        [(3, 1030, 1, 0), (3, 1131, 1, 1), (6, 1030, 0, 0)],   # other slots only
+        [(3, 1130, 0, 1), (6, 1130, 0, 0)],                    # the other copy
+    ]
+    lookups = []
+    for writes in cases:
+        for _ in range(3):
+            lookups.append(Lookup(pool, 4, fp, writes=writes))
+    await bench.run(lookups, gap_choices=(9,))
+    assert bench.statuses == {STS_FALLBACK: len(lookups)}, f"statuses {bench.statuses}"
+
+    # Slot 1030 full as well: a lost undo shows as LIMIT
+    bench.statuses.clear()
+    await bench.load_full({1030}, set())
+    lookups = [Lookup(pool, 4, fp, writes=writes) for writes in cases[:4] for _ in range(3)]
+    await bench.run(lookups, gap_choices=(9,))
+    assert bench.statuses == {STS_FALLBACK: len(lookups)}, f"statuses {bench.statuses}"
+    await bench.load_full(set(), set())
+
+    if bench.has_tree:
+        # The root names slot 1500 of a least-loaded pool, and slot 1460 is the
+        # ring's choice once the root fails
+        least = Pool(41, 1408, 7, policy=POLICY_LL)
+        bench.fill(least, 0, [1460, 1500])
+        bench.state.roots[least.index] = (CLASS_FRESH << 28) | (9 << 12) | 1500
+        bench.apply_maps()
+        fp = (bench.random_fp() & ~0x7F) | (1450 - least.base)
+        root_cases = [
+            [(3, 1500, 1, 0), (6, 1500, 0, 0)],
+            [(4, 1500, 1, 0), (6, 1500, 0, 0)],
+            [(3, 1500, 1, 0), (4, 1500, 1, 1), (6, 1500, 0, 0)],
+            [(2, 1500, 1, 0), (6, 1500, 0, 0)],
+            [(1, 1500, 1, 0), (4, 1500, 0, 0)],
+            [(1, 1500, 1, 0), (3, 1500, 0, 0)],
+        ]
+        bench.statuses.clear()
+        lookups = [Lookup(least, 2, fp, writes=writes) for writes in root_cases for _ in range(3)]
+        await bench.run(lookups, gap_choices=(9,))
+        dut._log.info("root statuses %s",
+                      {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())})
+        assert bench.statuses == {STS_ROOT: 9, STS_FALLBACK: 9}, f"statuses {bench.statuses}"
+
+
+@cocotb.test()
+async def test_full_churn(dut):
+    """Full bits written at every edge while lookups stream; every lookup predicted exactly."""
+    bench = Bench(dut)
+    await bench.reset()
+    slot_w = bench.slot_w
+    for phase in range(4):
+        bench.set_pend_shift(bench.rng.randrange(8))
+        pools = []
+        used = set()
+        for index in bench.rng.sample(range(256), 5):
+            size_log = bench.rng.choice([1, 3, 6, 7, min(9, slot_w - 1)])
+            for _ in range(20):
+                policy = POLICY_LL if bench.has_tree and bench.rng.random() < 0.3 else POLICY_P2C
+                pool = bench.random_pool(index, size_log, policy=policy,
+                                         dsel=bench.rng.randrange(3))
+                if not used & set(pool.slots):
+                    break
+            else:
+                continue
+            used |= set(pool.slots)
+            pools.append(pool)
+            for copy in (0, 1):
+                members = [slot for slot in pool.slots if bench.rng.random() < 0.4]
+                bench.fill(pool, copy, members)
+            bench.state.stale |= {slot for slot in pool.slots if bench.rng.random() < 0.3}
+            up = sorted((bench.state.up[0] | bench.state.up[1]) & set(pool.slots))
+            if up:
+                bench.state.roots[pool.index] = (
+                    (bench.rng.choice([0, 0, 1]) << 28) | (bench.rng.randrange(1 << 16) << 12)
+                    | bench.rng.choice(up))
+        bench.apply_maps()
+        members = sorted((bench.state.up[0] | bench.state.up[1]) & used)
+
+        # Writes at every edge of the run, now and then two to one slot
+        count = 300
+        edge = bench.edge_now() + 1
+        for offset in range(3 * count + 40):
+            room = CHG_RECORDS - len(bench.full_plan.get(edge + offset, []))
+            for _ in range(bench.rng.randrange(room + 1)):
+                if bench.rng.random() < 0.1 and edge + offset in bench.full_plan:
+                    slot = bench.full_plan[edge + offset][0][0]
+                elif bench.rng.random() < 0.9 and members:
+                    slot = bench.rng.choice(members)
+                else:
+                    slot = bench.rng.randrange(bench.state.slots)
+                bench.plan_full(edge + offset, slot, bench.rng.random() < 0.5,
+                                bench.rng.random() < 0.5)
+        lookups = []
+        for _ in range(count):
+            pool = bench.rng.choice(pools)
+            lookups.append(Lookup(pool, bench.rng.randrange(256), bench.random_fp(),
+                                  need_sel=int(bench.rng.random() < 0.9)))
+        await bench.run(lookups, gap_choices=(0, 0, 0, 1, 2))
+    dut._log.info("checked %d selections, statuses %s, %d results changed by full bits",
+                  bench.checked,
+                  {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())},
+                  bench.full_mattered)
+    assert bench.full_mattered > 100, "full bits rarely changed a result"
+    assert bench.statuses.get(STS_LIMIT, 0) > 5, "no LIMIT result"
