@@ -15,7 +15,7 @@ from cocotbext.axi.constants import AxiResp
 
 from model import fields as F
 from model.hashes import pack_lookup
-from model.stl_model import Build, StlModel
+from model.stl_model import COUNT_DELAY, SCAN_SPACING, Build, StlModel
 
 from .scoreboard import Scoreboard
 
@@ -122,6 +122,8 @@ class Monitor:
                 self.flowlet_period_edges.append((cycle - 1, value))
                 if model is not None:
                     model.flowlet_period_write(cycle - 1, value)
+            if address == F.REG_RAMP_PERIOD and model is not None:
+                model.ramp_period_write(cycle - 1, value)
         if int(dut.s_axil_bready.value):
             self.response_open = False
 
@@ -227,6 +229,7 @@ class Bench:
         self.pushed = 0
         self.latency = None
         self.tel_seq = {}
+        self.reset_cycle = 0
         cocotb.start_soon(self.monitor.run())
         cocotb.start_soon(self._drain_sinks())
 
@@ -250,11 +253,13 @@ class Bench:
         dut.rst.value = 1
         await ClockCycles(dut.clk, cycles)
         dut.rst.value = 0
+        self.reset_cycle = self.cycle
         self.scoreboard.reset()
         self.pushed = 0
         self.tel_seq = {}
         if self.model is not None:
             self.model.reset()
+            self.model.ramp_origin = self.reset_cycle
 
     def check_quiet_in_reset(self):
         dut = self.dut
@@ -274,6 +279,7 @@ class Bench:
         self.latency = F.LATENCY[build.name]
         if self.model is None or self.model.build.__dict__ != build.__dict__:
             self.model = StlModel(build)
+            self.model.ramp_origin = self.reset_cycle
         expected = os.environ.get("STL_BUILD")
         if expected and expected != build.name:
             raise BenchError(f"BUILD reads {build.name}, list line asked for {expected}")
@@ -313,8 +319,15 @@ class Bench:
         await self.clocks(4)
         return await self.sync_tick()
 
-    async def run_scanner(self, passes, interval=1, limit=200000):
-        """Let the scanner make whole passes, then stop it and bring the model along."""
+    async def run_scanner(self, passes, interval=1, limit=None):
+        """Let the scanner make whole passes, then stop it and bring the model along.
+
+        By default the limit allows one pass more than asked for at the least
+        scan op spacing of the build, and 200,000 clocks at the least.
+        """
+        if limit is None:
+            spacing = max(interval, SCAN_SPACING) if self.build.has_ftab else interval
+            limit = max(200000, (passes + 1) * (1 << self.build.bkt_w) * spacing)
         self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", True)
         start = await self.read(F.REG_SCAN_PASSES)
         await self.write(F.REG_SCAN_INTVL, interval)
@@ -335,11 +348,13 @@ class Bench:
     async def stream_with_gaps(self, frames, gaps, tail=60):
         """Send frames back to back with the scanner on and one idle clock before each index in gaps.
 
-        The scanner can only work in a clock without a lookup, so every idle
-        clock inside the stream holds exactly one scan op, of the next index.
-        Returns the idle cycles and the scan op count the block reports.
+        The scanner can only work in a clock without a lookup, so an idle
+        clock inside the stream holds one scan op, of the next index, unless
+        it comes less than the least scan op spacing after the previous one.
+        Returns the cycles of the scan ops and the scan op count the block reports.
         """
         bkt_mask = (1 << self.build.bkt_w) - 1
+        spacing = SCAN_SPACING if self.build.has_ftab else 1
         ops_before = await self.gcnt(F.GC_SCAN_OPS)
         state = {"index": ops_before & bkt_mask, "armed": False, "accepted": 0, "idle": []}
 
@@ -347,7 +362,7 @@ class Bench:
             if self.monitor.lookup_accepted:
                 state["armed"] = True
                 state["accepted"] += 1
-            elif state["armed"]:
+            elif state["armed"] and (not state["idle"] or cycle - state["idle"][-1] >= spacing):
                 self.scoreboard.call(cycle, self.model.scan_op, state["index"])
                 state["index"] = (state["index"] + 1) & bkt_mask
                 state["idle"].append(cycle)
@@ -490,12 +505,14 @@ class Bench:
             await self.command(command)
 
     async def pool(self, pool, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
-                   stale=0, weights=None, sources=None, commit=True, gap=0):
+                   stale=0, weights=None, sources=None, commit=True, gap=0, limits=None, ramps=None):
         await self.command(F.cmd_pool_set(pool, base, size_log, policy, d_code, weighted, alpha, hyst, stale, gap))
         for number, slot in enumerate(members):
             weight = weights[number] if weights else 1
             source = sources[number] if sources else None
-            await self.command(F.cmd_member_add(slot, pool, weight, source))
+            limit = limits[number] if limits else 0
+            ramp = ramps[number] if ramps else 0
+            await self.command(F.cmd_member_add(slot, pool, weight, source, limit, ramp))
         if commit:
             await self.command(F.cmd_epoch_commit(pool))
 
@@ -594,17 +611,59 @@ class Bench:
         command = (await self.read(F.REG_ERR_CMD_HI)) << 32 | await self.read(F.REG_ERR_CMD_LO)
         self.scoreboard.expect_equal("ERR_CMD", command, model.err_cmd)
 
+    async def conn_caught_up(self, edge):
+        """Wait until the model holds the count changes of every lookup that takes effect by the edge."""
+        start = self.cycle
+        while any(kind == "lookup" and cycle <= edge - COUNT_DELAY for cycle, kind, _ in self.scoreboard.inputs):
+            if self.cycle - start > 4 * self.latency + 20000:
+                raise BenchError(f"lookups before cycle {edge - COUNT_DELAY} have no decision")
+            await ClockCycles(self.dut.clk, 1)
+        self.scoreboard.process()
+
+    async def read_conn(self, slot):
+        """Read the connection window of a slot and check each register against the model."""
+        await self.write(F.REG_CONN_SELECT, slot)
+        samples = []
+        for name, address in (("count", F.REG_CONN_COUNT), ("limit", F.REG_CONN_LIMIT), ("state", F.REG_CONN_STATE)):
+            first = self.cycle
+            value = await self.read(address)
+            samples.append((name, value, first, self.cycle))
+        await self.conn_caught_up(self.cycle)
+        for name, value, first, last in samples:
+            expected = self.model.conn_window(slot, first, last)[name]
+            if value not in expected:
+                self.scoreboard.fail(f"CONN_{name.upper()} of slot {slot} reads {value:#x} between cycles {first} "
+                                     f"and {last}, model gives {sorted(expected)}")
+        return tuple(value for _, value, _, _ in samples)
+
+    async def check_conn_counts(self, slots=()):
+        """Compare live counts with the model at a quiet point, and their sum with LIVE."""
+        await self.settle(extra=self.latency + COUNT_DELAY + 16)
+        model = self.model
+        slots = set(slots) | {slot for slot in model.conn if model.live_count(slot)}
+        total = 0
+        for slot in sorted(slots):
+            count, _, _ = await self.read_conn(slot)
+            total += count
+        if not self.build.has_ftab:
+            return
+        self.scoreboard.expect_equal("sum of CONN_COUNT", total, model.count_sum())
+        if not model.gcnt[F.GC_ECC_LOST]:
+            self.scoreboard.expect_equal("sum of CONN_COUNT against LIVE", total, await self.gcnt(F.GC_LIVE))
+
     def release_sinks(self):
         for sink in (self.decisions, self.events):
             sink.clear_pause_generator()
             sink.pause = False
 
-    async def finish(self, counters=True):
+    async def finish(self, counters=True, conn=False):
         self.release_sinks()
         await self.settle(extra=self.latency + 64)
         if counters:
             await self.check_counters()
             await self.check_errors()
+        if conn:
+            await self.check_conn_counts()
         await self.clocks(200)
         self.scoreboard.check_events()
         self.scoreboard.report()

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from model import fields as F
+from model.stl_model import SCAN_SPACING
 
 from .bench import BenchError
 
@@ -24,10 +25,10 @@ class ScanStream:
     """Back-to-back lookups with the scanner on, each scan op applied where it falls.
 
     A scan op is issued at an edge without an accepted lookup at least
-    SCAN_INTVL edges after the previous one, and a forced slot falls M edges
-    after it. Idle clocks, forced slots and stalls of the decision queue are
-    therefore all places of scan ops, and the stream checks each stall of
-    the lookup port against that rule.
+    max(SCAN_INTVL, 9) edges after the previous one, and a forced slot falls
+    M edges after it. Idle clocks, forced slots and stalls of the decision
+    queue are therefore all places of scan ops, and the stream checks each
+    stall of the lookup port against that rule.
     """
 
     def __init__(self, bench, interval, force):
@@ -37,6 +38,7 @@ class ScanStream:
         self.force = force
         self.bkt_mask = (1 << bench.build.bkt_w) - 1
         self.has_table = bool(bench.build.has_ftab)
+        self.least_spacing = max(interval, SCAN_SPACING) if self.has_table else interval
         self.ops = []
         self.forced = []
         self.stalls = []
@@ -60,7 +62,7 @@ class ScanStream:
         force = self.model.register_value(F.REG_SCAN_FORCE)
         if not (self.interval and force):
             return None
-        return max(self.interval, force, 2)
+        return max(self.least_spacing, force, 2)
 
     @property
     def next_forced(self):
@@ -118,7 +120,7 @@ class ScanStream:
         if stalled:
             self.stalls.append(cycle)
             self.queue_stalls += queue_full
-        if not accepted and gap >= self.interval:
+        if not accepted and gap >= self.least_spacing:
             self.take(cycle, stalled, "forced" if forced_now and stalled else "free", uncertain)
 
     def take(self, cycle, stalled, kind, uncertain=False):

@@ -99,6 +99,7 @@ class Scoreboard:
             else:
                 self.inputs.popleft()
                 function, arguments = payload
+                model.call_cycle = cycle
                 function(*arguments)
         if self.decisions and not self.inputs:
             cycle, raw = self.decisions.popleft()
@@ -199,7 +200,7 @@ class Scoreboard:
     def report(self):
         model = self.bench.model
         if model is not None and model.selections:
-            self.log.info("%d selections checked, %d with exactly one possible outcome",
-                          model.selections, model.exact_selections)
+            self.log.info("%d selections checked, %d with exactly one possible outcome, %d LIMIT",
+                          model.selections, model.exact_selections, model.limit_decisions)
         if self.problems:
             raise AssertionError(f"{len(self.problems)} mismatches, first: {self.problems[0]}")

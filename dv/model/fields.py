@@ -9,7 +9,9 @@ ROOT = 2
 FALLBACK = 3
 EMPTY = 4
 NOPOOL = 5
-STATUS_NAMES = {HIT: "HIT", P2C: "P2C", ROOT: "ROOT", FALLBACK: "FALLBACK", EMPTY: "EMPTY", NOPOOL: "NOPOOL"}
+LIMIT = 6
+STATUS_NAMES = {HIT: "HIT", P2C: "P2C", ROOT: "ROOT", FALLBACK: "FALLBACK", EMPTY: "EMPTY", NOPOOL: "NOPOOL",
+                LIMIT: "LIMIT"}
 
 # Event types
 EV_EVICTED = 1
@@ -17,6 +19,7 @@ EV_REHOMED = 2
 EV_ECC_CORR = 3
 EV_ECC_LOST = 4
 EV_POOL_EMPTY = 5
+EV_POOL_FULL = 6
 
 # TCP flags
 FIN = 0x01
@@ -50,6 +53,7 @@ ERR_SOURCE_FULL = 8
 ERR_NOT_MEMBER = 9
 ERR_RETIRING = 10
 ERR_EXISTS = 11
+ERR_RAMP = 12
 
 # Global counters
 GC_INSERTED = 0
@@ -84,6 +88,7 @@ CG_POOL_REHOME = 5
 CG_POOL_FALLBK = 6
 CG_POOL_EMPTY = 7
 CG_POOL_FLOWLT = 8
+CG_POOL_LIMIT = 9
 
 # Registers
 REG_ID = 0x000
@@ -109,6 +114,10 @@ REG_EVENT_MASK = 0x060
 REG_ECC_INJECT = 0x064
 REG_FLOWLET_TICK_PERIOD = 0x068
 REG_SCAN_FORCE = 0x06C
+REG_RAMP_PERIOD = 0x070
+REG_CONN_SELECT = 0x074
+REG_CONN_COUNT = 0x078
+REG_CONN_LIMIT = 0x07C
 REG_GCNT_BASE = 0x080
 REG_CNT_SELECT = 0x0C0
 REG_CNT_DATA = 0x0C4
@@ -116,6 +125,8 @@ REG_SNAP_COUNT = 0x0C8
 REG_SCAN_PASSES = 0x0CC
 REG_TICK = 0x0D0
 REG_FTICK = 0x0D4
+REG_CONN_STATE = 0x0D8
+REG_RAMP_TIME = 0x0DC
 
 ID_VALUE = 0x53544C42
 
@@ -171,7 +182,7 @@ def pack_event(kind, pool=0, slot=0, slot2=0, stash=0, sub=0, way=0, index=0, fp
 
 def event_name(value):
     names = {EV_EVICTED: "EVICTED", EV_REHOMED: "REHOMED", EV_ECC_CORR: "ECC_CORR",
-             EV_ECC_LOST: "ECC_LOST", EV_POOL_EMPTY: "POOL_EMPTY"}
+             EV_ECC_LOST: "ECC_LOST", EV_POOL_EMPTY: "POOL_EMPTY", EV_POOL_FULL: "POOL_FULL"}
     kind = value & 0xF
     return (f"{names.get(kind, kind)} pool={(value >> 8) & 0xFF} slot={(value >> 16) & 0xFFF} "
             f"slot2={(value >> 28) & 0xFFF} loc=s{(value >> 40) & 1}b{(value >> 41) & 1}"
@@ -198,11 +209,11 @@ def cmd_pool_set(pool, base, size_log, policy=0, d_code=0, weighted=0, alpha=0, 
     )
 
 
-def cmd_member_add(slot, pool, weight=1, source=None):
+def cmd_member_add(slot, pool, weight=1, source=None, limit=0, ramp=0):
     value = OP_MEMBER_ADD << 60 | (slot & 0xFFF) | (pool & 0xFF) << 12 | (weight & 0xFF) << 20
     if source is not None:
         value |= (source & 0xFFF) << 28 | 1 << 40
-    return value
+    return value | (limit & 0xFFFF) << 41 | (ramp & 7) << 57
 
 
 def cmd_member_drain(slot):
@@ -223,3 +234,16 @@ def cmd_snapshot():
 
 def pack_telemetry(source, seq, depth):
     return (source & 0xFFF) | (seq & 0xFFFF) << 16 | (depth & 0xFFFFFFFF) << 32
+
+
+# ----------------------------------------------------------------------------
+# Connection window
+# ----------------------------------------------------------------------------
+
+def conn_limit_word(limit0, limit1):
+    return (limit0 & 0xFFFF) | (limit1 & 0xFFFF) << 16
+
+
+def conn_state_word(stage, ramping, full0, full1, ramp, armed):
+    return ((stage & 7) | (ramping & 1) << 3 | (full0 & 1) << 4 | (full1 & 1) << 5 | (ramp & 7) << 8
+            | (armed & 1) << 12)

@@ -25,6 +25,14 @@ SELECT_VISIBLE = 12
 STALE_VISIBLE = 8
 SINGLE_TREE_CHANGE = 96
 
+# Connection limits, in clocks
+COUNT_DELAY = 20
+FULL_READ = 9
+SCAN_SPACING = 9
+STAGE_DELAY = 8
+RAMP_RESET_PERIOD = 0x10000
+RAMP_ORIGIN_SLACK = 3
+
 REG_RESET = {
     F.REG_TICK_PERIOD: 0x10000,
     F.REG_IDLE_TMO: 0x40,
@@ -34,10 +42,12 @@ REG_RESET = {
     F.REG_PEND_SHIFT: 8,
     F.REG_TPEND_SHIFT: 2,
     F.REG_STALE_RATE: 0x10,
-    F.REG_EVENT_MASK: 0x3E,
+    F.REG_EVENT_MASK: 0x7E,
     F.REG_ECC_INJECT: 0,
     F.REG_FLOWLET_TICK_PERIOD: 0,
     F.REG_SCAN_FORCE: 0,
+    F.REG_RAMP_PERIOD: RAMP_RESET_PERIOD,
+    F.REG_CONN_SELECT: 0,
     F.REG_CNT_SELECT: 0,
 }
 REG_MASK = {
@@ -49,7 +59,7 @@ REG_MASK = {
     F.REG_PEND_SHIFT: 0xF,
     F.REG_TPEND_SHIFT: 0xF,
     F.REG_STALE_RATE: 0xFFFF,
-    F.REG_EVENT_MASK: 0x3F,
+    F.REG_EVENT_MASK: 0x7F,
     F.REG_CNT_SELECT: 0xFFFF,
 }
 
@@ -57,6 +67,8 @@ REG_MASK = {
 FTAB_REG_MASK = {
     F.REG_FLOWLET_TICK_PERIOD: 0xFFFFFFFF,
     F.REG_SCAN_FORCE: 0xFFFF,
+    F.REG_RAMP_PERIOD: 0xFFFFFFFF,
+    F.REG_CONN_SELECT: 0xFFF,
 }
 
 
@@ -87,6 +99,13 @@ def weigh(key, weighted, weight):
     if not weighted:
         return key
     return (key * (65536 // weight)) >> 16
+
+
+def effective_limit(limit, stage):
+    """Effective limit of a copy at a ramp stage, 0 when the copy has no limit."""
+    if not limit:
+        return 0
+    return max(1, limit >> (4 - stage))
 
 
 # ----------------------------------------------------------------------------
@@ -161,12 +180,13 @@ class PoolDesc:
 class Epoch:
     """Active state of one pool after one commit."""
 
-    def __init__(self, index, value, desc, admin, weight, issue):
+    def __init__(self, index, value, desc, admin, weight, issue, limit=None):
         self.index = index
         self.value = value
         self.desc = desc
         self.admin = admin
         self.weight = weight
+        self.limit = limit or {}
         self.issue = issue
         self.done = INFINITY
         # Bank lists in ascending slot order
@@ -187,6 +207,8 @@ class SlotShadow:
         self.admin = F.ABSENT
         self.pool = None
         self.weight = 1
+        self.limit = 0
+        self.ramp = 0
         self.retire_passes = None
         self.retiring = False
 
@@ -264,6 +286,80 @@ class SlotDynamics:
 
 
 # ----------------------------------------------------------------------------
+# Live count, limits and ramp of one slot
+# ----------------------------------------------------------------------------
+
+class ConnSlot:
+    # Changes older than this many clocks behind the newest are folded into
+    # the base, which keeps every window the model asks for
+    KEEP = 1 << 16
+
+    def __init__(self):
+        self.base = 0
+        self.edges = []
+        self.deltas = []
+        self.total = 0
+        self.vague = []
+        self.limits = [0, 0]
+        self.ramps = [0, 0]
+        self.ramp = 0
+        self.armed = False
+        self.added = -INFINITY
+        self.start = None
+        self.floors = []
+        self.version = 0
+
+    def change(self, edge, delta):
+        self.version += 1
+        position = bisect.bisect_right(self.edges, edge)
+        self.edges.insert(position, edge)
+        self.deltas.insert(position, delta)
+        self.total += delta
+        if len(self.edges) > 4096 and self.edges[-1] - self.edges[0] > 2 * self.KEEP:
+            cut = bisect.bisect_left(self.edges, self.edges[-1] - self.KEEP)
+            self.base += sum(self.deltas[:cut])
+            del self.edges[:cut]
+            del self.deltas[:cut]
+
+    def vague_change(self, first, last, delta):
+        """A change known to take effect at some edge from first to last."""
+        self.version += 1
+        self.vague.append((first, last, delta))
+
+    def known(self):
+        """Count with every change the model holds applied."""
+        return self.total + sum(delta for _, _, delta in self.vague)
+
+    def sure_at(self, version):
+        position = bisect.bisect_right(self.edges, version)
+        return self.total - sum(self.deltas[position:])
+
+    def vague_bounds(self, first, last):
+        low = high = 0
+        for begin, end, delta in self.vague:
+            if end <= first:
+                low += delta
+                high += delta
+            elif begin <= last:
+                low += min(delta, 0)
+                high += max(delta, 0)
+        return low, high
+
+    def extremes(self, first, last):
+        """Lowest and highest count at any version from first to last."""
+        value = self.sure_at(last)
+        low = high = value
+        position = bisect.bisect_right(self.edges, last) - 1
+        while position >= 0 and self.edges[position] > first:
+            value -= self.deltas[position]
+            low = min(low, value)
+            high = max(high, value)
+            position -= 1
+        vague_low, vague_high = self.vague_bounds(first, last)
+        return low + vague_low, high + vague_high
+
+
+# ----------------------------------------------------------------------------
 # Model
 # ----------------------------------------------------------------------------
 
@@ -275,6 +371,8 @@ class StlModel:
     def __init__(self, build):
         self.build = build
         self.tree_window = build.tree_window()
+        self.stage_window = build.slots + STAGE_DELAY
+        self.ramp_origin = 0
         self.reset()
 
     # ------------------------------------------------------------------
@@ -315,6 +413,12 @@ class StlModel:
         self.tel_version = 0
         self.selections = 0
         self.exact_selections = 0
+        self.conn = {}
+        self.pool_full_armed = {}
+        self.ramp_writes = []
+        self.call_cycle = 0
+        self.limit_decisions = 0
+        self.full_memo = {}
 
     # ------------------------------------------------------------------
     # Counters
@@ -393,15 +497,26 @@ class StlModel:
         force = self.regs.get(F.REG_SCAN_FORCE, 0)
         if not self.build.has_ftab or not interval or not force:
             return 0
-        return max(interval, force, 2)
+        return max(interval, force, SCAN_SPACING)
+
+    def scan_interval(self):
+        """Least clocks between scan ops, 0 while the scanner is stopped."""
+        interval = self.regs[F.REG_SCAN_INTVL]
+        if not interval:
+            return 0
+        return max(interval, SCAN_SPACING) if self.build.has_ftab else interval
 
     def register_value(self, address, cycle=None):
         """Value a read of a control or tick register returns."""
         address &= 0xFFC
         if address == F.REG_FTICK:
             return self.flowlet_tick(cycle) if self.build.has_ftab else 0
+        if address == F.REG_RAMP_TIME:
+            return self.ramp_time(cycle) if self.build.has_ftab else 0
         if address == F.REG_TICK:
             return self.tick
+        if address in FTAB_REG_MASK and not self.build.has_ftab:
+            return 0
         return self.regs.get(address, 0)
 
     def slot_dynamics(self, slot):
@@ -460,13 +575,19 @@ class StlModel:
             weight = (command >> 20) & 0xFF
             source = (command >> 28) & 0xFFF
             source_valid = (command >> 40) & 1
+            limit = (command >> 41) & 0xFFFF
+            ramp = (command >> 57) & 7
             if pool >= (1 << build.pool_w):
                 return F.ERR_POOL
+            if (limit or ramp) and not build.has_ftab:
+                return F.ERR_UNSUPPORTED
             desc = self.shadow_desc.get(pool)
             if slot >= build.slots or desc is None or not desc.contains(slot):
                 return F.ERR_SLOT_RANGE
             if weight == 0:
                 return F.ERR_WEIGHT
+            if ramp and not limit:
+                return F.ERR_RAMP
             if source_valid and len(self.sources.get(source, [])) >= 4:
                 return F.ERR_SOURCE_FULL
             shadow = self.slots[slot]
@@ -542,6 +663,7 @@ class StlModel:
                 epoch = record["epoch"]
                 if epoch is not None:
                     epoch.done = cycle
+                    self.ramp_start_done(epoch, cycle)
                     if scan_passes is not None:
                         for slot in epoch.desc.slots():
                             shadow = self.slots[slot]
@@ -554,9 +676,13 @@ class StlModel:
     def member_add(self, command, cycle):
         slot = command & 0xFFF
         shadow = self.slots[slot]
+        if self.table is not None:
+            self.conn_member_add(slot, command, cycle, shadow.admin == F.DOWN)
         shadow.admin = F.UP
         shadow.pool = (command >> 12) & 0xFF
         shadow.weight = (command >> 20) & 0xFF
+        shadow.limit = (command >> 41) & 0xFFFF
+        shadow.ramp = (command >> 57) & 7
         shadow.retiring = False
         shadow.retire_passes = None
         dynamics = self.slot_dynamics(slot)
@@ -600,14 +726,19 @@ class StlModel:
                 self.unmap_slot(slot)
         admin = {}
         weight = {}
+        limit = {}
         for slot in desc.slots():
             shadow = self.slots[slot]
             if shadow.pool == pool and shadow.admin != F.ABSENT:
                 admin[slot] = shadow.admin
                 weight[slot] = shadow.weight
+                if shadow.limit:
+                    limit[slot] = shadow.limit
         value = (previous.value + 1) % 256 if previous else 1
-        epoch = Epoch(len(history), value, desc, admin, weight, cycle)
+        epoch = Epoch(len(history), value, desc, admin, weight, cycle, limit)
         history.append(epoch)
+        if self.table is not None:
+            self.conn_commit(epoch, cycle, previous)
         return epoch
 
     def stamp_done(self, record):
@@ -618,6 +749,257 @@ class StlModel:
             for number, (start, end) in enumerate(stamps):
                 if start == record["issue"] and end is None:
                     stamps[number] = (start, record["done"])
+
+    # ------------------------------------------------------------------
+    # Connection limits
+    # ------------------------------------------------------------------
+    """Live counts, full bits and ramp stages.
+
+    Edges are the cycles the bench numbers operations with. A version v is
+    the state just after edge v, and a lookup accepted at m checks the full
+    bits of version m + FULL_READ. Where a stage change or an unplaced scan
+    op leaves a full bit open, selection accepts either outcome and follows
+    the decision seen.
+
+    live_count(slot, edge=None)         count of a version, None for every known change
+    live_count_range(slot, first, last) (low, high) over versions first to last
+    count_sum(edge=None)                sum of the live counts, LIVE at a quiet point
+    ramp_time(edge)                     ramp time an operation at the edge carries
+    ramp_stage(slot, edge=None)         (low, high) stage of a version, None for now
+    effective_limits(slot, stage)       (copy 0, copy 1) effective limits, 0 without limit
+    copy_limits(slot)                   (limit0, limit1, ramp0, ramp1) held in the copies
+    full_bits(slot, edge)               ((sure, possible) copy 0, (sure, possible) copy 1)
+    conn_window(slot, first, last)      sets of CONN_COUNT, CONN_LIMIT, CONN_STATE values
+    pool_full_armed[pool]               POOL_FULL episode flag, True when absent
+    """
+
+    def conn_slot(self, slot):
+        state = self.conn.get(slot)
+        if state is None:
+            state = ConnSlot()
+            self.conn[slot] = state
+        return state
+
+    def live_count(self, slot, edge=None):
+        state = self.conn.get(slot)
+        if state is None:
+            return 0
+        if edge is None:
+            return state.known()
+        return state.sure_at(edge) + sum(delta for _, _, delta in state.vague)
+
+    def live_count_range(self, slot, first, last):
+        state = self.conn.get(slot)
+        return (0, 0) if state is None else state.extremes(first, last)
+
+    def count_sum(self, edge=None):
+        return sum(self.live_count(slot, edge) for slot in self.conn)
+
+    def count_change(self, cycle, increment=None, decrement=None):
+        """Count changes of a lookup accepted at this cycle, one slot each at most."""
+        if self.table is None or increment == decrement:
+            return
+        edge = cycle + COUNT_DELAY
+        if increment is not None:
+            self.conn_slot(increment).change(edge, 1)
+        if decrement is not None:
+            self.conn_slot(decrement).change(edge, -1)
+
+    def ramp_period_write(self, edge, value):
+        """A write of RAMP_PERIOD whose response rose at this edge."""
+        if self.build.has_ftab:
+            self.ramp_writes.append((edge, value & 0xFFFFFFFF))
+            self.ramp_writes.sort(key=lambda write: write[0])
+
+    def ramp_segments(self, shift=0):
+        segments = [(self.ramp_origin + shift, RAMP_RESET_PERIOD)]
+        return segments + [write for write in self.ramp_writes if write[0] > segments[0][0]]
+
+    def ramp_count(self, edge, shift=0):
+        """Ramp units from reset to the edge, without the 16-bit wrap."""
+        value = 0
+        start = None
+        period = 0
+        for written, new_period in self.ramp_segments(shift):
+            if written > edge:
+                break
+            if period:
+                value += (written - start) // period
+            start = written
+            period = new_period
+        if period and start is not None:
+            value += (edge - start) // period
+        return value
+
+    def ramp_time(self, edge):
+        return self.ramp_count(edge) % 65536 if self.build.has_ftab else 0
+
+    def ramp_period_at(self, edge):
+        period = RAMP_RESET_PERIOD
+        for written, value in self.ramp_writes:
+            if written > edge:
+                break
+            period = value
+        return period
+
+    def stage_due(self, state, edge, stamp_edge, shift):
+        if not self.ramp_period_at(edge):
+            return 4
+        units = self.ramp_count(edge, shift) - self.ramp_count(stamp_edge, shift)
+        return min(4, max(0, units) >> (state.ramp - 1))
+
+    def due_bounds(self, state, edge):
+        """Lowest and highest stage due at an edge, over the stamp and origin uncertainty."""
+        if not state.armed:
+            return 4, 4
+        if state.start is None or edge < state.start[0]:
+            return 0, 0
+        first, last = state.start
+        shifts = range(-RAMP_ORIGIN_SLACK, RAMP_ORIGIN_SLACK + 1)
+        high = max(self.stage_due(state, edge, first, shift) for shift in shifts)
+        if last is None or edge < last:
+            return 0, high
+        low = min(self.stage_due(state, edge, last, shift) for shift in shifts)
+        return low, high
+
+    def ramp_stage(self, slot, edge=None):
+        """Stages a version may hold: the walker sets the stage due within stage_window edges."""
+        state = self.conn.get(slot)
+        if state is None:
+            return 4, 4
+        if edge is None:
+            edge = max(self.last_cycle, self.call_cycle) + FULL_READ
+        first = edge - self.stage_window
+        points = [first, edge] + [written for written, _ in self.ramp_writes if first < written < edge]
+        low = min(self.due_bounds(state, point)[0] for point in points)
+        high = self.due_bounds(state, edge)[1]
+        low = max([low] + [stage for version, stage in state.floors if version <= edge])
+
+        # A visit while RAMP_PERIOD was zero ended the ramp for good
+        if state.armed and state.start is not None and state.start[0] <= edge:
+            begin = state.start[0]
+            if not self.ramp_period_at(begin) or any(
+                    not value and begin < written <= edge for written, value in self.ramp_writes):
+                high = 4
+        return low, high
+
+    def effective_limits(self, slot, stage):
+        state = self.conn.get(slot)
+        if state is None:
+            return 0, 0
+        return tuple(effective_limit(limit, stage) for limit in state.limits)
+
+    def copy_limits(self, slot):
+        state = self.conn.get(slot)
+        if state is None:
+            return 0, 0, 0, 0
+        return tuple(state.limits) + tuple(state.ramps)
+
+    def full_range(self, slot, limit, first, last):
+        """(sure, possible) full under a limit at every or some version from first to last."""
+        if not limit or self.table is None:
+            return 0, 0
+        if self.scan_unknown:
+            return 0, 1
+        state = self.conn.get(slot)
+        if state is None:
+            return 0, 0
+
+        # One lookup asks for the same slots many times over, through the tree
+        key = (slot, limit, first, last, state.version, state.armed, state.start, state.ramp, len(self.ramp_writes))
+        found = self.full_memo.get(key)
+        if found is not None:
+            return found
+        count_low, count_high = state.extremes(first, last)
+        stage_low = self.ramp_stage(slot, first)[0] if state.armed else 4
+        stage_high = self.ramp_stage(slot, last)[1] if state.armed else 4
+        sure = count_low >= effective_limit(limit, stage_high)
+        possible = count_high >= effective_limit(limit, stage_low)
+        found = self.full_memo[key] = (int(sure), int(possible))
+        return found
+
+    def full_bits(self, slot, edge):
+        state = self.conn.get(slot)
+        if state is None:
+            return (0, 0), (0, 0)
+        return tuple(self.full_range(slot, limit, edge, edge) for limit in state.limits)
+
+    def lookup_full(self, epoch, slot, cycle, window=0):
+        """Full state a lookup accepted at cycle sees, over the tree window when given."""
+        version = cycle + FULL_READ
+        return self.full_range(slot, epoch.limit.get(slot, 0), version - window, version)
+
+    def window_states(self, slot, state, edge):
+        """(stage, ramping, armed) a version may hold."""
+        if not state.armed:
+            return {(4, 0, 0)}
+        states = set()
+        start = state.start
+        if start is None or edge < (start[1] if start[1] is not None else INFINITY):
+            states.add((0, 0, 1))
+        if start is not None and edge >= start[0]:
+            low, high = self.ramp_stage(slot, edge)
+            for stage in range(low, high + 1):
+                states.add((stage, int(stage < 4), 0))
+        return states
+
+    def conn_window(self, slot, first, last):
+        """Register values a read of the window, sampled at one edge from first to last, may return."""
+        values = {"count": set(), "limit": set(), "state": set()}
+        if not self.build.has_ftab:
+            return {name: {0} for name in values}
+        state = self.conn_slot(slot)
+        for edge in range(first, last + 1):
+            low, high = state.extremes(edge, edge)
+            for stage, ramping, armed in self.window_states(slot, state, edge):
+                limits = [effective_limit(limit, stage) for limit in state.limits]
+                values["limit"].add(F.conn_limit_word(*limits))
+                for count in range(low, high + 1):
+                    values["count"].add(count & 0x1FFFF)
+                    full = [int(bool(limit) and count >= limit) for limit in limits]
+                    values["state"].add(F.conn_state_word(stage, ramping, full[0], full[1], state.ramp, armed))
+        return values
+
+    def conn_member_add(self, slot, command, cycle, down):
+        state = self.conn_slot(slot)
+        if down:
+            state.vague = []
+            if state.total:
+                state.change(max([cycle] + state.edges[-1:]), -state.total)
+        pool = (command >> 12) & 0xFF
+        history = self.epochs.get(pool)
+        shadow_copy = 1 - ((history[-1].value if history else 0) & 1)
+        state.limits[shadow_copy] = (command >> 41) & 0xFFFF
+        state.ramps[shadow_copy] = (command >> 57) & 7
+        state.ramp = (command >> 57) & 7
+        state.armed = bool(state.ramp and self.regs[F.REG_RAMP_PERIOD])
+        state.added = cycle
+        state.start = None
+        state.floors = []
+        state.version += 1
+
+    def conn_commit(self, epoch, cycle, previous):
+        """Fold of every slot the commit passes, old range and new, and the ramps it starts."""
+        active = epoch.value & 1
+        epoch.ramp_starts = []
+        slots = set(epoch.desc.slots())
+        if previous is not None:
+            slots.update(previous.desc.slots())
+        for slot in sorted(slots):
+            state = self.conn.get(slot)
+            if state is None:
+                continue
+            state.limits[1 - active] = state.limits[active]
+            state.ramps[1 - active] = state.ramps[active]
+            if state.armed and state.start is None and epoch.admin.get(slot) == F.UP:
+                state.start = (cycle, None)
+                epoch.ramp_starts.append(slot)
+
+    def ramp_start_done(self, epoch, cycle):
+        for slot in getattr(epoch, "ramp_starts", ()):
+            state = self.conn[slot]
+            if state.start is not None and state.start[1] is None:
+                state.start = (state.start[0], cycle)
 
     # ------------------------------------------------------------------
     # Epoch views
@@ -850,7 +1232,8 @@ class StlModel:
         sure, possible = self.stale_range(slot, cycle, window, epoch.desc)
         if sure and slot in self.future_effects():
             sure = 0
-        return sure, possible
+        full_sure, full_possible = self.lookup_full(epoch, slot, cycle, window)
+        return (2 if full_sure else sure), (2 if full_possible else possible)
 
     def sampler_key(self, epoch, slot, cycle):
         dynamics = self.slot_dynamics(slot)
@@ -936,6 +1319,22 @@ class StlModel:
                 return slot
         return None
 
+    def ring_outcomes(self, epoch, fp, cycle):
+        """Ring members a lookup may take in order, and whether it may find every up slot full."""
+        desc = epoch.desc
+        offset = fp & (desc.size - 1)
+        members = []
+        for step in range(desc.size):
+            slot = desc.base + (offset + step) % desc.size
+            if epoch.state(slot) != F.UP:
+                continue
+            sure, possible = self.lookup_full(epoch, slot, cycle)
+            if not sure:
+                members.append(slot)
+            if not possible:
+                return members, False
+        return members, True
+
     def possible_roots(self, pool, cycle):
         epochs = self.epochs_in_window(pool, cycle, self.tree_window)
         slots = set()
@@ -957,6 +1356,11 @@ class StlModel:
 
     def selection(self, pool, epoch, fp, cycle, seed=None):
         """Possible outcomes of a selection: (P2C winners, root winners, ring member or None)."""
+        p2c, roots, ring, _ = self.selection_outcomes(pool, epoch, fp, cycle, seed)
+        return p2c, roots, ring[0] if ring else None
+
+    def selection_outcomes(self, pool, epoch, fp, cycle, seed=None):
+        """(P2C winners, root winners, ring members, LIMIT possible) of a selection."""
         desc = epoch.desc
         seed = fp if seed is None else seed
         p2c = set()
@@ -999,8 +1403,10 @@ class StlModel:
             first = self.epochs[pool][0]
             if first.done > cycle - self.tree_window:
                 ring_possible = True
-        ring = self.ring(epoch, fp) if ring_possible else None
-        return p2c, roots, ring
+        if not ring_possible:
+            return p2c, roots, [], False
+        ring, limit = self.ring_outcomes(epoch, fp, cycle)
+        return p2c, roots, ring, limit
 
     # ------------------------------------------------------------------
     # Flow table reads
@@ -1053,6 +1459,7 @@ class StlModel:
         self.operation += 1
         self.last_cycle = max(self.last_cycle, cycle)
         self.future_records = list(future_records)
+        self.full_memo = {}
         problems = []
         pool = data & 0xFF
         key = flow_key(data)
@@ -1107,9 +1514,11 @@ class StlModel:
             if counter is not None and (decision.insert or (not decision.hit and not decision.rehome
                                                              and not decision.flowlet
                                                              and not (rst and decision.delete))):
-                self.table.entry(match).clear()
+                entry = self.table.entry(match)
+                entry.clear()
                 self.count(counter)
                 self.count(F.GC_LIVE, -1)
+                self.conn_slot(entry.member).vague_change(-INFINITY, cycle + COUNT_DELAY + SCAN_SPACING, -1)
                 match = None
 
         seed = self.sampler_seed_of(epoch, digest.fp, ftick)
@@ -1127,12 +1536,13 @@ class StlModel:
                     entry.clear()
                     self.count(F.GC_RESET)
                     self.count(F.GC_LIVE, -1)
+                    self.count_change(cycle, decrement=old_member)
                     expect["delete"] = 1
                 else:
                     closing = self.closing_after(entry.closing, flags, expect)
                     if closing != entry.closing or entry.last_seen != self.tick or entry.mark:
                         entry.write(entry.fp, entry.member, self.tick, closing, ftick, 0)
-                self.pool_had_member[pool] = True
+                self.with_member(pool)
                 self.count_decision(pool, expect)
                 return self.compare(decision, expect, problems)
 
@@ -1146,8 +1556,15 @@ class StlModel:
             return self.compare(decision, expect, problems)
 
         member = self.select(pool, epoch, digest.fp, cycle, decision, expect, problems, seed)
+        if member is None:
+            self.limit_decisions += 1
+            if self.pool_full_armed.get(pool, True):
+                self.emit(F.EV_POOL_FULL, pool=pool)
+            self.pool_full_armed[pool] = False
+            self.count_decision(pool, expect)
+            return self.compare(decision, expect, problems)
         self.raise_pending(member, cycle)
-        self.pool_had_member[pool] = True
+        self.with_member(pool)
 
         if match is not None:
             entry = self.table.entry(match)
@@ -1155,26 +1572,36 @@ class StlModel:
                 entry.clear()
                 self.count(F.GC_RESET)
                 self.count(F.GC_LIVE, -1)
+                self.count_change(cycle, decrement=old_member)
                 expect["delete"] = 1
             else:
                 closing = self.closing_after(entry.closing, flags, expect)
                 self.emit(F.EV_REHOMED, pool=pool, slot=old_member, slot2=member, fp=digest.fp)
                 self.write_way(match, digest.fp, member, closing, True, ftick, int(bool(desc.gap)))
+                self.count_change(cycle, member, old_member)
                 expect["rehome"] = 1
         elif self.table is not None and not fin and not rst:
             location, victim = self.table.place(digest.bucket_a, digest.bucket_b, self.tick)
+            evicted = None
             if victim is not None:
                 old = self.table.entry(victim)
+                evicted = old.member
                 self.emit(F.EV_EVICTED, pool=pool, slot=old.member, slot2=member, stash=0, sub=victim.sub,
                           way=victim.way, index=victim.index, fp=old.fp)
                 self.count(F.GC_EVICTED)
                 self.count(F.GC_LIVE, -1)
             self.write_way(location, digest.fp, member, 0, True, ftick, int(bool(desc.gap)))
+            self.count_change(cycle, member, evicted)
             self.count(F.GC_INSERTED)
             self.count(F.GC_LIVE)
             expect["insert"] = 1
         self.count_decision(pool, expect)
         return self.compare(decision, expect, problems)
+
+    def with_member(self, pool):
+        """A decision of the pool with a member re-arms both episode flags."""
+        self.pool_had_member[pool] = True
+        self.pool_full_armed[pool] = True
 
     def sampler_seed_of(self, epoch, fp, ftick):
         return flowlet_seed(fp, ftick) if epoch.desc.gap else fp
@@ -1191,18 +1618,20 @@ class StlModel:
 
     def flowlet_hit(self, pool, epoch, entry, fp, seed, ftick, flags, cycle, decision, expect, problems):
         """Hit on a usable member in a pool in flowlet mode, without RST."""
-        self.pool_had_member[pool] = True
+        self.with_member(pool)
         boundary = flowlet_boundary(epoch.desc.gap, entry.stamp, ftick, entry.last_seen, self.tick)
 
-        # New flowlet
+        # New flowlet, unless every up member is full
         if entry.mark and boundary and not flags & F.FIN and epoch.up_count:
-            member = self.select(pool, epoch, fp, cycle, decision, expect, problems, seed)
-            self.raise_pending(member, cycle)
-            closing = self.closing_after(entry.closing, flags, expect)
-            entry.write(entry.fp, member, self.tick, closing, ftick, 1)
-            expect["flowlet"] = 1
-            self.count_decision(pool, expect)
-            return self.compare(decision, expect, problems)
+            member = self.select(pool, epoch, fp, cycle, decision, expect, problems, seed, keep=entry.member)
+            if member is not None:
+                self.raise_pending(member, cycle)
+                closing = self.closing_after(entry.closing, flags, expect)
+                self.count_change(cycle, member, entry.member)
+                entry.write(entry.fp, member, self.tick, closing, ftick, 1)
+                expect["flowlet"] = 1
+                self.count_decision(pool, expect)
+                return self.compare(decision, expect, problems)
 
         # Member kept
         expect.update(status=F.HIT, member=entry.member, hit=1)
@@ -1213,16 +1642,23 @@ class StlModel:
         self.count_decision(pool, expect)
         return self.compare(decision, expect, problems)
 
-    def select(self, pool, epoch, fp, cycle, decision, expect, problems, seed=None):
+    def select(self, pool, epoch, fp, cycle, decision, expect, problems, seed=None, keep=None):
+        """Member of the selection the decision shows, None for LIMIT.
+
+        At a flowlet boundary keep names the entry's member, which a LIMIT
+        selection keeps with status HIT.
+        """
         seed = fp if seed is None else seed
-        p2c, roots, ring = self.selection(pool, epoch, fp, cycle, seed)
+        p2c, roots, ring, limit = self.selection_outcomes(pool, epoch, fp, cycle, seed)
         allowed = {}
         for slot in p2c:
             allowed[(F.P2C, slot)] = True
         for slot in roots:
             allowed[(F.ROOT, slot)] = True
-        if ring is not None:
-            allowed[(F.FALLBACK, ring)] = True
+        for slot in ring:
+            allowed[(F.FALLBACK, slot)] = True
+        if limit:
+            allowed[(F.LIMIT, 0) if keep is None else (F.HIT, keep)] = True
         self.selections += 1
         self.exact_selections += len(allowed) == 1
         seen = (decision.status, decision.member)
@@ -1239,9 +1675,28 @@ class StlModel:
                     problems.append(f"member {decision.member} is not one of the candidates {candidates}")
             problems.append(self.explain(epoch, seed, cycle, decision.member))
             status, member = options[0]
+        if keep is not None and status == F.HIT:
+            return None
         expect["status"] = status
         expect["member"] = member
+        if status == F.LIMIT:
+            return None
+        self.stage_seen(epoch, member, cycle + FULL_READ)
         return member
+
+    def stage_seen(self, epoch, slot, version):
+        """A selected slot was not full, so its stage was high enough for its count from that version on."""
+        state = self.conn.get(slot)
+        limit = epoch.limit.get(slot, 0)
+        if not limit or state is None or not state.armed or self.scan_unknown:
+            return
+        low, high = state.extremes(version, version)
+        if low != high:
+            return
+        stage = next((stage for stage in range(5) if effective_limit(limit, stage) > low), 4)
+        if stage > self.ramp_stage(slot, version)[0]:
+            state.floors.append((version, stage))
+            state.version += 1
 
     def explain(self, epoch, seed, cycle, member):
         """Key bounds of the candidate banks and recent history of their slots, for failure reports."""
@@ -1262,6 +1717,10 @@ class StlModel:
             parts.append(f"slot {slot} w{epoch.weight.get(slot, 1)} load {load} pend {pend} "
                          f"clears {[number - cycle for number in dynamics.clear_cycles[-2:]]} "
                          f"selections {recent}")
+            if epoch.limit.get(slot):
+                count = self.live_count_range(slot, cycle + FULL_READ, cycle + FULL_READ)
+                parts.append(f"slot {slot} limit {epoch.limit[slot]} stage {self.ramp_stage(slot, cycle + FULL_READ)} "
+                             f"count {count} full {self.lookup_full(epoch, slot, cycle)}")
         return "; ".join(parts)
 
     def count_decision(self, pool, expect):
@@ -1280,6 +1739,8 @@ class StlModel:
             self.snap_count_up(F.CG_POOL_FALLBK, pool)
         if status == F.EMPTY:
             self.snap_count_up(F.CG_POOL_EMPTY, pool)
+        if status == F.LIMIT:
+            self.snap_count_up(F.CG_POOL_LIMIT, pool)
         if expect["flowlet"]:
             self.snap_count_up(F.CG_POOL_FLOWLT, pool)
 
@@ -1313,8 +1774,11 @@ class StlModel:
             return F.GC_AGED
         return None
 
-    def scan_op(self, index):
+    def scan_op(self, index, cycle=None):
+        """Scan op issued at cycle, by default the cycle of the scoreboard call that runs it."""
         self.operation += 1
+        cycle = self.call_cycle if cycle is None else cycle
+        removed = 0
         locations = self.table.scan_locations(index)
         self.read_locations(locations, 0)
         for location in locations:
@@ -1330,6 +1794,8 @@ class StlModel:
             entry.clear()
             self.count(counter)
             self.count(F.GC_LIVE, -1)
+            self.conn_slot(entry.member).change(cycle + COUNT_DELAY + removed, -1)
+            removed += 1
         self.count(F.GC_SCAN_OPS)
         if index == self.table.buckets - 1:
             self.scan_passes += 1
@@ -1341,5 +1807,6 @@ class StlModel:
             for index, row in self.table.sub[sub].items():
                 if any(entry.error for entry in row):
                     indices.add(index)
+        # The ops ran before the call, so their decrements are in force at its cycle
         for index in sorted(indices):
-            self.scan_op(index)
+            self.scan_op(index, self.call_cycle - COUNT_DELAY - SCAN_SPACING)

@@ -5,9 +5,11 @@
 import copy
 
 from model import fields as F
-from model.ftab import CODE_BITS, DATA_POSITIONS, decode_syndrome, encode, hamming_position, syndrome
-from model.hashes import crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, keys_for_buckets, pack_lookup
-from model.stl_model import Build, StlModel, flowlet_boundary, flowlet_seed
+from model.ftab import (CODE_BITS, DATA_POSITIONS, LOST, Location, decode_syndrome, encode, hamming_position,
+                        syndrome)
+from model.hashes import (crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, flow_key, keys_for_buckets,
+                          pack_lookup, with_flags)
+from model.stl_model import Build, StlModel, effective_limit, flowlet_boundary, flowlet_seed
 
 CHECK_STRING = int.from_bytes(b"123456789", "big")
 
@@ -508,3 +510,398 @@ def test_tree_shift_until_next_update():
     model.telemetry(F.pack_telemetry(7, 1, 0), 62000)
     assert sorted(model.tree_shift_range(epochs, 2, 62000 + model.tree_window - 1)) == [2, 5]
     assert model.tree_shift_range(epochs, 2, 62000 + model.tree_window) == [5]
+
+
+# ----------------------------------------------------------------------------
+# Connection limits and slow-start
+# ----------------------------------------------------------------------------
+
+LIMIT_POOL = 12
+
+
+def run_commands(model, commands, cycle):
+    """Issue commands ten clocks apart, each done five clocks after its issue."""
+    for command in commands:
+        assert model.command(command, cycle) == F.ERR_NONE, hex(command)
+        model.command_done(cycle + 5, model.scan_passes)
+        cycle += 10
+    return cycle
+
+
+def limited_pool(members, limit=0, ramp=0, build=None, size_log=6):
+    model = StlModel(build or Build())
+    commands = [F.cmd_pool_set(LIMIT_POOL, 256, size_log)]
+    commands += [F.cmd_member_add(slot, LIMIT_POOL, limit=limit, ramp=ramp) for slot in members]
+    commands.append(F.cmd_epoch_commit(LIMIT_POOL))
+    run_commands(model, commands, 0)
+    return model
+
+
+def decide(model, cycle, key, epoch=1, **fields):
+    """Run a lookup against a decision written out by hand."""
+    decision = FakeDecision(epoch=epoch, pool=LIMIT_POOL, **fields)
+    problems, _ = model.lookup(cycle, key, decision)
+    assert not problems, problems
+
+
+def limit_key(number, flags=0):
+    return pack_lookup(LIMIT_POOL, 0x0C000000 + number, 0x0A000001, 2000 + number, 443, 6, flags)
+
+
+def event_kinds(model):
+    return [value & 0xF for _, value, _ in model.events]
+
+
+def test_member_add_limit_errors():
+    model = StlModel(Build())
+    assert model.command(F.cmd_pool_set(1, 0, 4), 0) == F.ERR_NONE
+    assert model.command(F.cmd_member_add(3, 1, ramp=2), 0) == F.ERR_RAMP
+    assert model.err_info == 1 << 31 | F.OP_MEMBER_ADD << 8 | 12
+    # WEIGHT and SLOT_RANGE come before RAMP, and RAMP before SOURCE_FULL
+    assert model.command(F.cmd_member_add(3, 1, weight=0, ramp=2), 0) == F.ERR_WEIGHT
+    assert model.command(F.cmd_member_add(40, 1, ramp=2), 0) == F.ERR_SLOT_RANGE
+    for slot in range(4):
+        assert model.command(F.cmd_member_add(slot, 1, source=5, limit=9, ramp=7), 0) == F.ERR_NONE
+    assert model.command(F.cmd_member_add(4, 1, source=5, ramp=1), 0) == F.ERR_RAMP
+    assert model.command(F.cmd_member_add(4, 1, source=5, limit=1), 0) == F.ERR_SOURCE_FULL
+    assert model.command(F.cmd_member_add(4, 1, limit=0xFFFF, ramp=7), 0) == F.ERR_NONE
+    assert model.slots[4].limit == 0xFFFF and model.slots[4].ramp == 7
+
+    # Without the flow table a limit or ramp code is UNSUPPORTED, ahead of SLOT_RANGE and RAMP
+    minimal = StlModel(Build(0, 0, 0, 0))
+    assert minimal.command(F.cmd_pool_set(1, 0, 4), 0) == F.ERR_NONE
+    assert minimal.command(F.cmd_member_add(3, 1, limit=1), 0) == F.ERR_UNSUPPORTED
+    assert minimal.command(F.cmd_member_add(3, 1, ramp=1), 0) == F.ERR_UNSUPPORTED
+    assert minimal.command(F.cmd_member_add(40, 1, limit=1), 0) == F.ERR_UNSUPPORTED
+    assert minimal.command(F.cmd_member_add(40, 1), 0) == F.ERR_SLOT_RANGE
+    assert minimal.command(F.cmd_member_add(3, 1), 0) == F.ERR_NONE
+    assert minimal.err_count == 4
+
+
+def test_limit_registers_by_build():
+    model = StlModel(Build())
+    assert model.register_value(F.REG_EVENT_MASK) == 0x7E
+    assert model.register_value(F.REG_RAMP_PERIOD) == 0x10000
+    model.write_register(F.REG_EVENT_MASK, 0xFFFFFFFF)
+    model.write_register(F.REG_CONN_SELECT, 0xFFFFFFFF)
+    assert model.register_value(F.REG_EVENT_MASK) == 0x7F
+    assert model.register_value(F.REG_CONN_SELECT) == 0xFFF
+
+    # Ramp time from reset, then restarted by a write at edge 70000
+    model.ramp_period_write(70000, 10)
+    assert [model.register_value(F.REG_RAMP_TIME, cycle) for cycle in (65535, 65536, 70009, 70010)] == [0, 1, 1, 2]
+    model.ramp_period_write(70100, 0)
+    assert model.ramp_time(10 ** 6) == 11
+
+    minimal = StlModel(Build(0, 0, 0, 0))
+    minimal.write_register(F.REG_RAMP_PERIOD, 5)
+    minimal.write_register(F.REG_CONN_SELECT, 5)
+    minimal.ramp_period_write(0, 5)
+    for address in (F.REG_RAMP_PERIOD, F.REG_CONN_SELECT, F.REG_RAMP_TIME):
+        assert minimal.register_value(address, 1000) == 0
+    assert minimal.conn_window(3, 0, 4) == {"count": {0}, "limit": {0}, "state": {0}}
+
+
+def test_scan_spacing_floor():
+    model = StlModel(Build())
+    for interval, force, spacing, forced in ((2, 6, 9, 9), (7, 3, 9, 9), (12, 5, 12, 12), (3, 10, 9, 10), (0, 5, 0, 0)):
+        model.write_register(F.REG_SCAN_INTVL, interval)
+        model.write_register(F.REG_SCAN_FORCE, force)
+        assert (model.scan_interval(), model.forced_scan_interval()) == (spacing, forced), (interval, force)
+    minimal = StlModel(Build(0, 0, 0, 0))
+    minimal.write_register(F.REG_SCAN_INTVL, 3)
+    minimal.write_register(F.REG_SCAN_FORCE, 10)
+    assert (minimal.scan_interval(), minimal.forced_scan_interval()) == (3, 0)
+
+
+def test_count_insert_hit_and_reset():
+    model = limited_pool([256])
+    key = limit_key(1)
+    decide(model, 1000, key, status=F.P2C, member=256, insert=1)
+    assert [model.live_count(256, edge) for edge in (1019, 1020)] == [0, 1]
+
+    # Refresh, FIN mark and SYN leave the count alone
+    decide(model, 1001, key, status=F.HIT, member=256, hit=1)
+    decide(model, 1002, with_flags(key, F.FIN), status=F.HIT, member=256, hit=1, closing=1)
+    decide(model, 1003, with_flags(key, F.SYN), status=F.HIT, member=256, hit=1)
+    assert model.conn[256].edges == [1020]
+
+    # RST deletes, 20 edges after its acceptance
+    decide(model, 1004, with_flags(key, F.RST), status=F.HIT, member=256, hit=1, delete=1)
+    assert [model.live_count(256, edge) for edge in (1023, 1024)] == [1, 0]
+
+    # Misses with FIN or RST insert nothing
+    decide(model, 1005, with_flags(limit_key(2), F.FIN), status=F.P2C, member=256)
+    decide(model, 1006, with_flags(limit_key(3), F.RST), status=F.P2C, member=256)
+    assert model.conn[256].edges == [1020, 1024]
+    assert model.live_count(256) == 0 and model.count_sum() == model.gcnt[F.GC_LIVE] == 0
+
+
+def test_count_eviction():
+    model = limited_pool([256])
+    keys = keys_for_buckets(limit_key(10), 13, 500, 600, count=18)
+    for number, key in enumerate(keys[:16]):
+        decide(model, 1000 + number, key, status=F.P2C, member=256, insert=1)
+    assert model.live_count(256, 1035) == 16
+
+    # The 17th evicts a flow of its own member, so both changes cancel
+    decide(model, 1100, keys[16], status=F.P2C, member=256, insert=1)
+    assert model.gcnt[F.GC_EVICTED] == 1
+    assert model.conn[256].edges[-1] == 1035 and model.live_count(256) == 16
+
+    # With 256 draining, the next one goes to 257 and evicts the flow of 256 in A[500].0
+    cycle = run_commands(model, [F.cmd_member_drain(256), F.cmd_member_add(257, LIMIT_POOL),
+                                 F.cmd_epoch_commit(LIMIT_POOL)], 1200)
+    decide(model, cycle + 100, keys[17], epoch=2, status=F.P2C, member=257, insert=1)
+    edge = cycle + 120
+    assert [model.live_count(256, edge - 1), model.live_count(256, edge)] == [16, 15]
+    assert [model.live_count(257, edge - 1), model.live_count(257, edge)] == [0, 1]
+    assert model.count_sum() == model.gcnt[F.GC_LIVE] == 16
+    assert (model.events[-1][1] >> 16) & 0xFFF == 256 and (model.events[-1][1] >> 28) & 0xFFF == 257
+
+
+def test_count_rehome_and_limit_on_rule_three():
+    model = limited_pool([256])
+    keys = [limit_key(20 + number) for number in range(3)]
+    for number, key in enumerate(keys):
+        decide(model, 1000 + number, key, status=F.P2C, member=256, insert=1)
+    run_commands(model, [F.cmd_member_add(257, LIMIT_POOL, limit=1), F.cmd_member_down(256),
+                         F.cmd_epoch_commit(LIMIT_POOL)], 1100)
+
+    # Rehome moves one flow, RST on a rule 3 hit removes one without an increment
+    decide(model, 1200, keys[0], epoch=2, status=F.P2C, member=257, rehome=1)
+    decide(model, 1201, with_flags(keys[1], F.RST), epoch=2, status=F.P2C, member=257, delete=1)
+    assert [model.live_count(256, edge) for edge in (1219, 1220, 1221)] == [3, 2, 1]
+    assert [model.live_count(257, edge) for edge in (1219, 1220, 1221)] == [0, 1, 1]
+
+    # 257 is full from edge 1220, so lookups from 1211 on find no member
+    assert model.full_bits(257, 1219) == ((0, 0), (0, 0))
+    assert model.full_bits(257, 1220) == ((1, 1), (1, 1))
+    decide(model, 1211, keys[2], epoch=2, status=F.LIMIT)
+    decide(model, 1212, with_flags(keys[2], F.RST), epoch=2, status=F.LIMIT)
+    assert model.live_count(256) == 1 and model.live_count(257) == 1
+    assert model.table.live() == 2
+    assert event_kinds(model) == [F.EV_REHOMED, F.EV_POOL_FULL]
+    assert model.active_bank[(F.CG_POOL_LIMIT, LIMIT_POOL)] == 2
+
+
+def test_count_new_flowlet():
+    model = StlModel(Build())
+    run_commands(model, [F.cmd_pool_set(LIMIT_POOL, 256, 6, gap=1), F.cmd_member_add(256, LIMIT_POOL),
+                         F.cmd_epoch_commit(LIMIT_POOL)], 0)
+    model.flowlet_period_write(200, 100)
+    key = limit_key(30)
+    decide(model, 1200, key, status=F.P2C, member=256, insert=1)
+
+    # A flowlet on the same member cancels its two changes
+    decide(model, 1500, key, status=F.P2C, member=256, flowlet=1)
+    assert model.conn[256].edges == [1220]
+
+    # A flowlet on another member moves one flow
+    cycle = run_commands(model, [F.cmd_member_drain(256), F.cmd_member_add(257, LIMIT_POOL, limit=1),
+                                 F.cmd_epoch_commit(LIMIT_POOL)], 1600)
+    decide(model, 1900, key, epoch=2, status=F.P2C, member=257, flowlet=1)
+    assert [model.live_count(256, 1920), model.live_count(257, 1920)] == [0, 1]
+    assert model.live_count(256, 1919) == 1
+
+    # At the next boundary 257 is full, so the member is kept without an event or a count
+    decide(model, 2300, key, epoch=2, status=F.HIT, member=257, hit=1)
+    assert model.table.entry(next(location for location, _ in model.table.valid_entries())).stamp == 21
+    assert F.EV_POOL_FULL not in event_kinds(model)
+    assert (F.CG_POOL_LIMIT, LIMIT_POOL) not in model.active_bank
+    assert model.live_count(257) == 1 and cycle < 1900
+
+
+def test_scan_decrement_order():
+    model = limited_pool([300, 301, 302, 303])
+    model.tick = 100
+    table = model.table
+    rows = [(Location(0, 0, 0, 16), 300, 0, 0), (Location(0, 0, 1, 16), 301, 100, 0),
+            (Location(0, 0, 2, 16), 302, 0, 0), (Location(0, 1, 0, 16), 303, 98, 1),
+            (Location(0, 1, 1, 16), 300, 100, 0), (Location(1, 0, 0, 0), 305, 100, 0)]
+    for number, (location, member, seen, closing) in enumerate(rows):
+        table.entry(location).write(number + 1, member, seen, closing)
+        model.conn_slot(member).change(0, 1)
+    lost = table.entry(Location(0, 1, 1, 16))
+    lost.error = LOST
+    lost.flips = (3, 5)
+
+    # AGED A0, kept A1, AGED A2, CLOSED B0, ECC_LOST B1, PURGED stash 0
+    model.scan_op(16, 2000)
+    assert [model.live_count(300, edge) for edge in (2019, 2020)] == [2, 1]
+    assert [model.live_count(302, edge) for edge in (2020, 2021)] == [1, 0]
+    assert [model.live_count(303, edge) for edge in (2021, 2022)] == [1, 0]
+    assert [model.live_count(305, edge) for edge in (2022, 2023)] == [1, 0]
+    assert model.live_count(301) == 1 and model.live_count(300) == 1
+    assert [model.gcnt[index] for index in (F.GC_AGED, F.GC_CLOSED, F.GC_PURGED, F.GC_ECC_LOST)] == [2, 1, 1, 1]
+
+    # The count left high by the lost way clears at MEMBER_ADD of the retired slot
+    run_commands(model, [F.cmd_member_down(300), F.cmd_epoch_commit(LIMIT_POOL)], 3000)
+    assert model.command(F.cmd_member_add(300, LIMIT_POOL), 3100) == F.ERR_RETIRING
+    model.command_done(3105)
+    model.scan_passes += 2
+    run_commands(model, [F.cmd_member_add(300, LIMIT_POOL)], 3200)
+    assert model.live_count(300) == 0
+
+    # An absent slot keeps its count
+    model.conn_slot(310).change(3300, 3)
+    run_commands(model, [F.cmd_member_add(310, LIMIT_POOL)], 3400)
+    assert model.live_count(310) == 3
+
+
+def test_effective_limit_every_stage():
+    assert [effective_limit(100, stage) for stage in range(5)] == [6, 12, 25, 50, 100]
+    assert [effective_limit(10, stage) for stage in range(5)] == [1, 1, 2, 5, 10]
+    assert [effective_limit(0xFFFF, stage) for stage in range(5)] == [4095, 8191, 16383, 32767, 65535]
+    assert [effective_limit(0, stage) for stage in range(5)] == [0] * 5
+
+
+def test_full_seen_eleven_clocks_on():
+    model = limited_pool([256], limit=2)
+    decide(model, 1000, limit_key(40), status=F.P2C, member=256, insert=1)
+    decide(model, 1005, limit_key(41), status=F.P2C, member=256, insert=1)
+    epoch = model.epochs[LIMIT_POOL][-1]
+    fp = flow_hash(flow_key(limit_key(42)), 13).fp
+    assert model.selection_outcomes(LIMIT_POOL, epoch, fp, 1015) == ({256}, set(), [], False)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, fp, 1016) == (set(), set(), [], True)
+
+    # Overshoot: the lookup at 1015 still inserts, the one at 1016 does not
+    decide(model, 1015, limit_key(42), status=F.P2C, member=256, insert=1)
+    decide(model, 1016, limit_key(43), status=F.LIMIT)
+    assert model.live_count(256) == 3 and model.gcnt[F.GC_INSERTED] == 3
+    assert model.slot_dynamics(256).select_cycles == [1000, 1005, 1015]
+
+
+def test_ring_skips_full_slots():
+    model = limited_pool([256, 257, 258], limit=1, build=Build(has_tree=0), size_log=4)
+    epoch = model.epochs[LIMIT_POOL][-1]
+    model.conn_slot(256).change(100, 1)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, 0, 1000) == ({257}, set(), [], False)
+    model.conn_slot(257).change(100, 1)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, 0, 1000) == (set(), set(), [258], False)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, 3, 1000) == (set(), set(), [258], False)
+    model.conn_slot(258).change(100, 1)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, 3, 1000) == (set(), set(), [], True)
+    model.conn_slot(257).change(1500, -1)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, 3, 1490) == (set(), set(), [], True)
+    assert model.selection_outcomes(LIMIT_POOL, epoch, 3, 1491) == ({257}, set(), [], False)
+
+
+def test_pool_full_episodes():
+    model = limited_pool([256], limit=1)
+    decide(model, 1000, limit_key(50), status=F.P2C, member=256, insert=1)
+    decide(model, 1100, limit_key(51), status=F.LIMIT)
+    decide(model, 1101, limit_key(52), status=F.LIMIT)
+    decide(model, 1102, limit_key(50), status=F.HIT, member=256, hit=1)
+    decide(model, 1103, limit_key(53), status=F.LIMIT)
+    assert event_kinds(model) == [F.EV_POOL_FULL, F.EV_POOL_FULL]
+
+    # EMPTY and LIMIT keep separate episodes
+    run_commands(model, [F.cmd_member_drain(256), F.cmd_epoch_commit(LIMIT_POOL)], 1200)
+    decide(model, 1300, limit_key(54), epoch=2, status=F.EMPTY)
+    run_commands(model, [F.cmd_member_add(257, LIMIT_POOL, limit=1), F.cmd_epoch_commit(LIMIT_POOL)], 1400)
+    model.conn_slot(257).change(1420, 1)
+    decide(model, 1500, limit_key(55), epoch=3, status=F.LIMIT)
+    run_commands(model, [F.cmd_member_drain(257), F.cmd_epoch_commit(LIMIT_POOL)], 1600)
+    decide(model, 1700, limit_key(56), epoch=4, status=F.EMPTY)
+    assert event_kinds(model) == [F.EV_POOL_FULL, F.EV_POOL_FULL, F.EV_POOL_EMPTY]
+    assert model.events[0][1] == F.pack_event(F.EV_POOL_FULL, pool=LIMIT_POOL)
+
+    model.snapshot()
+    values = {group: model.counter_value(group << 12 | LIMIT_POOL) for group in range(16)}
+    assert values[F.CG_POOL_LIMIT] == 4 and values[F.CG_POOL_EMPTY] == 2 and values[F.CG_POOL_LOOKUP] == 8
+    assert all(values[group] == 0 for group in range(10, 16))
+
+    # A masked POOL_FULL is not sent
+    model.write_register(F.REG_EVENT_MASK, 0x3E)
+    run_commands(model, [F.cmd_member_add(258, LIMIT_POOL, limit=1), F.cmd_epoch_commit(LIMIT_POOL)], 1800)
+    decide(model, 1900, limit_key(57), epoch=5, status=F.P2C, member=258, insert=1)
+    decide(model, 2000, limit_key(58), epoch=5, status=F.LIMIT)
+    assert len(model.events) == 3
+
+
+def test_ramp_stages_and_window():
+    model = StlModel(Build(slot_w=8, bkt_w=9))
+    model.write_register(F.REG_RAMP_PERIOD, 100)
+    model.ramp_period_write(500, 100)
+    run_commands(model, [F.cmd_pool_set(3, 16, 4), F.cmd_member_add(20, 3, limit=64, ramp=2)], 880)
+
+    # Armed in shadow copy 1 until the commit
+    assert model.copy_limits(20) == (0, 64, 0, 2)
+    assert model.conn_window(20, 950, 950) == {"count": {0}, "limit": {0x40000}, "state": {0x1200}}
+    assert model.ramp_stage(20, 950) == (0, 0)
+    assert model.command(F.cmd_epoch_commit(3), 1000) == F.ERR_NONE
+    model.command_done(1010)
+    assert model.copy_limits(20) == (64, 64, 2, 2)
+
+    # Stamp 5, a stage every two units of 100 clocks from edge 1200, seen within 264 edges
+    assert model.ramp_time(1000) == 5
+    assert model.ramp_stage(20, 1199) == (0, 0)
+    assert model.ramp_stage(20, 1200) == (0, 1)
+    assert model.ramp_stage(20, 1464) == (1, 2)
+    assert model.ramp_stage(20, 2063) == (3, 4)
+    assert model.ramp_stage(20, 2064) == (4, 4)
+    assert [model.effective_limits(20, stage) for stage in range(5)] == [(4, 4), (8, 8), (16, 16), (32, 32), (64, 64)]
+
+    # Five flows: full at stage 0, open at stages 0 and 1, free from stage 2
+    model.conn_slot(20).change(1100, 5)
+    assert model.full_bits(20, 1199) == ((1, 1), (1, 1))
+    assert model.full_bits(20, 1300) == ((0, 1), (0, 1))
+    assert model.full_bits(20, 2064) == ((0, 0), (0, 0))
+    assert model.conn_window(20, 1300, 1300) == {"count": {5}, "limit": {0x40004, 0x80008}, "state": {0x238, 0x209}}
+    assert model.conn_window(20, 2064, 2064) == {"count": {5}, "limit": {0x400040}, "state": {0x204}}
+
+    # A lookup in the open window may take the member or report LIMIT, and
+    # once one has taken it the stage is at least 1 from then on
+    epoch = model.epochs[3][-1]
+    _, _, ring, limit = model.selection_outcomes(3, epoch, 0x10, 1291)
+    assert ring == [20] and limit
+    first = pack_lookup(3, 0x61, 0x62, 100, 80, 6)
+    problems, _ = model.lookup(1291, first, FakeDecision(status=F.P2C, member=20, insert=1, epoch=1, pool=3))
+    assert not problems, problems
+    assert model.ramp_stage(20, 1300) == (1, 1) and model.ramp_stage(20, 1299) == (0, 1)
+    second = pack_lookup(3, 0x63, 0x64, 100, 80, 6)
+    problems, _ = model.lookup(1301, second, FakeDecision(status=F.LIMIT, epoch=1, pool=3))
+    assert problems
+
+    # RAMP_PERIOD at zero: no ramp at MEMBER_ADD, and a running ramp ends
+    run_commands(model, [F.cmd_member_add(22, 3, limit=64, ramp=7), F.cmd_epoch_commit(3)], 2500)
+    assert model.ramp_stage(22, 2800) == (0, 0)
+    model.write_register(F.REG_RAMP_PERIOD, 0)
+    model.ramp_period_write(3000, 0)
+    assert model.ramp_stage(22, 3000)[1] == 4
+    assert model.ramp_stage(22, 3264) == (4, 4)
+    run_commands(model, [F.cmd_member_add(21, 3, limit=64, ramp=2)], 3300)
+    assert model.ramp_stage(21, 3400) == (4, 4)
+    assert model.conn_window(21, 3400, 3400)["state"] == {0x204}
+
+
+def test_burst_overshoot_bound():
+    model = limited_pool([256], limit=5)
+
+    # Each lookup sees the inserts accepted 11 or more clocks before it, so
+    # the one at 1015 is the first to see five, and 15 = limit + 10 get in
+    for number in range(40):
+        cycle = 1000 + number
+        if number < 15:
+            decide(model, cycle, limit_key(100 + number), status=F.P2C, member=256, insert=1)
+        else:
+            decide(model, cycle, limit_key(100 + number), status=F.LIMIT)
+    assert model.live_count(256) == 15
+    assert event_kinds(model) == [F.EV_POOL_FULL]
+    assert model.active_bank[(F.CG_POOL_LIMIT, LIMIT_POOL)] == 25
+
+
+def test_limit_copies_follow_commits():
+    model = limited_pool([256], limit=4, size_log=4)
+    assert model.copy_limits(256) == (4, 4, 0, 0)
+
+    # Epoch 1 is active in copy 1, so MEMBER_ADD writes copy 0
+    run_commands(model, [F.cmd_member_add(260, LIMIT_POOL, limit=7, ramp=3)], 100)
+    assert model.copy_limits(260) == (7, 0, 3, 0)
+
+    # The commit that moves the range away passes the slot and folds it
+    run_commands(model, [F.cmd_pool_set(LIMIT_POOL, 272, 4), F.cmd_epoch_commit(LIMIT_POOL)], 200)
+    assert model.copy_limits(260) == (7, 7, 3, 3)
+    assert model.epochs[LIMIT_POOL][-1].limit == {}
+    assert model.copy_limits(256) == (4, 4, 0, 0)

@@ -59,6 +59,10 @@ def prefix_counts(records, group, index):
             count += decision.pool == index and status == F.FALLBACK
         elif group == F.CG_POOL_EMPTY:
             count += decision.pool == index and status == F.EMPTY
+        elif group == F.CG_POOL_FLOWLT:
+            count += decision.pool == index and decision.flowlet
+        elif group == F.CG_POOL_LIMIT:
+            count += decision.pool == index and status == F.LIMIT
     return count
 
 
@@ -75,29 +79,42 @@ async def test_snapshot_counters(dut):
     await bench.command(F.cmd_member_drain(9))
     await bench.command(F.cmd_member_drain(8))
     await bench.command(F.cmd_epoch_commit(2))
-    await bench.run_lookups(traffic(bench, [1, 2, 3], 600))
 
-    # Quiet snapshot against the model
+    # Pool 4 fills at two flows a member and then reports LIMIT, in builds with the flow table
+    pools = [1, 2, 3]
+    slots = [0, 1, 2, 3, 8, 9]
+    if bench.build.has_ftab:
+        await bench.pool(4, 16, 2, [16, 17], limits=[2, 2])
+        pools.append(4)
+        slots += [16, 17]
+    await bench.run_lookups(traffic(bench, pools, 600))
+
+    # Quiet snapshot against the model, and groups past POOL_LIMIT read zero
     await bench.command(F.cmd_snapshot())
     assert await bench.read(F.REG_SNAP_COUNT) == 1
-    for group in range(8):
-        indices = [0, 1, 2, 3, 8, 9] if group < 2 else [1, 2, 3]
+    for group in range(16):
+        indices = slots if group < 2 else [1, 2, 3, 4]
         values = await read_group(bench, group, indices)
         for index, value in values.items():
             bench.scoreboard.expect_equal(f"counter {group}:{index}", value,
                                           bench.model.counter_value(group << 12 | index))
+            if group > F.CG_POOL_LIMIT:
+                bench.scoreboard.expect_equal(f"counter {group}:{index} past the last group", value, 0)
+    if bench.build.has_ftab:
+        assert bench.model.counter_value(F.CG_POOL_LIMIT << 12 | 4), "pool 4 made no LIMIT decision"
 
     # Snapshot while lookups stream, the frozen bank must be one prefix of the decisions
     first = len(bench.scoreboard.outcomes)
-    for lookup in traffic(bench, [1, 2], 9000):
+    for lookup in traffic(bench, [1, 2] + pools[3:], 9000):
         bench.send_lookup(lookup)
     await bench.clocks(700)
     await bench.in_flight_command(F.cmd_snapshot())
     await bench.settle()
     records = bench.scoreboard.outcomes[first:]
-    frozen = {group: await read_group(bench, group, [1, 2] if group >= 2 else [0, 1, 2, 3, 8])
-              for group in range(8)}
-    total = frozen[F.CG_POOL_LOOKUP][1] + frozen[F.CG_POOL_LOOKUP][2]
+    pool_indices = [1, 2] + pools[3:]
+    frozen = {group: await read_group(bench, group, pool_indices if group >= 2 else [0, 1, 2, 3, 8] + slots[6:])
+              for group in range(F.CG_POOL_LIMIT + 1)}
+    total = sum(frozen[F.CG_POOL_LOOKUP].values())
     assert 0 < total < len(records), f"{total} lookups counted in the frozen bank"
     for group, values in frozen.items():
         for index, value in values.items():
@@ -127,7 +144,7 @@ async def test_flow_invariant(dut):
         await bench.advance_tick(1)
         await bench.run_scanner(2)
         assert bench.model.gcnt[F.GC_PURGED] > 0 and bench.model.gcnt[F.GC_AGED] > 0
-    await bench.finish()
+    await bench.finish(conn=True)
     if bench.build.has_ftab:
         reached("AGED removal")
         reached("PURGED removal")

@@ -185,3 +185,51 @@ async def test_range_ownership(dut):
     await bench.finish()
     reached("OVERLAP with an active range")
     reached("commit takeover of a shadow member")
+
+
+# ----------------------------------------------------------------------------
+# MEMBER_ADD with a connection limit and a ramp code
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_add_limit_rules(dut):
+    bench = Bench(dut, seed=64)
+    build = await bench.start()
+    ftab = bool(build.has_ftab)
+    refused = F.ERR_UNSUPPORTED
+    await bench.command(F.cmd_pool_set(2, 32, 3))
+    for slot in range(32, 36):
+        await bench.command(F.cmd_member_add(slot, 2, source=0x20))
+
+    # The check order puts UNSUPPORTED ahead of SLOT_RANGE and WEIGHT, and RAMP
+    # after WEIGHT and ahead of SOURCE_FULL
+    cases = [
+        (F.cmd_member_add(36, 2, ramp=2), F.ERR_RAMP if ftab else refused),
+        (F.cmd_member_add(36, 2, limit=1), F.ERR_NONE if ftab else refused),
+        (F.cmd_member_add(37, 2, limit=0xFFFF, ramp=7), F.ERR_NONE if ftab else refused),
+        (F.cmd_member_add(44, 2, limit=5), F.ERR_SLOT_RANGE if ftab else refused),
+        (F.cmd_member_add(38, 2, weight=0, ramp=1), F.ERR_WEIGHT if ftab else refused),
+        (F.cmd_member_add(38, 2, source=0x20, ramp=1), F.ERR_RAMP if ftab else refused),
+        (F.cmd_member_add(38, 2, source=0x20, limit=3), F.ERR_SOURCE_FULL if ftab else refused),
+        (F.cmd_member_add(38, 2, source=0x20), F.ERR_SOURCE_FULL),
+        (F.cmd_member_add(32, 2, limit=3), F.ERR_EXISTS if ftab else refused),
+    ]
+    for command, code in cases:
+        await expect_error(bench, command, code)
+
+    # A limit and ramp code in the upper bits reach the window, armed until the commit
+    if ftab:
+        await bench.command(F.cmd_member_add(38, 2, limit=40, ramp=3))
+        count, limit, state = await bench.read_conn(38)
+        assert (limit >> 16, state) == (40 >> 4, 3 << 8 | 1 << 12), f"slot 38 window {limit:#x} {state:#x}"
+    await bench.command(F.cmd_epoch_commit(2))
+    for slot in (32, 36, 37, 38):
+        await bench.read_conn(slot)
+
+    # A pool of limited members only fills and reports LIMIT
+    if ftab:
+        await bench.pool(3, 40, 3, [40, 41], limits=[2, 3], ramps=[0, 2])
+        await bench.run_lookups([flow(3, 600 + number) for number in range(60)])
+        assert bench.model.limit_decisions, "no lookup of pool 3 was refused for its limits"
+    await bench.run_lookups([flow(2, 500 + number) for number in range(120)])
+    await bench.finish(conn=True)

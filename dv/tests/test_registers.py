@@ -8,7 +8,8 @@ from env import Bench
 from model import fields as F
 from model.stl_model import FTAB_REG_MASK, REG_MASK, REG_RESET
 
-UNLISTED = [0x02C, 0x030, 0x03C, 0x070, 0x07C, 0x0D8, 0x100, 0x400, 0xFFC]
+UNLISTED = [0x02C, 0x030, 0x03C, 0x0E0, 0x0FC, 0x100, 0x400, 0xFFC]
+WINDOW = [F.REG_CONN_COUNT, F.REG_CONN_LIMIT, F.REG_CONN_STATE, F.REG_RAMP_TIME]
 PATTERNS = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000000]
 INJECT_FIELDS = 0x017F7F00
 
@@ -36,10 +37,15 @@ async def test_register_readback(dut):
     bench = Bench(dut, seed=111)
     build = await bench.start(quiet=False)
 
-    # Reset values, read before anything is written
+    # Reset values, read before anything is written. Without the flow table
+    # the registers of the flow table read zero instead.
     for address, value in sorted(REG_RESET.items()):
-        await expect_read(bench, address, value)
+        await expect_read(bench, address, value if build.has_ftab or address not in FTAB_REG_MASK else 0)
     await expect_read(bench, F.REG_FTICK, 0)
+    await expect_read(bench, F.REG_RAMP_TIME, 0)
+    for slot in (0, 5, build.slots - 1):
+        window = await bench.read_conn(slot)
+        assert window == (0, 0, 0x4 if build.has_ftab else 0), f"window of slot {slot} reads {window} after reset"
     await expect_read(bench, F.REG_ID, F.ID_VALUE)
     await expect_read(bench, F.REG_CMD_LO, 0)
     await expect_read(bench, F.REG_CMD_HI, 0)
@@ -76,6 +82,21 @@ async def test_register_readback(dut):
         await expect_read(bench, F.REG_FTICK, stopped)
     if build.has_ftab:
         assert 0 < stopped < 1000, f"FTICK {stopped} after one wrap and a few hundred ticks"
+
+    # RAMP_TIME counts while RAMP_PERIOD is not zero, and the window ignores writes
+    await bench.write(F.REG_RAMP_PERIOD, 3)
+    await bench.clocks(300)
+    await bench.write(F.REG_RAMP_PERIOD, 0)
+    await bench.clocks(4)
+    stopped = await expect_model(bench, F.REG_RAMP_TIME)
+    if build.has_ftab:
+        assert 90 <= stopped <= 110, f"RAMP_TIME {stopped} after about 300 clocks at period 3"
+    await bench.write(F.REG_CONN_SELECT, 7)
+    for address in WINDOW:
+        await bench.write(address, 0xFFFFFFFF)
+    await expect_model(bench, F.REG_RAMP_TIME)
+    assert await bench.read_conn(7) == (0, 0, 0x4 if build.has_ftab else 0), "a write reached the window"
+    await bench.write(F.REG_RAMP_PERIOD, 0x10000)
 
     # Injection fields without ARM, so no way is ever written with them
     for pattern in PATTERNS:
@@ -114,8 +135,8 @@ async def test_forced_scan_slots(dut):
 
     bench.monitor.on_cycle.append(hook)
 
-    # SCAN_FORCE above SCAN_INTVL, then below it
-    for interval, force in ((2, 6), (7, 3)):
+    # SCAN_FORCE above SCAN_INTVL, then below it, both under the floor of nine, then above it
+    for interval, force in ((2, 6), (7, 3), (3, 11)):
         await bench.write(F.REG_SCAN_FORCE, force)
         await bench.write(F.REG_SCAN_INTVL, interval)
         await bench.clocks(8)
@@ -141,7 +162,7 @@ async def test_forced_scan_slots(dut):
     # slot. A sample at an edge shows the response that rose at the edge before.
     late = []
     for register in (F.REG_SCAN_INTVL, F.REG_SCAN_FORCE):
-        for phase in range(7):
+        for phase in range(9):
             await bench.write(F.REG_SCAN_FORCE, 3)
             await bench.write(F.REG_SCAN_INTVL, 7)
             await bench.clocks(40 + phase)
@@ -169,14 +190,17 @@ async def test_forced_scan_slots(dut):
 async def test_counter_window_limits(dut):
     bench = Bench(dut, seed=112)
     build = await bench.start()
-    await bench.pool(3, 24, 3, [24, 25, 26])
+    limits = [20, 20, 20] if build.has_ftab else None
+    await bench.pool(3, 24, 3, [24, 25, 26], limits=limits)
     await bench.run_lookups([bench.random_flow(3) for _ in range(200)])
     await bench.command(F.cmd_snapshot())
+    if build.has_ftab:
+        assert bench.model.counter_value(F.CG_POOL_LIMIT << 12 | 3), "pool 3 made no LIMIT decision"
 
     pools = 1 << build.pool_w
     slots = 1 << build.slot_w
     selects = [F.CG_POOL_LOOKUP << 12 | 3, F.CG_SLOT_DEC << 12 | 25, F.CG_SLOT_DEC << 12 | (slots - 1)]
-    selects += [group << 12 | pools for group in range(F.CG_POOL_LOOKUP, F.CG_POOL_EMPTY + 1)]
+    selects += [group << 12 | pools for group in range(F.CG_POOL_LOOKUP, F.CG_POOL_LIMIT + 1)]
     selects += [group << 12 | 3 for group in range(8, 16)]
     if slots < 4096:
         selects += [F.CG_SLOT_NEW << 12 | slots]

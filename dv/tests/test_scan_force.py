@@ -10,6 +10,7 @@ from env.bench import INIT_LIMIT
 from env.cover import reached
 from model import fields as F
 from model.hashes import keys_for_buckets, pack_lookup, with_flags
+from model.stl_model import SCAN_SPACING
 
 POOL = 20
 BASE = 32
@@ -66,11 +67,17 @@ def check_stalls(stream):
                               f"forced slots without a stall at {sorted(forced - stalls)[:8]}")
 
 
+def forced_period(interval, force):
+    """M of a build with the flow table."""
+    return max(interval, force, SCAN_SPACING)
+
+
 def check_spacing(stream, interval, period, exact):
-    """Scan ops at least SCAN_INTVL and at most M apart, exactly M while lookups flow when exact."""
+    """Scan ops at least max(SCAN_INTVL, 9) and at most M apart, exactly M while lookups flow when exact."""
     gaps = stream.spacing(busy_only=exact)
     assert gaps, "the stream held fewer than two scan ops"
-    wrong = [gap for gap in gaps if not interval <= gap <= period or (exact and gap != period)]
+    least = max(interval, SCAN_SPACING)
+    wrong = [gap for gap in gaps if not least <= gap <= period or (exact and gap != period)]
     assert not wrong, f"scan op spacing {sorted(set(wrong))} with SCAN_INTVL {interval} and M {period}"
 
 
@@ -97,7 +104,7 @@ async def test_scan_force_register(dut):
     frames = [flow(POOL, number % 700) for number in range(2000)]
     if build.has_ftab:
         stream = await stream_with_scan(bench, frames, 3, 16)
-        check_spacing(stream, 3, 16, exact=True)
+        check_spacing(stream, 3, forced_period(3, 16), exact=True)
         check_stalls(stream)
         assert len(stream.forced) >= len(frames) // 16 - 1, f"{len(stream.forced)} forced slots in {len(frames)} lookups"
     else:
@@ -132,9 +139,9 @@ async def test_forced_slot_under_load(dut):
         return
 
     # Full size passes are long, so they run at both registers 1, where M is
-    # held at its floor of 2
+    # held at its floor of 9
     interval, force = (1, 1) if build.bkt_w > 10 else (4, 8)
-    period = max(interval, force, 2)
+    period = forced_period(interval, force)
     buckets = 1 << build.bkt_w
 
     # Flows to age, to close and to keep
@@ -235,7 +242,7 @@ async def test_forced_slot_spacing(dut):
     await bench.write(F.REG_IDLE_TMO, 1)
     mask = (1 << build.bkt_w) - 1
     for number, (interval, force) in enumerate(((12, 5), (7, 7), (3, 10))):
-        period = max(interval, force, 2)
+        period = forced_period(interval, force)
 
         # One aged flow in each bucket the scanner reaches during the stream,
         # looked up within a few clocks of its scan op
@@ -287,14 +294,19 @@ async def test_interval_zero(dut):
     ops = (await bench.gcnt(F.GC_SCAN_OPS) - ops_before) % (1 << 32)
     assert ops == 0, f"SCAN_OPS moved {ops} with SCAN_INTVL at zero"
 
-    # The scanner takes only idle clocks while SCAN_FORCE is zero
+    # The scanner takes only idle clocks while SCAN_FORCE is zero, and with
+    # SCAN_INTVL at 1 it skips those closer than nine clocks to its last op
     await bench.write(F.REG_SCAN_FORCE, 0)
     frames = [flow(POOL, number % 500) for number in range(1500)]
     before = bench.monitor.lookup_stalls
     if build.has_ftab:
-        gaps = set(bench.rng.sample(range(64, len(frames)), 30))
+        starts = bench.rng.sample(range(64, len(frames) - 8), 30)
+        gaps = set(starts) | {start + 1 for start in starts[:10]} | {start + 4 for start in starts[10:20]}
         idle, ops = await bench.stream_with_gaps(frames, gaps)
-        assert ops == len(idle), f"{len(idle)} idle clocks in the stream, SCAN_OPS moved {ops}"
+        assert ops == len(idle), f"{len(idle)} scan ops placed in the stream, SCAN_OPS moved {ops}"
+        assert len(idle) < len(gaps), f"every one of {len(gaps)} idle clocks held a scan op"
+        spacing = min(later - earlier for earlier, later in zip(idle, idle[1:]))
+        assert spacing >= SCAN_SPACING, f"scan ops {spacing} clocks apart"
     else:
         await bench.write(F.REG_SCAN_INTVL, 1)
         await bench.run_lookups(frames)
@@ -423,7 +435,7 @@ async def test_reset_in_forced_slot(dut):
     frames = [flow(POOL, 5000 + number % 300) for number in range(1200)]
     if build.has_ftab:
         stream = await stream_with_scan(bench, frames, 3, 6)
-        check_spacing(stream, 3, 6, exact=True)
+        check_spacing(stream, 3, forced_period(3, 6), exact=True)
         await bench.check_counters(exact_scan_ops=True)
     else:
         await bench.write(F.REG_SCAN_FORCE, 6)
