@@ -25,7 +25,7 @@ module stl_age #(
 );
 
     localparam PASS_DELAY = `STL_LAT_DEFAULT;
-    localparam SPACING    = 16'd9;
+    localparam SPACING    = `STL_SCAN_SPACING;
 
     // ------------------------------------------------------------------------
     // Tick

@@ -425,6 +425,7 @@
 `define STL_LAT_DEFAULT     19
 `define STL_LAT_MINIMAL     15
 `define STL_DEC_FIFO_DEPTH  32
+`define STL_SCAN_SPACING    16'd9
 `define STL_EV_FIFO_DEPTH   32
 
 // ----------------------------------------------------------------------------

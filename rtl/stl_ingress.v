@@ -79,7 +79,7 @@ module stl_ingress #(
 
     generate
         if (HAS_FTAB != 0) begin : g_force
-            localparam SPACING = 16'd9;
+            localparam SPACING = `STL_SCAN_SPACING;
 
             reg        on_reg;
             reg [15:0] span_reg;

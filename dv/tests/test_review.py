@@ -8,6 +8,7 @@ from env import Bench
 from env.cover import reached
 from model import fields as F
 from model.hashes import flow_hash, flow_key, keys_for_buckets, pack_lookup, with_flags
+from model.stl_model import SCAN_SPACING
 
 
 def flow(pool, number, flags=0):
@@ -542,24 +543,40 @@ async def test_refresh_burst_with_scan(dut):
     await bench.pool(pool, 1536, 3, [1536, 1537, 1538, 1539])
     await bench.write(F.REG_IDLE_TMO, 2)
 
-    # Eight flows fill bucket i of both subtables, where i is the third scan op to come
-    index = (await bench.gcnt(F.GC_SCAN_OPS) + 2) & ((1 << build.bkt_w) - 1)
+    # Eight flows fill bucket i of both subtables, where i is the next scan op
+    index = await bench.gcnt(F.GC_SCAN_OPS) & ((1 << build.bkt_w) - 1)
     keys = keys_for_buckets(flow(pool, 40000), build.bkt_w, index, index, count=8)
     others = [flow(pool, 41000 + number) for number in range(12)]
     await bench.run_lookups(keys + others)
     assert bench.model.table.live() == 20
 
-    # Right after the tick moves, 14 refreshing hits with a scan op after each of the first seven
+    # After the tick moves, 14 refreshing hits and the scan op fill the 15
+    # clocks ahead of the first deleted flow, which covers its whole window
+    # from table read to merge. The scan op comes right behind the hits of the
+    # two flows it keeps, so it must merge their refreshes as well.
     await bench.advance_tick(2)
-    burst = keys[:2] + others
-    idle, ops = await bench.stream_with_gaps(bench.filler(LEAD) + burst, set(range(LEAD + 1, LEAD + 8)))
-    assert ops == len(idle) == 7, f"{len(idle)} idle clocks, {ops} scan ops"
+    burst = others[:10] + keys[:2] + others[10:]
+    deleted = keys[2:]
+    first = len(bench.scoreboard.outcomes)
+    idle, ops = await bench.stream_with_gaps(bench.filler(LEAD) + burst + deleted, {LEAD + 12})
+    assert ops == len(idle) == 1, f"{len(idle)} idle clocks, {ops} scan ops"
     assert bench.model.gcnt[F.GC_AGED] == 6
     await bench.check_counters(["AGED", "LIVE", "INSERTED", "SCAN_OPS"], exact_scan_ops=True)
 
+    # Back to back around the scan op, and every deleted flow inserted again
+    records = [record for record in bench.scoreboard.outcomes[first:] if record[1] in burst + deleted]
+    times = [accepted for accepted, _, _ in records]
+    expected = list(range(idle[0] - 12, idle[0])) + list(range(idle[0] + 1, idle[0] + 9))
+    assert times == expected, f"scan op at {idle[0]}, lookups at {times}"
+    for _, lookup, decision in records:
+        if lookup in deleted:
+            assert decision.hit == 0 and decision.insert == 1, f"deleted flow {keys.index(lookup)}: {decision}"
+        else:
+            assert decision.hit == 1, f"refreshed flow: {decision}"
+
     records = await bench.run_lookups(keys + others)
     for number, (_, _, decision) in enumerate(records):
-        assert decision.hit == (0 if 2 <= number < 8 else 1), f"flow {number}: {decision}"
+        assert decision.hit == 1, f"flow {number}: {decision}"
     await bench.finish()
     reached("scan ops between refreshing hits")
 
@@ -587,8 +604,9 @@ async def test_stash_purge_before_hit(dut):
     await bench.command(F.cmd_member_down(1602))
     await bench.command(F.cmd_epoch_commit(pool))
 
-    # For each stash entry of 1602, idle clocks walk the scanner to that entry
-    # number and its scan op comes one clock before the entry's lookup
+    # For each stash entry of 1602, idle clocks at the least scan op spacing
+    # walk the scanner to that entry number, and its scan op comes one clock
+    # before the entry's lookup
     purged = 0
     for entry in range(8):
         stash = bench.model.table.stash[entry]
@@ -597,13 +615,17 @@ async def test_stash_purge_before_hit(dut):
         key = next(key for key in keys[8:] if flow_hash(key, build.bkt_w).fp == stash.fp)
         index = await bench.gcnt(F.GC_SCAN_OPS)
         walk = (entry - index) % 8
-        gaps = set(range(LEAD - walk, LEAD)) | {LEAD + 1}
-        frames = bench.filler(LEAD + 1) + [key]
+        step = SCAN_SPACING - 1
+        gaps = {LEAD + step * number for number in range(walk + 1)}
+        frames = bench.filler(LEAD + step * walk) + [key]
         idle, ops = await bench.stream_with_gaps(frames, gaps)
         assert ops == len(idle) == walk + 1, f"{len(idle)} idle clocks, {ops} scan ops, {walk + 1} planned"
+        assert all(later - earlier == SCAN_SPACING for earlier, later in zip(idle, idle[1:])), \
+            f"scan ops at {idle}"
         accepted, _, decision = next(record for record in reversed(bench.scoreboard.outcomes) if record[1] == key)
         assert accepted == idle[-1] + 1, f"lookup at {accepted}, last scan op at {idle[-1]}"
         assert decision.hit == 0 and decision.insert == 1 and decision.member == 1603, str(decision)
+        bench.log.info("stash entry %d purged behind a walk of %d scan ops", entry, walk)
         purged += 1
     assert purged, "no stash entry held a flow of the downed member"
     assert bench.model.gcnt[F.GC_PURGED] >= purged
