@@ -4,6 +4,12 @@
 +incdir+rtl
 +define+STL_LAYOUT
 rtl/stl_age.v
+rtl/stl_conn.v
+rtl/stl_conn_cfg.v
+rtl/stl_conn_lane.v
+rtl/stl_conn_maps.v
+rtl/stl_conn_store.v
+rtl/stl_conn_walk.v
 rtl/stl_csr.v
 rtl/stl_csr_axil.v
 rtl/stl_csr_check.v
@@ -14,6 +20,7 @@ rtl/stl_csr_walk.v
 rtl/stl_fifo.v
 rtl/stl_ftab.v
 rtl/stl_ftab_merge.v
+rtl/stl_ftab_store.v
 rtl/stl_hash.v
 rtl/stl_ingress.v
 rtl/stl_load.v
@@ -31,6 +38,8 @@ rtl/stl_recip.v
 rtl/stl_secded_dec.v
 rtl/stl_secded_enc.v
 rtl/stl_sel.v
+rtl/stl_sel_conn.v
+rtl/stl_sel_place.v
 rtl/stl_sel_view.v
 rtl/stl_tel.v
 rtl/stl_tel_slot.v

@@ -70,11 +70,12 @@ module stl_top #(
     wire load_init_done;
     wire ttree_init_done;
     wire out_init_done;
+    wire conn_init_done;
     wire init_done;
 
     assign init_done = csr_init_done && ingress_init_done && ftab_init_done &&
                        tel_init_done && load_init_done && ttree_init_done &&
-                       out_init_done;
+                       out_init_done && conn_init_done;
 
     // ------------------------------------------------------------------------
     // Configuration bus and tunables
@@ -93,10 +94,13 @@ module stl_top #(
     wire [3:0]                    pend_shift;
     wire [3:0]                    tree_pend_shift;
     wire [15:0]                   stale_rate;
-    wire [5:0]                    event_mask;
+    wire [`STL_EVENT_MASK_W-1:0]  event_mask;
     wire [31:0]                   flowlet_tick_period;
     wire                          flowlet_restart;
     wire [15:0]                   scan_force;
+    wire [31:0]                   ramp_period;
+    wire                          ramp_restart;
+    wire [15:0]                   ramp_time;
 
     wire                          ecc_inject_arm;
     wire [6:0]                    ecc_inject_bit_a;
@@ -215,6 +219,36 @@ module stl_top #(
     wire [`STL_NODE_W-1:0]        root_value;
 
     // ------------------------------------------------------------------------
+    // Connection counts
+    // ------------------------------------------------------------------------
+    wire                          conn_inc_valid;
+    wire [SLOT_W-1:0]             conn_inc_slot;
+    wire                          conn_dec_valid;
+    wire [SLOT_W-1:0]             conn_dec_slot;
+    wire                          conn_scan_valid;
+    wire [SLOT_W-1:0]             conn_scan_slot;
+
+    wire [N_SLOTS-1:0]            full_map0;
+    wire [N_SLOTS-1:0]            full_map1;
+    wire [3:0]                    full_chg_valid;
+    wire [4*SLOT_W-1:0]           full_chg_slot;
+    wire [3:0]                    full_chg_old0;
+    wire [3:0]                    full_chg_old1;
+
+    wire                          win_rd_valid;
+    wire [SLOT_W-1:0]             win_rd_slot;
+    wire                          win_rd_done;
+    wire [`STL_CONN_CNT_W-1:0]    win_count;
+    wire [`STL_CONN_LIM_W-1:0]    win_limit0;
+    wire [`STL_CONN_LIM_W-1:0]    win_limit1;
+    wire [`STL_CONN_STAGE_W-1:0]  win_stage;
+    wire                          win_ramping;
+    wire                          win_armed;
+    wire [2:0]                    win_ramp;
+    wire                          win_full0;
+    wire                          win_full1;
+
+    // ------------------------------------------------------------------------
     // Flow table to selector
     // ------------------------------------------------------------------------
 
@@ -299,6 +333,8 @@ module stl_top #(
         .flowlet_tick_period (flowlet_tick_period),
         .flowlet_restart   (flowlet_restart),
         .scan_force        (scan_force),
+        .ramp_period       (ramp_period),
+        .ramp_restart      (ramp_restart),
         .ecc_inject_arm    (ecc_inject_arm),
         .ecc_inject_bit_a  (ecc_inject_bit_a),
         .ecc_inject_bit_b  (ecc_inject_bit_b),
@@ -314,7 +350,20 @@ module stl_top #(
         .cnt_rd_done       (cnt_rd_done),
         .cnt_rd_data       (cnt_rd_data),
         .snap_req          (snap_req),
-        .snap_done         (snap_done)
+        .snap_done         (snap_done),
+        .ramp_time         (ramp_time),
+        .win_rd_valid      (win_rd_valid),
+        .win_rd_slot       (win_rd_slot),
+        .win_rd_done       (win_rd_done),
+        .win_count         (win_count),
+        .win_limit0        (win_limit0),
+        .win_limit1        (win_limit1),
+        .win_stage         (win_stage),
+        .win_ramping       (win_ramping),
+        .win_armed         (win_armed),
+        .win_ramp          (win_ramp),
+        .win_full0         (win_full0),
+        .win_full1         (win_full1)
     );
 
     // ------------------------------------------------------------------------
@@ -495,6 +544,12 @@ module stl_top #(
         .up_map0         (up_map0),
         .up_map1         (up_map1),
         .stale_map       (stale_map),
+        .full_map0       (full_map0),
+        .full_map1       (full_map1),
+        .full_chg_valid  (full_chg_valid),
+        .full_chg_slot   (full_chg_slot),
+        .full_chg_old0   (full_chg_old0),
+        .full_chg_old1   (full_chg_old1),
         .root_pool       (root_pool),
         .root_value      (root_value),
         .out_valid       (p2c_valid),
@@ -559,6 +614,12 @@ module stl_top #(
         .ev_data        (sel_ev_data),
         .pend_inc_valid (pend_inc_valid),
         .pend_inc_slot  (pend_inc_slot),
+        .conn_inc_valid (conn_inc_valid),
+        .conn_inc_slot  (conn_inc_slot),
+        .conn_dec_valid (conn_dec_valid),
+        .conn_dec_slot  (conn_dec_slot),
+        .conn_scan_valid (conn_scan_valid),
+        .conn_scan_slot (conn_scan_slot),
         .cnt_valid      (cnt_valid),
         .cnt_pool       (cnt_pool),
         .cnt_slot       (cnt_slot),
@@ -639,6 +700,8 @@ module stl_top #(
         .keep_map0        (keep_map0),
         .keep_map1        (keep_map1),
         .stale_map        (stale_map),
+        .full_map0        (full_map0),
+        .full_map1        (full_map1),
         .pend_inc_valid   (pend_inc_valid),
         .pend_inc_slot    (pend_inc_slot),
         .tel_wr_valid     (tel_wr_valid),
@@ -654,6 +717,77 @@ module stl_top #(
         .tree_upd_level   (tree_upd_level),
         .tree_upd_value   (tree_upd_value)
     );
+
+    // ------------------------------------------------------------------------
+    // Connection counts and slow-start
+    // ------------------------------------------------------------------------
+    generate
+        if (HAS_FTAB != 0) begin : g_conn
+            stl_conn #(
+                .SLOT_W (SLOT_W),
+                .POOL_W (POOL_W)
+            ) u_conn (
+                .clk            (clk),
+                .rst            (rst),
+                .conn_init_done (conn_init_done),
+                .cfg_valid      (cfg_valid),
+                .cfg_kind       (cfg_kind),
+                .cfg_copy       (cfg_copy),
+                .cfg_addr       (cfg_addr),
+                .cfg_data       (cfg_data),
+                .ramp_period    (ramp_period),
+                .ramp_restart   (ramp_restart),
+                .ramp_time      (ramp_time),
+                .inc_valid      (conn_inc_valid),
+                .inc_slot       (conn_inc_slot),
+                .dec_valid      (conn_dec_valid),
+                .dec_slot       (conn_dec_slot),
+                .scan_valid     (conn_scan_valid),
+                .scan_slot      (conn_scan_slot),
+                .full_map0      (full_map0),
+                .full_map1      (full_map1),
+                .full_chg_valid (full_chg_valid),
+                .full_chg_slot  (full_chg_slot),
+                .full_chg_old0  (full_chg_old0),
+                .full_chg_old1  (full_chg_old1),
+                .win_rd_valid   (win_rd_valid),
+                .win_rd_slot    (win_rd_slot),
+                .win_rd_done    (win_rd_done),
+                .win_count      (win_count),
+                .win_limit0     (win_limit0),
+                .win_limit1     (win_limit1),
+                .win_stage      (win_stage),
+                .win_ramping    (win_ramping),
+                .win_armed      (win_armed),
+                .win_ramp       (win_ramp),
+                .win_full0      (win_full0),
+                .win_full1      (win_full1)
+            );
+        end else begin : g_no_conn
+            assign conn_init_done = 1'b1;
+            assign ramp_time      = 16'd0;
+            assign full_map0      = {N_SLOTS{1'b0}};
+            assign full_map1      = {N_SLOTS{1'b0}};
+            assign full_chg_valid = 4'd0;
+            assign full_chg_slot  = {(4 * SLOT_W){1'b0}};
+            assign full_chg_old0  = 4'd0;
+            assign full_chg_old1  = 4'd0;
+            assign win_rd_done    = 1'b0;
+            assign win_count      = {`STL_CONN_CNT_W{1'b0}};
+            assign win_limit0     = {`STL_CONN_LIM_W{1'b0}};
+            assign win_limit1     = {`STL_CONN_LIM_W{1'b0}};
+            assign win_stage      = {`STL_CONN_STAGE_W{1'b0}};
+            assign win_ramping    = 1'b0;
+            assign win_armed      = 1'b0;
+            assign win_ramp       = 3'd0;
+            assign win_full0      = 1'b0;
+            assign win_full1      = 1'b0;
+
+            wire unused_conn = &{1'b0, ramp_period, ramp_restart, win_rd_valid, win_rd_slot,
+                                 conn_inc_valid, conn_inc_slot, conn_dec_valid, conn_dec_slot,
+                                 conn_scan_valid, conn_scan_slot};
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Winner tree

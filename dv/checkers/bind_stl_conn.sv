@@ -1,0 +1,51 @@
+// ============================================================================
+// bind_stl_conn.sv : binds the live count checker into every count store
+// ============================================================================
+
+bind stl_conn stl_conn_chk #(
+    .SLOT_W (SLOT_W),
+    .CNT_W  (CNT_W),
+    .LIM_W  (LIM_W)
+) u_conn_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .conn_init_done   (conn_init_done),
+    .upd_valid        (upd_valid),
+    .upd_slot         (upd_slot),
+    .cfg_valid        (cfg_valid),
+    .cfg_kind         (cfg_kind),
+    .cfg_copy         (cfg_copy),
+    .cfg_addr         (cfg_addr),
+    .cfg_data         (cfg_data),
+    .act_e            (act_e),
+    .visit_e_slot     (visit_e_slot),
+    .act_o            (act_o),
+    .wk1_odd_slot     (wk1_odd_slot),
+    .so_valid         (so_valid),
+    .so_slot          (so_slot),
+    .lane_done_valid  (lane_done_valid),
+    .lane_done_count  (lane_done_count),
+    .walk_e_done      (walk_e_done),
+    .walk_e_count     (walk_e_count),
+    .walk_o_done      (walk_o_done),
+    .walk_o_count     (walk_o_count),
+    .so_done          (so_done),
+    .so_done_slot     (so_done_slot),
+    .so_count         (so_count),
+    .so_recompute     (so_recompute),
+    .copy_valid       (land_copy_full),
+    .land_slot        (land_slot),
+    .stage_map        (u_maps.stage_map),
+    .full_map0        (full_map0),
+    .full_map1        (full_map1),
+    .full_chg_valid   (full_chg_valid),
+    .full_chg_slot    (full_chg_slot),
+    .full_chg_old0    (full_chg_old0),
+    .full_chg_old1    (full_chg_old1),
+    .rq_valid_reg     (rq_valid_reg),
+    .rq_push          (rq_push),
+    .rq_take          (rq_take),
+    .win_rd_valid     (win_rd_valid),
+    .win_rd_done      (win_rd_done),
+    .win_count        (win_count)
+);

@@ -1,0 +1,362 @@
+// ============================================================================
+// stl_conn_chk.sv : assertions of the live count store
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_conn_chk #(
+    parameter SLOT_W = `STL_DEF_SLOT_W,
+    parameter CNT_W  = `STL_CONN_CNT_W,
+    parameter LIM_W  = `STL_CONN_LIM_W
+) (
+    input  logic                              clk,
+    input  logic                              rst,
+    input  logic                              conn_init_done,
+
+    // Updates of this clock's time and the configuration bus
+    input  logic [2:0]                        upd_valid,
+    input  logic [3*SLOT_W-1:0]               upd_slot,
+    input  logic                              cfg_valid,
+    input  logic [`STL_CFG_KIND_W-1:0]        cfg_kind,
+    input  logic                              cfg_copy,
+    input  logic [`STL_CFG_ADDR_W-1:0]        cfg_addr,
+    input  logic [`STL_CFG_DATA_W-1:0]        cfg_data,
+
+    // Lane operations and results
+    input  logic                              act_e,
+    input  logic [SLOT_W-1:0]                 visit_e_slot,
+    input  logic                              act_o,
+    input  logic [SLOT_W-1:0]                 wk1_odd_slot,
+    input  logic                              so_valid,
+    input  logic [SLOT_W-1:0]                 so_slot,
+    input  logic [2:0]                        lane_done_valid,
+    input  logic [3*CNT_W-1:0]                lane_done_count,
+    input  logic                              walk_e_done,
+    input  logic [CNT_W-1:0]                  walk_e_count,
+    input  logic                              walk_o_done,
+    input  logic [CNT_W-1:0]                  walk_o_count,
+    input  logic                              so_done,
+    input  logic [SLOT_W-1:0]                 so_done_slot,
+    input  logic [CNT_W-1:0]                  so_count,
+    input  logic                              so_recompute,
+    input  logic                              copy_valid,
+    input  logic [SLOT_W-1:0]                 land_slot,
+
+    // State
+    input  logic [`STL_CONN_STAGE_W-1:0]      stage_map [0:(1<<SLOT_W)-1],
+    input  logic [(1<<SLOT_W)-1:0]            full_map0,
+    input  logic [(1<<SLOT_W)-1:0]            full_map1,
+    input  logic [3:0]                        full_chg_valid,
+    input  logic [4*SLOT_W-1:0]               full_chg_slot,
+    input  logic [3:0]                        full_chg_old0,
+    input  logic [3:0]                        full_chg_old1,
+    input  logic [1:0]                        rq_valid_reg,
+    input  logic                              rq_push,
+    input  logic                              rq_take,
+    input  logic                              win_rd_valid,
+    input  logic                              win_rd_done,
+    input  logic [CNT_W-1:0]                  win_count
+);
+
+    // First reset
+    logic reset_seen;
+
+    stl_chk_reset_seen u_reset_seen (
+        .clk  (clk),
+        .rst  (rst),
+        .seen (reset_seen)
+    );
+
+    localparam int N_SLOTS = 1 << SLOT_W;
+    localparam int SETTLE  = 8;
+
+    function automatic logic [LIM_W-1:0] effective(input logic [LIM_W-1:0] limit,
+                                                   input logic [2:0] stage);
+        logic [LIM_W-1:0] scaled;
+        scaled = limit >> (3'd4 - ((stage > 3'd4) ? 3'd4 : stage));
+        return (limit == '0) ? '0 : (scaled == '0) ? LIM_W'(1) : scaled;
+    endfunction
+
+    function automatic logic full_of(input logic [CNT_W-1:0] count, input logic [LIM_W-1:0] limit,
+                                     input logic [2:0] stage);
+        return (limit != '0) && (count >= CNT_W'(effective(limit, stage)));
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Reference counts and limits
+    // ------------------------------------------------------------------------
+    // ref_count holds each slot's count after the changes up to the last
+    // time. The changes of this clock's time are the three updates and the
+    // slot word taken at the edge that started the clock, whose clear wipes
+    // the updates of its own time.
+    logic [CNT_W-1:0]  ref_count [N_SLOTS];
+    logic [LIM_W-1:0]  ref_limit [N_SLOTS][2];
+    logic              cf_slot_word;
+    logic              cf_add;
+    logic              cf_clear_reg;
+    logic              cf_copy_reg;
+    logic [SLOT_W-1:0] cf_slot_reg;
+    logic [LIM_W-1:0]  cf_limit_reg;
+
+    always_ff @(posedge clk) begin
+        cf_slot_word <= !rst && conn_init_done && cfg_valid && (cfg_kind == `STL_CFG_SLOT);
+        cf_add       <= !rst && conn_init_done && cfg_valid && (cfg_kind == `STL_CFG_SLOT) &&
+                        cfg_data[`STL_CFGS_RESET];
+        cf_clear_reg <= cfg_data[`STL_CFGS_CLEAR];
+        cf_copy_reg  <= cfg_copy;
+        cf_slot_reg  <= cfg_addr[SLOT_W-1:0];
+        cf_limit_reg <= LIM_W'(cfg_data[`STL_CFGS_LIMIT]);
+    end
+
+    function automatic logic [CNT_W-1:0] count_now(input logic [SLOT_W-1:0] slot);
+        logic [CNT_W-1:0] count;
+        count = ref_count[slot];
+        if (upd_valid[0] && upd_slot[0 +: SLOT_W] == slot) count = count + 1'b1;
+        if (upd_valid[1] && upd_slot[SLOT_W +: SLOT_W] == slot) count = count - 1'b1;
+        if (upd_valid[2] && upd_slot[2*SLOT_W +: SLOT_W] == slot) count = count - 1'b1;
+        if (cf_add && cf_clear_reg && cf_slot_reg == slot) count = '0;
+        return count;
+    endfunction
+
+    function automatic logic [LIM_W-1:0] limit_now(input logic [SLOT_W-1:0] slot, input logic copy);
+        if (cf_slot_word && cf_slot_reg == slot && cf_copy_reg == copy) begin
+            return cf_limit_reg;
+        end
+        return ref_limit[slot][copy];
+    endfunction
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            for (int s = 0; s < N_SLOTS; s++) begin
+                ref_count[s]    <= '0;
+                ref_limit[s][0] <= '0;
+                ref_limit[s][1] <= '0;
+            end
+        end else begin
+            for (int port = 0; port < 3; port++) begin
+                if (upd_valid[port]) begin
+                    ref_count[upd_slot[port*SLOT_W +: SLOT_W]] <= count_now(upd_slot[port*SLOT_W +: SLOT_W]);
+                end
+            end
+            if (cf_add && cf_clear_reg) begin
+                ref_count[cf_slot_reg] <= '0;
+            end
+            if (cf_slot_word) begin
+                ref_limit[cf_slot_reg][cf_copy_reg] <= cf_limit_reg;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Counts every lane computes, three clocks after its first
+    // ------------------------------------------------------------------------
+    // Lanes 0 to 2 are the ports, 3 and 4 the walker's even and odd visits,
+    // 5 the configuration and window lane.
+    logic [5:0]       op_valid;
+    logic [SLOT_W-1:0] op_slot [6];
+    logic [5:0]       exp_valid [1:3];
+    logic [CNT_W-1:0] exp_count [1:3][6];
+    logic [5:0]       done_valid;
+    logic [CNT_W-1:0] done_count [6];
+
+    always_comb begin
+        op_valid = {so_valid, act_o, act_e, upd_valid};
+        for (int port = 0; port < 3; port++) begin
+            op_slot[port] = upd_slot[port*SLOT_W +: SLOT_W];
+        end
+        op_slot[3] = visit_e_slot;
+        op_slot[4] = wk1_odd_slot;
+        op_slot[5] = so_slot;
+        done_valid = {so_done, walk_o_done, walk_e_done, lane_done_valid};
+        for (int port = 0; port < 3; port++) begin
+            done_count[port] = lane_done_count[port*CNT_W +: CNT_W];
+        end
+        done_count[3] = walk_e_count;
+        done_count[4] = walk_o_count;
+        done_count[5] = so_count;
+    end
+
+    always_ff @(posedge clk) begin
+        exp_valid[1] <= rst ? '0 : op_valid;
+        exp_valid[2] <= rst ? '0 : exp_valid[1];
+        exp_valid[3] <= rst ? '0 : exp_valid[2];
+        for (int lane = 0; lane < 6; lane++) begin
+            exp_count[1][lane] <= count_now(op_slot[lane]);
+            exp_count[2][lane] <= exp_count[1][lane];
+            exp_count[3][lane] <= exp_count[2][lane];
+        end
+    end
+
+    generate
+        for (genvar lane = 0; lane < 6; lane++) begin : g_lane
+            lane_ends_in_four: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                done_valid[lane] == exp_valid[3][lane]);
+
+            count_is_updates_applied: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                done_valid[lane] |-> done_count[lane] == exp_count[3][lane]);
+        end
+    endgenerate
+
+    window_count_is_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_done |-> win_count == $past(so_count));
+
+    // ------------------------------------------------------------------------
+    // Full bits, one slot per clock in turn
+    // ------------------------------------------------------------------------
+    // The count and limits of a slot's time t are compared with its full
+    // bits after edge t + 4, where the stage map holds the stage of time t.
+    // A slot word in the SETTLE times before t may still be recomputed.
+    logic [SLOT_W-1:0] turn_slot;
+    logic [SLOT_W-1:0] word_slot [SETTLE];
+    logic [SETTLE-1:0] word_seen;
+    logic              turn_quiet;
+
+    always_comb begin
+        turn_quiet = !(cf_slot_word && cf_slot_reg == turn_slot);
+        for (int j = 0; j < SETTLE; j++) begin
+            if (word_seen[j] && word_slot[j] == turn_slot) begin
+                turn_quiet = 1'b0;
+            end
+        end
+    end
+
+    logic              turn_valid [1:4];
+    logic [SLOT_W-1:0] turn_slot_d [1:4];
+    logic [CNT_W-1:0]  turn_count [1:4];
+    logic [LIM_W-1:0]  turn_limit [1:4][2];
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            turn_slot <= '0;
+            word_seen <= '0;
+            for (int j = 1; j <= 4; j++) begin
+                turn_valid[j] <= 1'b0;
+            end
+        end else begin
+            turn_slot     <= turn_slot + 1'b1;
+            word_seen     <= {word_seen[SETTLE-2:0], cf_slot_word};
+            turn_valid[1] <= turn_quiet && conn_init_done;
+            for (int j = 2; j <= 4; j++) begin
+                turn_valid[j] <= turn_valid[j-1];
+            end
+        end
+        word_slot[0]     <= cf_slot_reg;
+        turn_slot_d[1]   <= turn_slot;
+        turn_count[1]    <= count_now(turn_slot);
+        turn_limit[1][0] <= limit_now(turn_slot, 1'b0);
+        turn_limit[1][1] <= limit_now(turn_slot, 1'b1);
+        for (int j = 1; j < SETTLE; j++) begin
+            word_slot[j] <= word_slot[j-1];
+        end
+        for (int j = 2; j <= 4; j++) begin
+            turn_slot_d[j]   <= turn_slot_d[j-1];
+            turn_count[j]    <= turn_count[j-1];
+            turn_limit[j][0] <= turn_limit[j-1][0];
+            turn_limit[j][1] <= turn_limit[j-1][1];
+        end
+    end
+
+    logic [2:0] turn_stage;
+
+    assign turn_stage = stage_map[turn_slot_d[4]];
+
+    full0_follows_count: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        turn_valid[4] |-> full_map0[turn_slot_d[4]] ==
+                          full_of(turn_count[4], turn_limit[4][0], turn_stage));
+
+    full1_follows_count: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        turn_valid[4] |-> full_map1[turn_slot_d[4]] ==
+                          full_of(turn_count[4], turn_limit[4][1], turn_stage));
+
+    // ------------------------------------------------------------------------
+    // Full-bit changes
+    // ------------------------------------------------------------------------
+    // Every bit that changes at an edge is a reported port or walker write,
+    // a recompute after a configuration word, or a fold's copy, and a report
+    // gives the bits before the edge.
+    logic [N_SLOTS-1:0] map0_before;
+    logic [N_SLOTS-1:0] map1_before;
+    logic [N_SLOTS-1:0] allowed;
+    logic               recompute_reg;
+    logic               copy_reg;
+    logic [SLOT_W-1:0]  recompute_slot_reg;
+    logic [SLOT_W-1:0]  copy_slot_reg;
+
+    always_ff @(posedge clk) begin
+        map0_before        <= full_map0;
+        map1_before        <= full_map1;
+        recompute_reg      <= !rst && so_recompute;
+        recompute_slot_reg <= so_done_slot;
+        copy_reg           <= !rst && copy_valid;
+        copy_slot_reg      <= land_slot;
+    end
+
+    always_comb begin
+        allowed = '0;
+        for (int lane = 0; lane < 4; lane++) begin
+            if (full_chg_valid[lane]) begin
+                allowed[full_chg_slot[lane*SLOT_W +: SLOT_W]] = 1'b1;
+            end
+        end
+        if (recompute_reg) allowed[recompute_slot_reg] = 1'b1;
+        if (copy_reg) allowed[copy_slot_reg] = 1'b1;
+    end
+
+    logic reset_past;
+
+    always_ff @(posedge clk) begin
+        reset_past <= rst;
+    end
+
+    every_change_accounted: assert property (@(posedge clk) disable iff (rst || reset_past || !reset_seen)
+        ((full_map0 ^ map0_before) & ~allowed) == '0 && ((full_map1 ^ map1_before) & ~allowed) == '0);
+
+    generate
+        for (genvar lane = 0; lane < 4; lane++) begin : g_change
+            change_gives_old_bits: assert property (@(posedge clk) disable iff (rst || reset_past || !reset_seen)
+                full_chg_valid[lane] |->
+                    full_chg_old0[lane] == map0_before[full_chg_slot[lane*SLOT_W +: SLOT_W]] &&
+                    full_chg_old1[lane] == map1_before[full_chg_slot[lane*SLOT_W +: SLOT_W]]);
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Queues, window and sweep
+    // ------------------------------------------------------------------------
+    recompute_queue_holds: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        !(rq_valid_reg[1] && rq_push && !rq_take));
+
+    logic win_open;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            win_open <= 1'b0;
+        end else if (win_rd_valid) begin
+            win_open <= 1'b1;
+        end else if (win_rd_done) begin
+            win_open <= 1'b0;
+        end
+    end
+
+    window_answers_request: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_done |-> win_open);
+
+    init_within_sweep: assert property (@(posedge clk)
+        $fell(rst) |-> ##[0:N_SLOTS/2 + 2] conn_init_done);
+
+    init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        conn_init_done |=> conn_init_done);
+
+    // ------------------------------------------------------------------------
+    // Coverage
+    // ------------------------------------------------------------------------
+    three_ports_one_slot: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        &upd_valid && upd_slot[0 +: SLOT_W] == upd_slot[SLOT_W +: SLOT_W] &&
+        upd_slot[SLOT_W +: SLOT_W] == upd_slot[2*SLOT_W +: SLOT_W]);
+
+    clear_among_updates: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        cf_add && cf_clear_reg && upd_valid[0] && upd_slot[0 +: SLOT_W] == cf_slot_reg);
+
+    walker_writes: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_e_done || walk_o_done);
+
+endmodule
