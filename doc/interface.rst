@@ -279,7 +279,8 @@ CONN_STATE and RAMP_TIME read zero and ignore writes.
 A read of CONN_COUNT, CONN_LIMIT or CONN_STATE returns the values of the slot
 named by CONN_SELECT as they stand at one clock edge between the read address
 handshake and the rise of ``rvalid``. Each of the three reads takes its own
-sample.
+sample. A read made during the initialization sweep is answered when the sweep
+has ended.
 
 5 Commands
 ==========
