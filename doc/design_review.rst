@@ -24,6 +24,12 @@ same kind of cases before their RTL, which gave F1 to F5. F6 and F7 were found
 in the same plan while its RTL and specification were written. The fix of
 each is part of the specification, the model and the RTL.
 
+The plan of slow-start and connection limits was taken through the same kind
+of cases before its RTL, which gave S1 to S5. Their fixes were made in the plan
+before the specification was written, and each is part of the specification,
+the model and the RTL. The scan op spacing of S1 raised the floor of ``M``
+that F7 set from 2 to 9.
+
 2 Findings
 ==========
 
@@ -304,7 +310,7 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        the scan op breaks SCAN_INTVL.
      - high
      - A slot is forced only while SCAN_INTVL and SCAN_FORCE are both not
-       zero, after ``M = max(SCAN_INTVL, SCAN_FORCE, 2)`` edges without a scan
+       zero, after ``M = max(SCAN_INTVL, SCAN_FORCE, 9)`` edges without a scan
        op, and it always holds a scan op. SCAN_FORCE reads zero and ignores
        writes in the build without the flow table. Section 6.7 states the
        stall rate of one clock in M, the pass and retirement bounds, and the
@@ -352,7 +358,75 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - SCAN_INTVL and SCAN_FORCE both 1. A slot is forced at every edge, so
        ``s_lookup_tready`` never rises and the lookup port stops for good.
      - high
-     - ``M`` has a floor of 2, so at least every other clock is left to
-       lookups.
+     - ``M`` has a floor, so most clocks are left to lookups. The floor was
+       2, and S1 raised it to 9.
      - ``test_scan_force.test_forced_slot_under_load`` (both registers 1 in
        the default build) and the ingress checker's ``forced_never_twice``
+   * - S1
+     - At 400 GbE with 72-byte frames and one new flow in four lookups about
+       0.24 flows a clock enter the table. A draft limited each scan op to
+       one counted removal, so at most about 0.05 entries a clock could leave
+       by aging or closing. The table filled with idle and closed entries in
+       about 0.6 ms, and from then on every insert evicted a flow, live ones
+       included.
+     - high
+     - A scan op removes every counted entry it covers, and its decrements
+       reach the count store through a port of their own, one a clock. Scan
+       ops come at least nine clocks apart, so the decrements of one op end
+       before those of the next begin (6.7, 6.11).
+     - ``test_scan_pace.test_scan_pace`` (layout build),
+       ``test_conn_counts.test_scan_removes_nine`` (layout build), the
+       selector checker's ``scan_ops_spaced`` and the ingress checker's
+       ``scan_ops_spaced``
+   * - S2
+     - A least-loaded pool has 31 members at a load of about 2,000 and a new
+       member joins with a load of zero. A key penalty that scales the load
+       by the ramp stage leaves its key at zero, so the new member stays the
+       root and takes every new flow until its delayed reports arrive.
+     - high
+     - Slow-start ramps the member's connection limit from one sixteenth to
+       the whole limit in four doublings, so the flows a new member can take
+       are bounded whatever its load reads. A ramp code needs a limit (6.11,
+       error RAMP).
+     - ``test_closed_loop_join`` (with and without slow-start),
+       ``test_conn_ramp.test_ramp_stages``
+   * - S3
+     - A draft timed the ramp by the aging tick in the stale sweep. The
+       minimal build has no tick, TICK_PERIOD at zero stops it, the sweep is
+       idle when no pool has a stale limit, and a sweep period that visits a
+       slot once every 256 ticks reads an age of zero at every visit, so a
+       member stays at stage 0.
+     - high
+     - Ramps are timed by RAMP_PERIOD and stepped by a walker in the count
+       unit that visits every slot once per 2^SLOT_W clocks while any slot
+       ramps. Slow-start needs the flow table, so the minimal build refuses
+       it (6.11).
+     - ``test_conn_ramp.test_ramp_stages`` (TICK_PERIOD zero, no stale
+       limit), ``test_conn_ramp.test_ramp_period_zero``,
+       ``test_conn_ramp.test_ramp_period_one``,
+       ``test_conn_config.test_limit_fields`` (minimal build)
+   * - S4
+     - A new flow is given slot 301 while both buckets and the stash are
+       full, and the oldest way also names slot 301. The increment and the
+       decrement reach two ports in one clock, both read 57, and the count
+       ends at 58 or 56.
+     - medium
+     - The selector cancels an increment and a decrement of one slot from
+       one lookup, and the count store forwards between all its ports and
+       applies updates of one slot at one edge together (6.11).
+     - ``test_conn_limits.test_own_member_eviction``,
+       ``test_conn_limits.test_same_slot_distances``,
+       ``test_conn_limits.test_scan_and_lookups_same_slot``,
+       ``test_stl_conn`` (unit test), ``make formal`` (conn bmc)
+   * - S5
+     - Pool 40 covers slots 1024 to 1151, two ring words, with slots 1030 and
+       1130 free. The ring's first level picks the word of 1130, an older
+       insert fills 1130 one clock later, and the second level finds nothing,
+       so the lookup gets LIMIT and a POOL_FULL event while 1030 is free.
+     - medium
+     - Every check of a lookup uses one version of the full maps. The ring's
+       word fetch and the root check undo the full-bit changes of the two
+       edges since the candidates read the maps (6.5, 6.11).
+     - ``test_conn_limits.test_ring_between_levels``,
+       ``test_stl_p2c.test_full_between_levels`` (unit test), the sampler
+       checker's ``full_changes_named``
