@@ -34,8 +34,15 @@ UNIT_TEST = {
     "stl_recip.v":       "default  dv/units/p2c/test_stl_p2c.py  stl_p2c",
     "stl_ftab.v":        "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
     "stl_ftab_merge.v":  "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
+    "stl_ftab_store.v":  "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
     "stl_secded_enc.v":  "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
     "stl_secded_dec.v":  "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
+    "stl_conn.v":        "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_conn_cfg.v":    "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_conn_lane.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_conn_maps.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_conn_store.v":  "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_conn_walk.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
 }
 TOP_TEST = "default  dv/tests/test_smoke.py  stl_top"
 
