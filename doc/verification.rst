@@ -185,7 +185,8 @@ Modules that need the tree, the flow table or SECDED run in the default build
 only. The smoke, throughput, power and soak tests also run in the layout build
 (256 slots and 4,096 table entries), because that build is the one laid out.
 The forced scan slot tests run there as well, because a pass of 512 indices
-is short.
+is short, and the scanner pace and closed-loop join tests run only there
+(3.8, 3.9).
 ``TEST_FILTER`` selects
 lines by name, for example ``make test TEST_FILTER=default.test_smoke``.
 The model's own checks run under pytest from a list line whose toplevel is
@@ -250,8 +251,9 @@ test_age_delete_then_same_flow  default  scan op deleting an aged flow, then the
                                          flow at measured distances 1 to 16
 test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes     R3
                                          six ways of one bucket pair
-test_refresh_burst_with_scan    default  the same burst with seven scan ops between      R3
-                                         its hits, the third deleting six ways
+test_refresh_burst_with_scan    default  the same burst and a scan op deleting six ways  R3
+                                         fill the 15 clocks ahead of lookups of the
+                                         deleted flows
 test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
                                          takes a member down
 test_root_convergence           default  lookups on every clock after a record see the   R7, 9.1
@@ -359,6 +361,17 @@ test_closed_loop_conn           default  the loop of 3.1 fed by connections, one
                                          flow in four lookups, deepest queue within 2x
                                          the mean (3.2), least-loaded and references
                                          printed
+test_closed_loop_join           layout   a member joins the loop of 3.2 in a             6.11
+                                         least-loaded and a P2C pool, with and without
+                                         slow-start, live count within the effective
+                                         limit plus 10 at every decision and window
+                                         read, each early stage filled in the
+                                         least-loaded run (3.8)
+test_scan_pace                  layout   a lookup in every clock, one new flow in four,  6.7, 6.11
+                                         M 20, limits on every member: LIVE below the
+                                         table size, no eviction and aging at the pace
+                                         of inserts after the warm-up, live counts
+                                         against the model (3.9)
 test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
                                          four, P2C and least-loaded pools, each enable
                                          at most 10%
@@ -447,6 +460,9 @@ test_fabric                     default  flowlet and normal mode over eight path
                                          order (3.6)
 test_flowlet_throughput         both     50,000 lookups to a flowlet pool, no stall      throughput
                                          (3.7)
+test_limit_throughput           all      50,000 lookups to a pool whose members fill     throughput,
+                                         their limits, LIMIT decisions, no stall         6.11
+                                         (3.10)
 test_scan_force_register        all      SCAN_FORCE reset value and bits 15:0, then      6.7, F3
                                          2,000 lookups at SCAN_INTVL 3 and SCAN_FORCE
                                          16 stall in the forced slots only, 16 clocks
@@ -700,7 +716,9 @@ commands            8 to 15 of POOL_SET, a range move with its EPOCH_COMMIT,
                     MEMBER_DOWN and EPOCH_COMMIT, one in five refused, then a
                     commit of every pool
 refused commands    every error code the build can give, compared in ERR_INFO,
-                    ERR_CMD and ERR_COUNT and then cleared
+                    ERR_CMD and ERR_COUNT and then cleared, RAMP in builds
+                    with the flow table and a MEMBER_ADD with a limit among
+                    the UNSUPPORTED commands of the minimal build
 telemetry           one record every 2 to 40 clocks, sources shared by up to
                     four slots, 8% from unmapped sources, repeated, old and
                     far-ahead sequence numbers
@@ -713,12 +731,29 @@ ECC                 one armed injection in most rounds, single-bit or
                     double-bit at random positions, half of the double-bit
                     errors on the valid bit
 aging               IDLE_TMO 0 to 3, CLOSE_TMO 1 or 2, one or two tick moves,
-                    then two scanner passes or 40 scan ops between 600 lookups
+                    then two scanner passes or 40 scan ops between 600
+                    lookups, in idle clocks at least nine clocks apart
+limits              in builds with the flow table, every MEMBER_ADD of a
+                    limited pool carries a limit of 1 to 12, half of them
+                    with a ramp code of 1 to 4, and one MEMBER_ADD in five of
+                    the other pools a limit of 400, half with a ramp code.
+                    Each pool is limited with a chance of 0.6, and at least
+                    one is. RAMP_PERIOD is 0, 16, 64 or 256 between rounds,
+                    and EVENT_MASK enables POOL_FULL in four writes of five
 ==================  ==========================================================
 
 After each round the global counters, the flow count invariant, the error
 registers and the events are compared at a quiet point, and a SNAPSHOT is
-compared for every pool and twelve slots. A refusal is planned in every round
+compared for every pool and twelve slots, POOL_LIMIT included. The connection
+window of every slot of the four regions (256 slots, every slot a pool of the
+run can hold) is read and checked against the model, and the sum of the live
+counts must equal LIVE plus the counts still held by entries lost to
+uncorrectable errors, which is the model's sum of live counts less its LIVE.
+In the minimal build the window of each region's first slot must read zero.
+The limits, ramp codes, RAMP_PERIOD and the RAMP refusal draw from a
+generator of their own, so the commands, lookups and records of each seed
+are drawn as before. A build with the flow table fails the test when no
+lookup of the run was decided LIMIT. A refusal is planned in every round
 for each error code not yet provoked. A code still missing after the last round
 is provoked in a closing phase, with commands made from the model's shadow
 state and, where the state holds no target, a passing MEMBER_ADD or MEMBER_DOWN
@@ -896,6 +931,43 @@ burst, while each flowlet is placed on records up to 228 clocks old. Before the 
 failed as it should, with no flow moved and sampler candidates that differed
 from the model's.
 
+A second traffic set runs on the same fabric and settings, once in flowlet
+mode and once in normal mode on two more pools. Four long flows send bursts of
+128 packets 16 clocks apart, half the rate of one path for 2,048 clocks, and 24
+short flows send bursts of 4 packets 24 clocks apart. Every flow idles for 700
+to 900 clocks between bursts, still above the 576 clocks that always start a
+flowlet. The long flows send most of the packets, so placing each flow once
+leaves a path with two long flows busier than the rest for the whole run,
+while flowlet mode places every burst again. The same checks of order,
+premise, moves and normal mode apply to this set.
+
+Both sets were measured again on the RTL with connection limits, with the
+results below. The even set's normal run is unchanged and its flowlet run
+moved a little. The long flows send 62% of the 6,841 packets of their set.
+
+==========  ========  =======  =======  ==========  ==========  ========  =====  ============
+Set         Mode      Busiest  Deepest  Mean depth  Spread      Flowlets  Moves  Out of order
+==========  ========  =======  =======  ==========  ==========  ========  =====  ============
+even        flowlet   1.72     3.77     0.95        400 clocks  380       315    0
+even        normal    1.70     3.90     0.95        235 clocks  0         0      0
+long flows  flowlet   2.54     5.08     0.48        251 clocks  664       615    0
+long flows  normal    2.51     4.24     0.38        234 clocks  0         0      0
+==========  ========  =======  =======  ==========  ==========  ========  =====  ============
+
+Placing each flow once leaves the busiest path at 2.51 times the mean with
+long flows, against 1.70 with even flows, so that placement is uneven as
+intended. Placing every burst again in flowlet mode does not improve it and
+leaves a deeper queue. The likely reason is that each burst is placed on two
+candidates with records up to 228 clocks old, and a long burst lasts 2,048
+clocks, so a burst that lands beside another long flow stays there for its
+whole length, and flowlet mode draws again for every burst. Five other mixes
+of long and short flows were tried on the RTL before connection limits. In
+three of them normal mode was the more even as well. With eight long flows at
+two thirds of a path flowlet mode did better (2.21 against 2.47), but the
+largest spread reached 527 clocks, past the premise of the gap, and with four
+long flows at four fifths of a path the spread reached 900 clocks and four
+packets arrived out of order in flowlet mode.
+
 3.7 Flowlet pools in the other tests
 ------------------------------------
 
@@ -933,6 +1005,175 @@ test_power               A third run on a flowlet P2C pool with a gap of 4 ticks
                          at FLOWLET_TICK_PERIOD 64 prints its enable rates
                          beside the P2C and least-loaded runs. Only the two
                          runs in normal mode are held to 10%.
+=======================  ======================================================
+
+3.8 Closed-loop join
+--------------------
+
+The join test (``test_closed_loop_join``) adds one member to a busy pool under
+the loop of 3.2 and shows what the new member takes while its telemetry
+catches up. Each run starts with 32 members of a 64-slot pool carrying the
+connection traffic of 3.2. Once the number of open connections has settled,
+slot ``base`` is added with its own source and committed while lookups flow.
+The new member takes the lowest slot of the range, so it wins every tie on
+key, which is the worst case for a member whose queue reads empty. The pair of runs is made once in a weighted least-loaded pool and once
+in a weighted P2C pool with ``d = 2``, each once with slow-start and once
+without. The test runs in the layout build, where the ramp walker visits every
+slot once in 256 clocks, so a stage is in effect within 264 clocks of becoming
+due, far inside a stage of 4,096 clocks. The 4,104 places of its table hold
+the thousand open connections of the loop without eviction.
+
+The settings are listed below with the reason for each. Settings not listed
+are those of 3.2.
+
+==================  ===============================  ==========================================
+Setting             Value                            Reason
+==================  ===============================  ==========================================
+pools               64 slots, weighted, 32 members   the members and policies of 3.1 and 3.2,
+                    at ``base + 1`` to ``base +      with room for one more member in bank 0
+                    32``, least-loaded or P2C
+                    ``d = 2``
+new member          slot ``base``, service rate the  a server like the others, whose queue is
+                    mean of the 32 rates, weight     empty when it joins
+                    from its rate
+service rates       the rates of 3.2 scaled to the   3.6 to 14.5 bytes per clock, load 90%
+                    offered bytes of this traffic    before the join and 87% after it
+traffic             the connections of 3.2, each     a RST removes the entry at once, so the
+                    ending with a 72-byte RST        live counts follow the open connections
+                    packet in the next clock that    without aging, and the table is empty
+                    opens no connection, and every   after each run
+                    connection still open closed
+                    the same way after the run
+PEND_SHIFT          9                                one connection in load units, as in 3.2
+TPEND_SHIFT         15                               as 3.2, the tree has no pending term
+telemetry           every queue sampled once in      as 3.1, with 33 queues in the period
+                    1,023 clocks, 1,000 clocks late
+join                MEMBER_ADD and EPOCH_COMMIT      three connection lifetimes of warm-up
+                    issued 12,000 clocks into the
+                    run, under traffic
+slow-start          limit 64, ramp code 4,           effective limits 4, 8, 16, 32 and 64,
+                    RAMP_PERIOD 512                  4,096 clocks each, so the new member has
+                                                     its full limit 16,384 clocks after the
+                                                     commit, about twice the fair share of 30
+                                                     connections
+without slow-start  limit 0, ramp code 0             the member as it joins today
+run                 12,000 clocks of warm-up and     the whole ramp and 7,600 clocks at the
+                    24,000 after the join            full limit
+report interval     1,024 clocks from the start of   one record of every queue in each
+                    the commit                       interval
+==================  ===============================  ==========================================
+
+The test prints, for every report interval after the join, the new member's new
+flows, its live count at the end of the interval, its mean queue depth and the
+mean depth of the other queues, and in the runs with slow-start the stage range
+that the model gives for the end of the interval. For each run it prints the
+time-averaged deepest queue over the mean from the join to the end of the run.
+The herd of a new member without slow-start is printed and not checked.
+
+With slow-start the test follows the new member's live count from the
+decisions, an increment for each insert and a decrement for each RST deletion.
+After each decision the count must not exceed the effective limit of the
+highest stage that the model allows for the full bits the lookup used, plus
+the overshoot bound of 10 (Stilton-LB Interface Specification, section 6.11).
+The count is also read through the connection window every 256 clocks and held
+to the same bound, and every read is checked against the model. In the
+least-loaded run, where the new member is the lightest member for most of the
+ramp, its count must reach the effective limit of each of stages 0, 1 and 2
+while the model holds that stage certain, which shows that the ramp steps and
+that the limit is what holds the member back. Every decision of the four runs
+is checked by the scoreboard, and the window of every slot reads zero once
+the connections are closed.
+
+The figures measured in the simulator are listed below, over the 24,000 clocks
+from the join. The new member's peak is its largest live count, and the herd
+is its new flows in the first two report intervals.
+
+==============================  =====  =====  =========  ============  =====  =====
+Run                             Bytes  Delay  Top share  Mean depth    Peak   Herd
+==============================  =====  =====  =========  ============  =====  =====
+least-loaded, slow-start        8.82   16.33  97.0%      140,610 B     67     6
+least-loaded, no slow-start     8.66   16.01  99.8%      139,429 B     252    285
+P2C d=2, slow-start             3.85   4.29   23.9%      2,996 B       37     7
+P2C d=2, no slow-start          4.17   4.23   23.5%      3,237 B       38     19
+==============================  =====  =====  =========  ============  =====  =====
+
+Without slow-start the new member of the least-loaded pool takes nearly every
+new flow of the pool for about 1,100 clocks, 285 flows, until its own records
+show its queue. The queue grows to 171 KB, and the member takes no new flow
+for the rest of the run while it drains. With slow-start the member holds 4,
+8, 16, 32 and 64 flows in turn, at most 3 above its effective limit, and its
+mean queue in a report interval stays below 18 KB. The least-loaded pool herds with or without the new member, as in
+3.2, so its queues grow through both runs and the two ratios are alike. In the
+P2C pool the pending count already spreads the new member's flows, so
+slow-start changes little: 19 flows in the first two intervals without it and
+7 with it, and the ratio in bytes fell from 4.17 to 3.85.
+
+3.9 Scanner pace
+----------------
+
+The scanner pace test (``test_scan_pace``) checks that aging removes flows as
+fast as a full stream brings them, so the table settles below its size. It
+runs in the layout build, whose table holds 4,096 ways and 8 stash entries and
+whose pass covers 512 indices. A pool of 16 slots has a limit on every
+member, 64 to 184 in steps of 8, and one member in four ramps with code 2 at
+RAMP_PERIOD 512. Lookups come in every clock, one in four a new flow and the
+rest packets of the 128 newest flows, so a flow is seen for about 512 clocks
+and then idles. SCAN_INTVL and SCAN_FORCE are both 20, so a scan op falls in
+every 20th clock, and IDLE_TMO is 2.
+
+The stream runs in 40 chunks of 1,024 lookups through the scan stream of 1.2,
+which places every scan op in the model. Between chunks the scanner is
+stopped, the global counters are compared with the model, and the aging tick
+is moved by one at a quiet point. A tick that moved under traffic would leave
+the model unsure which tick a lookup stored, and with limits that decide
+selections the model must know when each flow is removed. The first 20 chunks
+are the warm-up, about two passes. Every fifth chunk the connection window of
+every slot of the pool is compared with the model and the sum of the live
+counts with LIVE, and the same is done at the end.
+
+The test fails when LIVE reaches the 4,104 places of the table at any quiet
+point, when any flow is evicted after the warm-up, or when fewer flows are aged
+than 95% of those inserted after the warm-up. A scan op that removed at most
+one entry would remove one every 20 clocks against about 0.24 new flows a
+clock, and would fail all three.
+
+In the simulator the run took 62,900 clocks. After the warm-up 5,120 flows
+were inserted and 5,165 aged, LIVE went from 1,734 to 1,689 with a peak of
+1,765, no flow was evicted in the whole run, and no lookup was decided LIMIT,
+because the limits of the pool add up to more than the flows it holds.
+
+3.10 Connection limits in the other tests
+-----------------------------------------
+
+Limits and ramps are also part of the random soak (3.3), the replay, the
+throughput and the power tests. Each addition runs where the build has the
+flow table.
+
+=======================  ======================================================
+Test                     Addition
+=======================  ======================================================
+test_replay              A seventh pool, P2C with four members in 16 slots, has
+                         limits of 6, 8, 10 and 12. About one lookup in 18 goes
+                         to it, new flows and packets of earlier ones, one in
+                         seven of them with RST, so its members fill, free a
+                         place and fill again. Before the second phase a fifth
+                         member with a limit of 48 and ramp code 2 is added
+                         and committed, at RAMP_PERIOD 128. The first run must
+                         give LIMIT decisions and new flows on the ramping
+                         member. The pool draws from a generator of its own.
+test_limit_throughput    50,000 lookups to a pool of 16 slots whose limits run
+                         from 24 to 80 in steps of 8, 832 flows in all. 600
+                         known flows are placed first. A quarter of the stream
+                         are new flows and the rest go to the known flows, with
+                         one record per four clocks. The members fill and most
+                         new flows are then decided LIMIT, and the port must
+                         not stall. The live counts are compared with the
+                         model at the end. In the minimal build the test
+                         checks that a limit is refused with UNSUPPORTED.
+test_power               The write enable of the count store and the walker's
+                         active signal (Stilton-LB Interface Specification,
+                         section 12) are printed beside the three enables of
+                         each run. They are not held to 10%.
 =======================  ======================================================
 
 4 Cover points
@@ -1221,6 +1462,42 @@ test_soak, 11 to 15  all      5       0       every former hold-back but the rec
                                               a mapping change, valid-bit errors in seeds 11
                                               and 13, own-slot SOURCE_FULL in 11 and 15
 ===================  =======  ======  ======  ============================================
+
+The tests of sections 3.3, 3.6 and 3.8 to 3.10 were run on the RTL with
+connection limits, outside the clean-clone run above, two runs at a time on a
+shared machine. Their results are listed below with the wall time of each run.
+
+=====================  =======  ======  ======  ==========================================
+Module                 Build    Passed  Failed  Figures
+=====================  =======  ======  ======  ==========================================
+test_closed_loop_join  layout   1       0       figures of 3.8, 222 s
+test_scan_pace         layout   1       0       figures of 3.9, 71 s
+test_throughput        default  3       0       limited pool: 248 inserts and 12,252 LIMIT
+                                                decisions in 50,000 lookups, no stall,
+                                                587 s
+test_throughput        minimal  3       0       limit refused with UNSUPPORTED, 121 s
+test_throughput        layout   3       0       limited pool: 245 inserts and 12,255 LIMIT
+                                                decisions, no stall, 560 s
+test_replay            default  1       0       653 LIMIT decisions and 54 new flows of the
+                                                ramping member equal in both runs, 61 s
+test_replay            minimal  1       0       33 s
+test_power             default  1       0       count store 4.8 and 4.9%, walker 0.0%,
+                                                flowlet pool count store 50.3%, 42 s
+test_power             layout   1       0       count store 4.8 and 4.9%, walker 0.0%,
+                                                flowlet pool count store 49.6%, 21 s
+test_fabric            default  1       0       figures of 3.6, 88 s
+test_soak, seed 11     default  1       0       3,800 LIMIT decisions, 166 s
+test_soak, seed 12     default  1       0       4,985 LIMIT decisions, 180 s
+test_soak, seed 13     default  1       0       2,929 LIMIT decisions, 172 s
+test_soak, seed 14     minimal  1       0       window reads zero, 26 s
+test_soak, seed 15     layout   1       0       13,533 LIMIT decisions, one and two counts
+                                                held by lost entries at quiet points, 130 s
+=====================  =======  ======  ======  ==========================================
+
+The three enables of the power test that are held to 10% read as in the
+earlier runs of the table above. The count store is written at about the rate
+of new flows, 5% of the lookups, and the walker is idle because no member of
+the power test ramps.
 
 6 Readings of the specification
 ===============================

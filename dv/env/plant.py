@@ -122,8 +122,12 @@ def connect(bench, plant, slots, sources):
     return on_cycle
 
 
-def connect_connections(bench, plant, slots, sources, traffic):
-    """Feed the plant with the packets of connections as the block places them."""
+def connect_connections(bench, plant, slots, sources, traffic, observe=None):
+    """Feed the plant with the packets of connections as the block places them.
+
+    observe, when given, is called with the acceptance cycle and the decision
+    of every packet that reached the plant.
+    """
     index = {slot: number for number, slot in enumerate(slots)}
     outcomes = bench.scoreboard.outcomes
     seen = len(outcomes)
@@ -132,7 +136,7 @@ def connect_connections(bench, plant, slots, sources, traffic):
     def on_cycle(cycle):
         nonlocal seen
         while seen < len(outcomes):
-            _, lookup, decision = outcomes[seen]
+            accepted, lookup, decision = outcomes[seen]
             seen += 1
             position = state["matched"]
             if position >= len(traffic.packets):
@@ -140,7 +144,8 @@ def connect_connections(bench, plant, slots, sources, traffic):
                 continue
             state["matched"] += 1
             connection, size, new = traffic.packets[position]
-            if lookup != traffic.lookup(connection, new):
+            close = position in traffic.closes
+            if lookup != traffic.lookup(connection, new, close):
                 state["problems"].append(f"packet {position} was accepted out of order")
             if decision.member not in index or decision.status not in (F.HIT, F.P2C, F.ROOT, F.FALLBACK):
                 state["problems"].append(f"packet {position} of connection {connection}: {decision}")
@@ -149,8 +154,14 @@ def connect_connections(bench, plant, slots, sources, traffic):
             if decision.status == F.HIT and placed != decision.member:
                 state["problems"].append(f"packet {position} hit member {decision.member}, "
                                          f"connection {connection} was placed on {placed}")
+            if close and not decision.delete:
+                state["problems"].append(f"RST packet {position} of connection {connection} deleted nothing")
             state["member"][connection] = decision.member
+            if close:
+                del state["member"][connection]
             plant.arrive(index[decision.member], size, new)
+            if observe is not None:
+                observe(accepted, decision)
         for number, depth in plant.step():
             bench.send_telemetry(sources[number], depth)
 
@@ -168,15 +179,22 @@ MAX_FRAME = 1518
 
 
 class Traffic:
-    """Packets of connections, one per clock, with one new connection in each group."""
+    """Packets of connections, one per clock, with one new connection in each group.
 
-    def __init__(self, pool, clocks, lifetime, group, seed):
+    With close set, a connection that ends sends a RST packet in the next
+    clock that opens no connection, and every connection still open at the
+    end of the run sends one after the last clock.
+    """
+
+    def __init__(self, pool, clocks, lifetime, group, seed, close=False):
         self.pool = pool
         self.packets = []
+        self.closes = set()
         rng = random.Random(seed)
         live = []
         place = {}
         ends = []
+        closing = deque()
         count = 0
 
         for start in range(0, clocks, group):
@@ -190,6 +208,8 @@ class Traffic:
                         live[place[number]] = last
                         place[last] = place[number]
                     del place[number]
+                    if close:
+                        closing.append(number)
 
                 if clock == new_at:
                     number = count
@@ -198,6 +218,10 @@ class Traffic:
                     place[number] = len(live)
                     live.append(number)
                     self.packets.append((number, SYN_BYTES, True))
+                    continue
+                if closing:
+                    self.closes.add(len(self.packets))
+                    self.packets.append((closing.popleft(), MIN_FRAME, False))
                     continue
 
                 # A packet after every connection ended goes to the newest one
@@ -208,15 +232,20 @@ class Traffic:
                     size = rng.randint(MIN_FRAME, MAX_FRAME)
                 self.packets.append((number, size, False))
 
+        if close:
+            for number in list(closing) + sorted(live):
+                self.closes.add(len(self.packets))
+                self.packets.append((number, MIN_FRAME, False))
         self.connections = count
 
-    def lookup(self, connection, new):
-        flags = 0x2 if new else 0
+    def lookup(self, connection, new, close=False):
+        flags = F.SYN if new else F.RST if close else 0
         return pack_lookup(self.pool, 0x0C000000 << 32 | self.pool << 24 | connection, 0x0A000007,
                            10000 + (connection & 0x7FFF), 443, 6, flags)
 
     def lookups(self):
-        return [self.lookup(connection, new) for connection, _, new in self.packets]
+        return [self.lookup(connection, new, position in self.closes)
+                for position, (connection, _, new) in enumerate(self.packets)]
 
     @property
     def offered(self):
@@ -387,14 +416,19 @@ class Fabric:
 
 
 class Bursts:
-    """Long flows that send bursts of evenly spaced packets between idle gaps."""
+    """Long flows that send bursts of evenly spaced packets between idle gaps.
 
-    def __init__(self, pool, flows, burst, spacing, idle, clocks, seed):
+    Each flow has its own shape, a (burst, spacing) pair of packets per burst
+    and clocks between them, and every flow draws its idle gaps from one range.
+    """
+
+    def __init__(self, pool, shapes, idle, clocks, seed):
         self.pool = pool
-        self.flows = flows
+        self.shapes = list(shapes)
+        self.flows = len(self.shapes)
         rng = random.Random(seed)
         wanted = []
-        for flow in range(flows):
+        for flow, (burst, spacing) in enumerate(self.shapes):
             start = rng.randrange(spacing * burst + idle[1])
             while start < clocks:
                 wanted += [(start + spacing * number, flow) for number in range(burst)]
@@ -415,11 +449,17 @@ class Bursts:
         previous = {}
         self.shortest_idle = None
         for clock, flow in self.packets:
+            spacing = self.shapes[flow][1]
             if flow in previous and clock - previous[flow] > spacing * 4:
                 idle_time = clock - previous[flow]
                 if self.shortest_idle is None or idle_time < self.shortest_idle:
                     self.shortest_idle = idle_time
             previous[flow] = clock
+
+    def share(self, flows):
+        """Fraction of the packets sent by the given flows."""
+        flows = set(flows)
+        return sum(1 for _, flow in self.packets if flow in flows) / len(self.packets)
 
     def lookup(self, flow):
         return pack_lookup(self.pool, 0x0D000000 << 32 | self.pool << 24 | flow, 0x0A000009,

@@ -21,6 +21,13 @@ FLOWS         = 32
 BURST         = 32
 SPACING       = 24
 IDLE          = (900, 1300)
+LONG_FLOWS    = 4
+LONG_BURST    = 128
+LONG_SPACING  = 16
+SHORT_FLOWS   = 24
+SHORT_BURST   = 4
+SHORT_SPACING = 24
+LONG_IDLE     = (700, 900)
 FTICK_PERIOD  = 64
 GAP           = 8
 REPORT_PERIOD = 128
@@ -43,12 +50,21 @@ def new_fabric():
 # One run over a pool of paths
 # ----------------------------------------------------------------------------
 
-async def fabric_run(bench, pool, base, gap):
+def even_bursts(pool):
+    return Bursts(pool, [(BURST, SPACING)] * FLOWS, IDLE, WARMUP + MEASURE, TRAFFIC_SEED)
+
+
+def long_bursts(pool):
+    shapes = [(LONG_BURST, LONG_SPACING)] * LONG_FLOWS + [(SHORT_BURST, SHORT_SPACING)] * SHORT_FLOWS
+    return Bursts(pool, shapes, LONG_IDLE, WARMUP + MEASURE, TRAFFIC_SEED)
+
+
+async def fabric_run(bench, pool, base, gap, make_traffic):
     slots = list(range(base, base + PATHS))
     sources = [SOURCE_BASE + slot for slot in slots]
     await bench.pool(pool, base, SIZE_LOG, slots, sources=sources, gap=gap)
 
-    traffic = Bursts(pool, FLOWS, BURST, SPACING, IDLE, WARMUP + MEASURE, TRAFFIC_SEED)
+    traffic = make_traffic(pool)
     fabric = new_fabric()
     await bench.settle(extra=0)
     hook, state = connect_fabric(bench, fabric, slots, sources, traffic)
@@ -76,8 +92,24 @@ def report(log, name, fabric, state):
              fabric.spread, state["flowlets"], state["moves"], len(fabric.reorders))
 
 
+def check_pair(label, flowlet, flowlet_state, normal_state):
+    """Order, the premise of flowlet mode and the absence of flowlets in normal mode."""
+    gap_clocks = GAP * FTICK_PERIOD
+    problems = [f"{label}: {problem}" for problem in flowlet_state["problems"] + normal_state["problems"]]
+    if flowlet_state["moves"] < MIN_MOVES:
+        problems.append(f"{label}: flows moved {flowlet_state['moves']} times in flowlet mode, "
+                        f"at least {MIN_MOVES} wanted")
+    if flowlet.spread >= gap_clocks:
+        problems.append(f"{label}: path delays differ by up to {flowlet.spread} clocks, not below the "
+                        f"flowlet gap of {gap_clocks} clocks")
+    if normal_state["flowlets"] or normal_state["moves"]:
+        problems.append(f"{label}: normal mode gave {normal_state['flowlets']} flowlets and "
+                        f"{normal_state['moves']} moves")
+    return problems
+
+
 # ----------------------------------------------------------------------------
-# Flowlet mode beside normal mode
+# Flowlet mode beside normal mode, on even flows and on a few long flows
 # ----------------------------------------------------------------------------
 
 @cocotb.test()
@@ -92,27 +124,28 @@ async def test_fabric(dut):
     await bench.write(F.REG_PEND_SHIFT, PEND_SHIFT)
     await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
 
-    flowlet, traffic, flowlet_state = await fabric_run(bench, 1, 0, GAP)
-    normal, _, normal_state = await fabric_run(bench, 2, 64, 0)
+    flowlet, traffic, flowlet_state = await fabric_run(bench, 1, 0, GAP, even_bursts)
+    normal, _, normal_state = await fabric_run(bench, 2, 64, 0, even_bursts)
+    long_flowlet, long_traffic, long_flowlet_state = await fabric_run(bench, 3, 128, GAP, long_bursts)
+    long_normal, _, long_normal_state = await fabric_run(bench, 4, 192, 0, long_bursts)
 
     gap_clocks = GAP * FTICK_PERIOD
-    log.info("%d packets of %d flows, %.2f lookups per clock, shortest idle time %d clocks, flowlet gap %d clocks",
-             len(traffic.packets), FLOWS, traffic.load, traffic.shortest_idle, gap_clocks)
+    log.info("even flows: %d packets of %d flows, %.2f lookups per clock, shortest idle time %d clocks, "
+             "flowlet gap %d clocks", len(traffic.packets), FLOWS, traffic.load, traffic.shortest_idle, gap_clocks)
+    log.info("long flows: %d packets of %d flows, %.2f lookups per clock, %.0f%% of them from the %d long "
+             "flows, shortest idle time %d clocks", len(long_traffic.packets), long_traffic.flows,
+             long_traffic.load, 100 * long_traffic.share(range(LONG_FLOWS)), LONG_FLOWS,
+             long_traffic.shortest_idle)
     log.info("%-16s %8s %8s %8s %8s %9s %7s %9s", "time-averaged", "busiest", "deepest", "depth", "spread",
              "flowlets", "moves", "reordered")
-    report(log, "flowlet mode", flowlet, flowlet_state)
-    report(log, "normal mode", normal, normal_state)
-
-    problems = flowlet_state["problems"] + normal_state["problems"]
+    report(log, "even, flowlet", flowlet, flowlet_state)
+    report(log, "even, normal", normal, normal_state)
+    report(log, "long, flowlet", long_flowlet, long_flowlet_state)
+    report(log, "long, normal", long_normal, long_normal_state)
 
     # The order check proves something only if flows moved and the fabric kept the premise
-    if flowlet_state["moves"] < MIN_MOVES:
-        problems.append(f"flows moved {flowlet_state['moves']} times in flowlet mode, at least {MIN_MOVES} wanted")
-    if flowlet.spread >= gap_clocks:
-        problems.append(f"path delays differ by up to {flowlet.spread} clocks, not below the flowlet gap "
-                        f"of {gap_clocks} clocks")
-    if normal_state["flowlets"] or normal_state["moves"]:
-        problems.append(f"normal mode gave {normal_state['flowlets']} flowlets and {normal_state['moves']} moves")
+    problems = check_pair("even flows", flowlet, flowlet_state, normal_state)
+    problems += check_pair("long flows", long_flowlet, long_flowlet_state, long_normal_state)
 
     try:
         await bench.finish()

@@ -1,5 +1,5 @@
 # ============================================================================
-# test_power.py : enable rates of the sampler, tree and table
+# test_power.py : enable rates of the sampler, tree, table and live counts
 # ============================================================================
 
 import itertools
@@ -14,6 +14,9 @@ from model.hashes import pack_lookup
 FTICK_PERIOD = 64
 GAP = 4
 
+# Enables held to 10%. Those of the live counts are printed only.
+LIMITED = ("sampler", "tree", "table")
+
 
 def flow(pool, number, flags=0):
     return pack_lookup(pool, 0x0E000000 + number, 0x0A000006, 6000 + number, 443, 6, flags)
@@ -25,7 +28,7 @@ def every(period):
 
 
 # ----------------------------------------------------------------------------
-# Power: enables of the sampler, tree and table write port
+# Power: enables of the sampler, tree, table write port and live counts
 # ----------------------------------------------------------------------------
 
 async def power_run(bench, pool, policy, base, clocks=6000, gap=0):
@@ -45,6 +48,8 @@ async def power_run(bench, pool, policy, base, clocks=6000, gap=0):
             "sampler": dut.u_p2c.sample_start,
             "tree": dut.g_tree.u_ttree.update_accept,
             "table": dut.g_ftab.u_ftab.way_write_any,
+            "count store": dut.g_conn.u_conn.count_write_any,
+            "walker": dut.g_conn.u_conn.walker_active,
         }
     for name, handle in names.items():
         bench.monitor.watch_signal(name, handle)
@@ -73,7 +78,8 @@ async def test_power(dut):
         rates = await power_run(bench, pool, policy, base)
         if rates:
             dut._log.info("%s pool: %s", label, ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
-        failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items() if rate > 0.10]
+        failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items()
+                     if name in LIMITED and rate > 0.10]
 
     # A flowlet pool rewrites the stamp of most hits, so its rates are printed only
     await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)

@@ -20,6 +20,13 @@ FTICK_PERIOD = 16
 GAP = 8
 HOT_FLOWS = 16
 HOT_SHARE = 0.12
+LIMITED_POOL = 7
+LIMITED_BASE = 1600
+LIMITS = (6, 8, 10, 12)
+RAMP_LIMIT = 48
+RAMP_CODE = 2
+RAMP_PERIOD = 128
+LIMITED_SHARE = 0.06
 
 
 def source_of(slot):
@@ -32,9 +39,11 @@ def source_of(slot):
 
 class Pool:
     def __init__(self, number, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
-                 weights=None, gap=0):
+                 weights=None, gap=0, limits=None):
         self.number = number
         self.gap = gap
+        self.limits = limits
+        self.ramping = None
         self.base = base
         self.size_log = size_log
         self.members = members
@@ -120,6 +129,7 @@ def make_stream(build):
         flowlet = add_flowlet_pool(phases)
         pools.append(flowlet)
         phases[1].commands += [F.cmd_member_drain(flowlet.members[2]), F.cmd_epoch_commit(flowlet.number)]
+        pools.append(add_limited_pool(phases))
     return pools, phases
 
 
@@ -140,6 +150,37 @@ def add_flowlet_pool(phases):
             phase.records.insert(rng.randrange(len(phase.records) + 1),
                                  (source_of(rng.choice(members)), rng.randrange(1 << 12)))
     return flowlet
+
+
+def add_limited_pool(phases):
+    """P2C pool whose members fill their limits, and a member with slow-start added before the second phase.
+
+    Its lookups are new flows and packets of earlier ones, some with RST, so
+    members fill, free a place and fill again. Drawn apart like the flowlet pool.
+    """
+    rng = random.Random(SEED + 2)
+    slots = sorted(rng.sample(range(LIMITED_BASE, LIMITED_BASE + 16), len(LIMITS) + 1))
+    members, ramping = slots[:-1], slots[-1]
+    limited = Pool(LIMITED_POOL, LIMITED_BASE, 4, members, limits=list(LIMITS))
+    known = []
+    for phase in phases:
+        extra = int(len(phase.lookups) * LIMITED_SHARE)
+        for _ in range(extra):
+            if known and rng.random() < 0.3:
+                flow = rng.choice(known) | (F.RST if rng.random() < 0.5 else 0) << 304
+            else:
+                flow = pack_lookup(LIMITED_POOL, 0x0B400000 | rng.getrandbits(20), rng.getrandbits(128),
+                                   rng.getrandbits(16), 443, 6, F.SYN)
+                known.append(flow & ~(0xFF << 304))
+            phase.lookups.insert(rng.randrange(len(phase.lookups) + 1), flow)
+        phase.gaps += [rng.random() < 0.25 for _ in range(extra)]
+        for _ in range(extra // RECORD_PERIOD):
+            phase.records.insert(rng.randrange(len(phase.records) + 1),
+                                 (source_of(rng.choice(members)), rng.randrange(1 << 12)))
+    phases[1].commands += [F.cmd_member_add(ramping, LIMITED_POOL, 1, source_of(ramping), RAMP_LIMIT, RAMP_CODE),
+                           F.cmd_epoch_commit(LIMITED_POOL)]
+    limited.ramping = ramping
+    return limited
 
 
 # ----------------------------------------------------------------------------
@@ -179,18 +220,32 @@ def first_difference(name, first, second):
     return None
 
 
+def known_decisions(recorder):
+    for _, bits in recorder.decisions:
+        if "x" not in bits.lower() and "z" not in bits.lower():
+            yield F.Decision(int(bits, 2))
+
+
 def flowlet_tally(recorder):
     """Flowlet decisions and kept hits of the flowlet pool."""
     flowlets = 0
     kept = 0
-    for _, bits in recorder.decisions:
-        if "x" in bits.lower() or "z" in bits.lower():
-            continue
-        decision = F.Decision(int(bits, 2))
+    for decision in known_decisions(recorder):
         if decision.pool == FLOWLET_POOL:
             flowlets += decision.flowlet
             kept += decision.hit
     return flowlets, kept
+
+
+def limit_tally(recorder, ramping):
+    """LIMIT decisions of the limited pool and new flows given to its ramping member."""
+    limits = 0
+    ramped = 0
+    for decision in known_decisions(recorder):
+        if decision.pool == LIMITED_POOL:
+            limits += decision.status == F.LIMIT
+            ramped += bool(decision.insert) and decision.member == ramping
+    return limits, ramped
 
 
 def describe(item, kind):
@@ -224,7 +279,14 @@ async def play(bench, stream_of_build, run):
     await bench.write(F.REG_TEL_SCALE, 1)
     if build.has_ftab:
         await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
+        await bench.write(F.REG_RAMP_PERIOD, RAMP_PERIOD)
     for pool in pools:
+        if pool.limits:
+            await bench.command(F.cmd_pool_set(pool.number, pool.base, pool.size_log))
+            for slot, limit in zip(pool.members, pool.limits):
+                await bench.command(F.cmd_member_add(slot, pool.number, 1, source_of(slot), limit))
+            await bench.command(F.cmd_epoch_commit(pool.number))
+            continue
         await bench.pool(pool.number, pool.base, pool.size_log, pool.members, policy=pool.policy,
                          d_code=pool.d_code, weighted=pool.weighted, alpha=pool.alpha, hyst=pool.hyst,
                          weights=pool.weights, sources=[source_of(slot) for slot in pool.members], gap=pool.gap)
@@ -292,12 +354,20 @@ async def test_replay(dut):
                                 f"second run {describe(two, kind)}")
                 break
 
-    # The flowlet pool must have both moved and kept flows, or its repeat shows nothing
+    # The flowlet pool must have both moved and kept flows, and the limited pool
+    # must have refused flows and ramped, or their repeat shows nothing
     if bench.build.has_ftab:
         flowlets, kept = flowlet_tally(first)
         dut._log.info("flowlet pool: %d flowlet decisions and %d kept hits in each run", flowlets, kept)
         if not flowlets or not kept:
             failures.append(f"the flowlet pool gave {flowlets} flowlet decisions and {kept} kept hits")
+        ramping = stream_of_build(bench.build)[0][-1].ramping
+        limits, ramped = limit_tally(first, ramping)
+        dut._log.info("limited pool: %d LIMIT decisions, %d new flows on the ramping member %d", limits, ramped,
+                      ramping)
+        if not limits or not ramped:
+            failures.append(f"the limited pool gave {limits} LIMIT decisions and {ramped} new flows to its "
+                            "ramping member")
 
     assert first.decisions, "the first run produced no decisions"
     assert not failures, "; ".join(failures)

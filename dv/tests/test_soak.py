@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from env import Bench, BenchError, burst_pause, random_pause
 from model import fields as F
 from model.hashes import keys_for_buckets, pack_lookup
+from model.stl_model import COUNT_DELAY, SCAN_SPACING
 
 REGION_LOG = 6
 POOL_COUNT = 4
@@ -23,6 +24,11 @@ UNMAPPED_SOURCE = 0xE00
 STALE_LIMITS = (20, 40, 80)
 FLOWLET_PERIODS = (2, 4, 8)
 FLOWLET_BURSTS = 6
+LIMITED_SHARE = 0.6
+SMALL_LIMITS = (1, 12)
+LARGE_LIMIT = 400
+RAMP_PERIODS = (0, 16, 64, 256)
+RAMP_PERIOD_WEIGHTS = (1, 3, 3, 3)
 
 # Positions of the code word that an injection may use
 CODE_BITS = list(range(111))
@@ -63,6 +69,15 @@ class Soak:
         self.flowlet_gap = self.flowlet_rng.randrange(2, 7)
         self.flowlet_flows = []
         self.flowlet_tally = {"flowlets": 0, "kept": 0}
+
+        # Limits and ramps draw from a generator of their own too. Every
+        # member of a limited pool gets a small limit, so its pool fills.
+        self.limit_rng = random.Random(seed * 7919 + 43)
+        self.limited = set()
+        if build.has_ftab:
+            self.limited = {pool for pool in ids[:POOL_COUNT] if self.limit_rng.random() < LIMITED_SHARE}
+            self.limited = self.limited or {ids[POOL_COUNT - 1]}
+        self.limit_tally = {"LIMIT": 0, "ramping": 0}
 
     @property
     def model(self):
@@ -152,7 +167,22 @@ class Soak:
                 source = shared[-1][1] if rng.random() < 0.5 else rng.choice(shared)[1]
             else:
                 source = self.fresh_source()
-        return F.cmd_member_add(slot, pool, rng.randrange(1, 256), source)
+        limit, ramp = self.conn_settings(pool)
+        return F.cmd_member_add(slot, pool, rng.randrange(1, 256), source, limit, ramp)
+
+    def conn_settings(self, pool):
+        """Limit and ramp code of a MEMBER_ADD, now and then a large ramped limit outside the limited pools."""
+        rng = self.limit_rng
+        if not self.build.has_ftab:
+            return 0, 0
+        if pool in self.limited:
+            limit = rng.randint(*SMALL_LIMITS)
+        elif rng.random() < 0.2:
+            limit = LARGE_LIMIT
+        else:
+            return 0, 0
+        ramp = rng.randint(1, 4) if rng.random() < 0.5 else 0
+        return limit, ramp
 
     def member_drain(self, pool):
         slots = self.slots_in(pool, (F.UP,))
@@ -195,7 +225,11 @@ class Soak:
                 choices.append(F.cmd_pool_set(pool, desc.base, desc.size_log, policy=1))
             if not build.has_weight:
                 choices.append(F.cmd_pool_set(pool, desc.base, desc.size_log, weighted=1))
-            return rng.choice(choices)
+            command = rng.choice(choices)
+            if not build.has_ftab and self.limit_rng.random() < 0.3:
+                command = F.cmd_member_add(self.limit_rng.choice(list(desc.slots())), pool, 1, None,
+                                           self.limit_rng.randint(1, 0xFFFF), self.limit_rng.randrange(8))
+            return command
         if code == F.ERR_SLOT_RANGE:
             others = [other for other in pools if other != pool]
             if build.slots < 4096 and rng.random() < 0.5:
@@ -226,13 +260,20 @@ class Soak:
         if code == F.ERR_EXISTS:
             slots = self.slots_in(pool, (F.UP, F.DRAIN))
             return F.cmd_member_add(rng.choice(slots), pool) if slots else None
+        if code == F.ERR_RAMP:
+            slot = self.limit_rng.choice(list(desc.slots()))
+            return F.cmd_member_add(slot, pool, 1, None, 0, self.limit_rng.randint(1, 7))
         return None
 
-    def error_codes(self):
+    def base_codes(self):
         codes = list(range(F.ERR_OPCODE, F.ERR_EXISTS + 1))
         if not self.build.has_ftab:
             codes.remove(F.ERR_RETIRING)
         return codes
+
+    def error_codes(self):
+        """Every code the build can give. RAMP is planned apart from the others to keep their random sequence."""
+        return self.base_codes() + ([F.ERR_RAMP] if self.build.has_ftab else [])
 
     # ------------------------------------------------------------------
     # Command batch of one round
@@ -247,15 +288,22 @@ class Soak:
             plan.append((kind, pool))
 
         # Codes not provoked yet get a refusal each, so every run covers them all
-        for _ in set(self.error_codes()) - self.provoked:
+        for _ in set(self.base_codes()) - self.provoked:
             plan.insert(rng.randrange(len(plan) + 1), ("refuse", rng.choice(list(self.regions))))
+        if F.ERR_RAMP in set(self.error_codes()) - self.provoked:
+            plan.insert(self.limit_rng.randrange(len(plan) + 1), ("ramp", None))
         plan += [("commit", pool) for pool in self.regions]
         return plan
 
     def make(self, kind, pool):
         """Command of one planned step, made from the model's state when the step runs."""
+        if kind == "ramp":
+            pools = [pool for pool in self.regions if pool in self.model.shadow_desc]
+            if not pools:
+                return None, F.ERR_NONE
+            return self.refused(F.ERR_RAMP, self.limit_rng.choice(pools)), F.ERR_RAMP
         if kind == "refuse":
-            codes = self.error_codes()
+            codes = self.base_codes()
             self.rng.shuffle(codes)
             for code in sorted(codes, key=lambda code: code in self.provoked):
                 command = self.refused(code)
@@ -334,6 +382,7 @@ class Soak:
 
     def count_flowlets(self, outcomes):
         for _, _, decision in outcomes:
+            self.limit_tally["LIMIT"] += decision.status == F.LIMIT
             if decision.pool == self.flowlet_pool:
                 self.flowlet_tally["flowlets"] += decision.flowlet
                 self.flowlet_tally["kept"] += decision.hit
@@ -481,7 +530,10 @@ async def set_registers(soak):
     await bench.write(F.REG_TEL_SCALE, rng.randrange(0, 5))
     await bench.write(F.REG_STALE_RATE, rng.randrange(1, 4))
     mask = 0x3E if rng.random() < 0.7 else 0x3E & ~(1 << rng.randrange(1, 6))
+    if soak.limit_rng.random() < 0.8:
+        mask |= 1 << F.EV_POOL_FULL
     await bench.write(F.REG_EVENT_MASK, mask)
+    await bench.write(F.REG_RAMP_PERIOD, soak.limit_rng.choices(RAMP_PERIODS, RAMP_PERIOD_WEIGHTS)[0])
 
 
 async def inject(soak):
@@ -505,6 +557,12 @@ async def inject(soak):
     soak.seen["injections"] += 1
 
 
+def spaced(rng, first, last, count, spacing):
+    """Positions from first to last, at least spacing apart, so every idle clock holds a scan op."""
+    draws = sorted(rng.sample(range(first, last - (spacing - 1) * (count - 1)), count))
+    return {draw + number * (spacing - 1) for number, draw in enumerate(draws)}
+
+
 async def age(soak, round_number):
     """Short timeouts, a few tick moves, then scan ops quiet or under traffic."""
     bench = soak.bench
@@ -525,7 +583,7 @@ async def age(soak, round_number):
         bench.release_sinks()
         pools = [pool for pool in soak.flows if soak.flows[pool]]
         frames = [rng.choice(soak.flows[rng.choice(pools)]) for _ in range(600)] if pools else bench.filler(600)
-        gaps = set(rng.sample(range(64, len(frames)), 40))
+        gaps = spaced(rng, 64, len(frames), 40, SCAN_SPACING)
         idle, ops = await bench.stream_with_gaps(frames, gaps)
         if ops != len(idle):
             raise BenchError(f"{len(idle)} idle clocks in the stream, SCAN_OPS moved {ops}")
@@ -543,6 +601,7 @@ async def compare_snapshot(soak):
     selects = [group << 12 | pool for group in range(F.CG_POOL_LOOKUP, F.CG_POOL_EMPTY + 1)
                for pool in soak.regions]
     selects += [group << 12 | slot for group in (F.CG_SLOT_DEC, F.CG_SLOT_NEW) for slot in slots]
+    selects += [F.CG_POOL_LIMIT << 12 | pool for pool in soak.regions]
     if soak.flowlet_pool is not None:
         selects.append(F.CG_POOL_FLOWLT << 12 | soak.flowlet_pool)
     for select in selects:
@@ -551,11 +610,38 @@ async def compare_snapshot(soak):
                                       await bench.read(F.REG_CNT_DATA), bench.model.counter_value(select))
 
 
+async def check_conn(soak):
+    """Window of every slot a pool of the run can hold, and the sum of the live counts against LIVE.
+
+    An entry lost to an uncorrectable error keeps its member's count one
+    high, so the sum exceeds LIVE by the lost entries whose counts the model
+    still holds.
+    """
+    bench = soak.bench
+    model = bench.model
+    await bench.settle(extra=bench.latency + COUNT_DELAY + 16)
+    if not bench.build.has_ftab:
+        for base in soak.regions.values():
+            await bench.read_conn(base)
+        return
+    total = 0
+    for base in sorted(soak.regions.values()):
+        for slot in range(base, base + (1 << REGION_LOG)):
+            count, _, state = await bench.read_conn(slot)
+            total += count
+            soak.limit_tally["ramping"] += (state >> 3) & 1
+    held = model.count_sum() - model.gcnt[F.GC_LIVE]
+    bench.scoreboard.expect_equal(f"sum of CONN_COUNT against LIVE and {held} counts held by lost entries",
+                                  total, await bench.gcnt(F.GC_LIVE) + held)
+    soak.seen["held counts"] = held
+
+
 async def checkpoint(soak):
     bench = soak.bench
     bench.release_sinks()
     await bench.check_counters()
     await bench.check_errors()
+    await check_conn(soak)
     await bench.clocks(200)
     bench.scoreboard.check_events()
 
@@ -576,6 +662,8 @@ async def reset_in_traffic(soak):
     for source in list(soak.usable_sources())[:6]:
         bench.send_telemetry(source, rng.getrandbits(16), (soak.tel_sent.get(source, 0) + 1) & 0xFFFF)
     for kind, pool in soak.batch()[:4]:
+        if kind == "ramp":
+            continue
         command, _ = soak.make("commit" if kind == "refuse" else kind, pool)
         if command is not None:
             await bench.push(command)
@@ -747,7 +835,9 @@ async def test_soak(dut):
     dut._log.info("model counters at the end: %s", counters)
     if soak.flowlet_pool is not None:
         dut._log.info("flowlet pool %d: %s", soak.flowlet_pool, soak.flowlet_tally)
+    dut._log.info("limited pools %s: %s", sorted(soak.limited), soak.limit_tally)
     await bench.finish()
     assert not missing, f"error codes never provoked: {missing}"
+    assert not build.has_ftab or soak.limit_tally["LIMIT"], "no lookup of the run was decided LIMIT"
     assert soak.flowlet_pool is None or all(soak.flowlet_tally.values()), \
         f"the flowlet pool was never both kept and moved: {soak.flowlet_tally}"

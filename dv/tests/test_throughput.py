@@ -13,6 +13,10 @@ from model.hashes import pack_lookup
 CLOCK_MHZ = 575
 FTICK_PERIOD = 8
 GAP = 8
+LIMIT_LOW = 24
+LIMIT_STEP = 8
+LIMITED_SIZE_LOG = 4
+LIMITED_KNOWN = 600
 
 
 def flow(pool, number, flags=0):
@@ -138,6 +142,70 @@ async def test_flowlet_throughput(dut):
         problems.append(f"the stream gave {flowlets} flowlets and {kept} kept hits")
     try:
         await bench.finish()
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
+
+
+# ----------------------------------------------------------------------------
+# Throughput with a limited pool
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_limit_throughput(dut):
+    bench = Bench(dut, seed=85)
+    build = await bench.start()
+    pool = 3
+    if not build.has_ftab:
+        await bench.command(F.cmd_pool_set(pool, 0, 6))
+        await bench.command(F.cmd_member_add(0, pool, 1, None, LIMIT_LOW), expect=F.ERR_UNSUPPORTED)
+        await bench.finish()
+        return
+
+    # Limits from LIMIT_LOW upward, so members fill one after another while
+    # the rest still take flows. The known flows leave room for a few hundred
+    # more, and the new flows beyond them are decided LIMIT.
+    slots = range(1 << LIMITED_SIZE_LOG)
+    await bench.command(F.cmd_pool_set(pool, 0, LIMITED_SIZE_LOG))
+    for slot in slots:
+        limit = LIMIT_LOW + LIMIT_STEP * (slot % 8)
+        await bench.command(F.cmd_member_add(slot, pool, 1, 0x100 + slot, limit))
+    await bench.command(F.cmd_epoch_commit(pool))
+
+    # A quarter new flows, the rest to known flows
+    count = 50000
+    known = [flow(pool, number) for number in range(LIMITED_KNOWN)]
+    await bench.run_lookups(known)
+    stream = []
+    for number in range(count):
+        stream.append(flow(pool, 10000 + number) if number % 4 == 0 else bench.rng.choice(known))
+    bench.tel.set_pause_generator(every(4))
+    for number in range(count // 4):
+        bench.send_telemetry(0x100 + number % len(slots), bench.rng.randrange(1 << 16))
+
+    stalls_before = bench.monitor.lookup_stalls
+    valid_before = bench.monitor.lookup_valid_cycles
+    start = bench.cycle
+    first = len(bench.scoreboard.outcomes)
+    for lookup in stream:
+        bench.send_lookup(lookup)
+    await bench.lookups.wait()
+    clocks = bench.cycle - start
+    await bench.settle()
+    stalls = bench.monitor.lookup_stalls - stalls_before
+    valid = bench.monitor.lookup_valid_cycles - valid_before
+    decisions = [decision for _, _, decision in bench.scoreboard.outcomes[first:]]
+    limits = sum(decision.status == F.LIMIT for decision in decisions)
+    inserts = sum(decision.insert for decision in decisions)
+    dut._log.info("%d lookups in %d clocks, %d stalls in %d valid clocks, %d inserts, %d LIMIT decisions",
+                  count, clocks, stalls, valid, inserts, limits)
+    problems = []
+    if stalls:
+        problems.append(f"lookup port stalled in {stalls} clocks")
+    if not limits or not inserts:
+        problems.append(f"the stream gave {limits} LIMIT decisions and {inserts} inserts")
+    try:
+        await bench.finish(conn=True)
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems)
