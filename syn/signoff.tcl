@@ -155,6 +155,15 @@ if {[info exists ::env(SIGNOFF_SAIF)] && $::env(SIGNOFF_SAIF) ne ""} {
 }
 
 # ----------------------------------------------------------------------------
+# Clock tree insertion delay
+# ----------------------------------------------------------------------------
+# The range at the registers of each corner, from which the insertion delays
+# of the constraints are taken
+foreach corner $::env(CORNERS) {
+    report_clock_latency -clock clk -corner $corner > $out_dir/latency_${corner}.rpt
+}
+
+# ----------------------------------------------------------------------------
 # Ports at the insertion delay of each corner
 # ----------------------------------------------------------------------------
 # The virtual clocks of the ports carry one latency for both corners. Every

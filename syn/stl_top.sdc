@@ -13,10 +13,10 @@ set clock_period 1739
 set clock_port   [get_ports clk]
 
 # Insertion delay of clk about midway between the earliest and the latest
-# register, as the layout flow estimates it after clock tree synthesis of the
-# release RTL (451 to 578 ps at WC, 279 to 358 ps at BC)
-set latency_wc 520
-set latency_bc 320
+# register, as the sign-off reads it from the routed clock tree of the layout
+# build with connection limits (398 to 524 ps at WC, 251 to 323 ps at BC)
+set latency_wc 460
+set latency_bc 290
 
 create_clock -name clk     -period $clock_period $clock_port
 create_clock -name clk_in  -period $clock_period
