@@ -156,8 +156,9 @@ with ``flowlet=1`` is taken as proof that its entry was still present.
 1.4 Invariants
 --------------
 
-The requirements rest on three invariants. The tests that check them carry
-the names I1 to I3 in the test table of section 3.
+The requirements rest on three invariants, and connection limits add two
+more, I4 and I5. The tests that check them carry the names I1 to I5 in the
+test table of section 3.
 
 ====  ========================================================================
 Name  Invariant
@@ -173,6 +174,13 @@ I2    After updates quiesce, each pool root is the eligible minimum of its
       pool within the bounds of section 9.1 of the specification.
 I3    No draining, down or absent member takes a new flow or a new flowlet,
       and INSERTED equals LIVE plus every removal counter (section 6.8).
+I4    The sum of the live counts equals LIVE at every quiet point, plus one
+      for each entry lost to an uncorrectable error whose member's count
+      has not been cleared since (section 6.11).
+I5    A member never takes a new flow while its live count, as the lookup
+      sees it (the full maps just after the lookup's acceptance edge plus
+      9), is at or above its effective limit, so selections never raise a
+      count above the effective limit plus 10 (section 6.11).
 ====  ========================================================================
 
 2 Running
@@ -200,297 +208,355 @@ covers. Requirement items are named as in the requirements (corner cases C1
 to C6 in their order there, invariants I1 to I3), and review findings as R1
 to R22 and F1 to F7 as in the Stilton-LB Design Review Findings.
 
-==============================  =======  ==============================================  ==============
-Test                            Builds   Checks                                          Covers
-==============================  =======  ==============================================  ==============
-test_smoke                      both     two pools over commands, 1,800 lookups at one   I1, latency
-                                         per clock with hits, misses and NOPOOL, random
-                                         backpressure, also from an X start
-test_sparse_pool                both     5 members in 64 slots never report EMPTY        R4
-test_first_run                  both     64 new flows of one pool under a cycle          hang
-                                         watchdog, so a hang fails the test
-test_second_run                 both     the same after a second reset, with its own     hang
-                                         seed
-test_closing_flags              both     new flows each followed at once by a FIN or     hang, closing
-                                         RST packet and then a plain packet, under the
-                                         watchdog
-test_same_new_key               default  same new key on consecutive clocks, keys that   C1, R2
-                                         share both buckets, FIN and RST right behind
-test_tree_paths_meet            default  a record moves two slots in the two halves of   C2, R7
-                                         a 32-slot pool, so the second update reads the
-                                         root child that the first writes, exact root
-                                         after the bound
-test_no_eligible_member         default  all draining, all down, re-added members,       C3, I3
-                                         whole pool stale (FALLBACK), one member fresh
-                                         again
-test_commit_in_flight           default  four commits during 3,000 lookups               C4
-test_buckets_and_stash_full     default  eight ways and eight stash entries full,        C5
-                                         eviction by age, victim location and RST
-test_ecc_errors                 default  double-bit error on a hit entry (ECC_LOST,      C6
-                                         reselect, counted), single-bit error counted
-                                         on every read
-test_ecc_syndromes              default  syndromes of 13 single-bit and six double-bit   C6, 6.4
-                                         errors of the (111,103) word, on data, check
-                                         and parity bits, against values worked out
-                                         from the code-word layout
-test_syndrome_near_write        default  a new flow written with an injected single-bit  C6, 6.4
-                                         or double-bit error and read again 1 to 16
-                                         clocks later, event syndrome from the model
-test_lost_count_needs_valid     default  a double-bit error that inverts the valid bit   6.4
-                                         leaves ECC_LOST unchanged, one on two
-                                         fingerprint bits counts once
-test_ecc_before_rehome          default  single-bit errors on flows of a member taken    events
-                                         down, ECC_CORR leaves ahead of REHOMED for
-                                         each lookup
-test_write_then_same_flow       default  FIN and RST followed by the same flow at        R1
-                                         distances 1 to 16, the same for each flow that
-                                         rehomes off a downed member, and each evicted
-                                         flow looked up again after its eviction has
-                                         ended
-test_age_delete_then_same_flow  default  scan op deleting an aged flow, then the same    R1
-                                         flow at measured distances 1 to 16
-test_refresh_burst_and_scan     default  tick move, 14 refreshing hits, scan deletes     R3
-                                         six ways of one bucket pair
-test_refresh_burst_with_scan    default  the same burst and a scan op deleting six ways  R3
-                                         fill the 15 clocks ahead of lookups of the
-                                         deleted flows
-test_commit_between_packets     default  packet pairs of new flows across a commit that  R6
-                                         takes a member down
-test_root_convergence           default  lookups on every clock after a record see the   R7, 9.1
-                                         old root up to the clock before
-                                         2 x SLOT_W + 32 - L and the new root from it
-test_fin_until_close_timeout    default  closing flows stay on their member until        R9
-                                         CLOSE_TMO, then CLOSED
-test_readd_after_down           default  MEMBER_ADD refused with RETIRING after the      R10
-                                         commit and taken after three scanner passes,
-                                         no old flow returns to the slot
-test_stash_hit_scan_delete      default  stash hits of a down member while scan ops      R12
-                                         purge, every reselection eligible
-test_stash_purge_before_hit     default  scan op purging a stash entry exactly one       R12
-                                         clock before the entry's lookup
-test_descriptor_only_commit     default  range shrink and weighted change move the root  R13
-test_slots_left_by_commit       default  slots that a shrinking commit leaves out,       R13, 8.1
-                                         under P2C and least-loaded: their flows
-                                         rehome into the range with one REHOMED each,
-                                         new flows stay in the range while a slot
-                                         outside is lightest, a source left without a
-                                         slot is unmapped, and the slots take flows
-                                         of another pool
-test_busy_flows_sampler         default  eight flows at 95% hits, sampler enable < 10%   R14
-test_error_codes                both     every error code of 5.3, no effect, ERR_INFO,   commands
-                                         ERR_CMD, ERR_COUNT and ERR_CLEAR
-test_queue_full                 both     SLVERR on a full queue, QUEUE_FULL and          commands
-                                         QUEUE_LEVEL, the refused command has no effect
-test_many_commits               both     300 commits, one member untouched keeps flows   R5
-test_drain_commit_down          both     DRAIN, commit, DOWN, commit with lookups in     R5, I3
-                                         flight
-test_sequence                   both     old, unmapped and wrapped sequence numbers      telemetry
-test_ewma_hysteresis            both     EWMA and hysteresis seen through the winner     telemetry
-test_fan_out                    both     one source on four slots, SOURCE_FULL           telemetry
-test_source_moves               both     a server moved to new slots under its source,   8.1
-                                         records reach only its current slots
-test_stale_sweep                both     silent member turns stale, a record clears it   telemetry
-test_sample_saturates           minimal  depths past 16 bits after the scale shift lose  telemetry
-                                         to any load below 65,535, winners from the
-                                         test's own telemetry reference
-test_falling_hysteresis         minimal  a falling load is published only once it is     telemetry
-                                         2^hyst below the last published value, winners
-                                         from the same reference
-test_stale_pool_fallback        both     whole pool stale, removing one member moves     R4
-                                         only its flows
-test_one_bank_pool              both     one bank at one selection per clock still       R11
-                                         accepts telemetry and commands
-test_pending_around_record      both     one record, or eight in a row, and one          9.1, R16
-                                         selection at every distance from -50 to 50,
-                                         members rested with two records each, probe
-                                         member from the model's pending sum
-test_load_around_record         both     a raised load seen by every lookup from 40      9.1
-                                         clocks after its record
-test_selection_seen             both     a selection seen by probes 1 to 24 clocks       9.1
-                                         later, then two members at one lookup per
-                                         clock
-test_tree_root_under_busy_pool  both     records every 8 clocks move the loads of slots  9.1
-                                         0 to 3, while two records at the top slots
-                                         change the least-loaded member of a pool
-                                         there, and probes one tree window later go
-                                         to the new root (in the minimal build the
-                                         least-loaded pool is refused)
-test_root_after_single_change   both     a record at slot 1024, and 200 clocks later     9.1
-                                         one that changes the least-loaded member of
-                                         a pool at slots 8 to 15, probe exactly 136
-                                         clocks after it against the model's root one
-                                         tree window later, twice (in the minimal
-                                         build the least-loaded pool is refused)
-test_records_in_succession      both     three selections, two records 4 clocks apart,   7.2, R17
-                                         one selection, pending sum 1
-test_record_meets_selection     both     selections at -1, 0 and 1 clocks from a         7.2, R15
-                                         record, then a second record
-test_member_add_clears          both     both generations hold selections, DOWN and      7.2, 5.2
-                                         MEMBER_ADD again, pending sum 0
-test_stale_member_reports       both     a silent member with both generations set       7.2, R20
-                                         reports again, pending sum 0
-test_tree_pending_term          default  two selections in each generation of a          7.4, R21
-                                         least-loaded pool move the root at
-                                         TPEND_SHIFT 2
-test_pending_saturates          both     300 selections, a record and ten more keep      7.2, R22
-                                         the sum at 255
-test_snapshot_counters          both     snapshot counters quiet and while counting      counters
-                                         (frozen bank is one prefix of the decisions)
-test_flow_invariant             both     mixed FIN, RST, rehome, aging and purge, event  I3
-                                         backpressure with drops
-test_reset_mid_traffic          both     reset with lookups, records and commands in     reset, 7.2
-                                         flight, read and write on the bus at the first
-                                         edge after reset, taken in that clock, then
-                                         slots 0 to 2 added again to a P2C pool, where
-                                         24 spaced probes each go to the candidate with
-                                         fewer selections since the reset, and 600 new
-                                         flows
-test_outputs_quiet_in_reset     both     ready and valid outputs low in reset, sweep     reset
-                                         length
-test_throughput                 both     50,000 lookups, a quarter new, one record per   throughput,
-                                         four clocks, the scanner on with SCAN_FORCE at  latency, F3
-                                         zero, no stall, rate printed
-test_replay                     both     one random stream of commands, records and      replay
-                                         lookups run twice, each after a reset, with
-                                         identical decisions and events cycle for
-                                         cycle, both runs checked by the model
-test_closed_loop                default  32 queues with rates up to 4:1, telemetry       balance
-                                         1,000 clocks late, deepest queue within 2x the
-                                         mean (3.1), least-loaded herding printed
-test_closed_loop_conn           default  the loop of 3.1 fed by connections, one new     balance
-                                         flow in four lookups, deepest queue within 2x
-                                         the mean (3.2), least-loaded and references
-                                         printed
-test_closed_loop_join           layout   a member joins the loop of 3.2 in a             6.11
-                                         least-loaded and a P2C pool, with and without
-                                         slow-start, live count within the effective
-                                         limit plus 10 at every decision and window
-                                         read, each early stage filled in the
-                                         least-loaded run (3.8)
-test_scan_pace                  layout   a lookup in every clock, one new flow in four,  6.7, 6.11
-                                         M 20, limits on every member: LIVE below the
-                                         table size, no eviction and aging at the pace
-                                         of inserts after the warm-up, live counts
-                                         against the model (3.9)
-test_power                      default  95% hits, one record per 64 clocks at fan-out   power, R8
-                                         four, P2C and least-loaded pools, each enable
-                                         at most 10%
-test_soak                       all      constrained-random mix of commands, refused     I1, I3, C1,
-                                         commands, telemetry, FIN, RST, aging, ECC       C4, C5, C6,
-                                         injection and backpressure with a reset in      reset
-                                         mid-traffic, on fixed seeds (3.3)
-test_register_readback          both     reset value, every field of every RW register   registers,
-                                         and the command words read back, unlisted       4.1, 4.2
-                                         addresses read zero, FLOWLET_TICK_PERIOD and
-                                         SCAN_FORCE zero and inert without the flow
-                                         table, FTICK read-only and 16 bits wide across
-                                         a wrap
-test_forced_scan_slots          both     a lookup in every clock with SCAN_FORCE above   6.2, 6.7
-                                         and below SCAN_INTVL, stalls exactly M clocks
-                                         apart and each a scan op, none without the
-                                         flow table, and no forced slot more than four
-                                         clocks after a write that ends forcing, at
-                                         every phase
-test_counter_window_limits      both     CNT_DATA of groups above 7 and of indices past  counters
-                                         the pool group reads zero
-test_commit_to_disjoint_range   both     commit to a range that does not meet the old    5.5
-                                         one with lookups in flight, and back again
-test_source_remaps              both     MEMBER_DOWN unmaps a source, a slot that left   telemetry
-                                         its range is added again with its own source
-test_wide_ring                  both     FALLBACK over 1,024 slots with six members,     6.5
-                                         including a wrap to the base
-test_saturated_keys             both     sampler and tree keys saturated at 16 bits,     7.2
-                                         ties to the lower slot
-test_rehome_every_distance      default  rehome, then the same flow at distances 1 to    R1
-                                         16, each one a hit on the new member
-test_evict_every_distance       default  an insert evicts the oldest way, the evicted    R1
-                                         flow follows at distances 1 to 16 and misses,
-                                         selects and inserts, victim fields of every
-                                         EVICTED event, EVICTED count and flow count
-test_lost_way_behind_write      default  double-bit error on a new flow, the same flow   6.4
-                                         1 to 16 clocks later, syndrome of the event
-test_boundary_ages              default  flowlet ages of gap, gap + 1 and gap + 2, each  F4, 6.10
-                                         followed at once by the same key, POOL_FLOWLT
-                                         after a SNAPSHOT
-test_same_key_at_boundary       default  the same key on three consecutive clocks at a   F6, 6.6
-                                         boundary and 1 to 4 clocks behind its first
-                                         packet, every later packet on the new member
-test_unmarked_then_same_key     default  entries written in normal mode, then flowlet    F2, F6
-                                         mode at one flowlet tick per clock, an
-                                         unmarked first hit that keeps its member and
-                                         the same key 1 to 16 clocks behind it, at a
-                                         boundary from 2 clocks on
-test_tick_moves_in_flight       default  eight flows every 7 to 16 clocks while the      F4, 6.3
-                                         period changes from 2 to 3, a flowlet exactly
-                                         where the tick moved by more than the gap
-test_idle_past_wrap             default  a flow idle for a whole wrap of the flowlet     F4, 6.10
-                                         tick, kept at coarse age 1 and moved at coarse
-                                         age 2, FTICK after the wrap
-test_draining_member            default  a drained member keeps the flowlets in          6.10
-                                         progress and gets none of three rounds of
-                                         boundaries
-test_pool_drained               default  every member drained, two rounds of boundaries  F1, 6.10
-                                         keep every flow with no event, then one EMPTY
-                                         with its POOL_EMPTY
-test_member_down_in_flowlet     default  flows of a member taken down inside their       6.3, 6.10
-                                         flowlet rehome with one REHOMED each and stay
-                                         on the new member
-test_fin_rst_at_boundary        default  FIN at a boundary keeps the member, RST         6.10
-                                         deletes, SYN starts a flowlet, and a closing
-                                         flow moves at the next boundary
-test_many_flowlets              default  40 flowlets of one flow in a 32-member P2C      F5, 7.1
-                                         pool, each winner the candidate of its flowlet
-                                         seed with the fewest selections, more than two
-                                         members
-test_flowlet_registers          both     FLOWLET_TICK_PERIOD and SCAN_FORCE read back,   4.1, 5.3
-                                         zero without the flow table, FTICK after a run
-                                         at period 8, a gap refused with UNSUPPORTED
-                                         without the flow table
-test_flowlet_mode_switch        default  flowlet mode switched on and off by commits     6.3, 6.10
-                                         under busy flows, marks cleared by writes in
-                                         normal mode (3.5)
-test_flowlet_stash              default  flowlet boundaries of way and stash entries     6.4, 6.10
-                                         with both buckets full, the same key 1 to 14
-                                         clocks behind (3.5)
-test_flowlet_ecc                default  single-bit and double-bit errors on the stamp   6.4, 6.10
-                                         and mark of a new flow, read by its next
-                                         packet (3.5)
-test_fabric                     default  flowlet and normal mode over eight paths of     6.10
-                                         different delays, packets of every flow in
-                                         order (3.6)
-test_flowlet_throughput         both     50,000 lookups to a flowlet pool, no stall      throughput
-                                         (3.7)
-test_limit_throughput           all      50,000 lookups to a pool whose members fill     throughput,
-                                         their limits, LIMIT decisions, no stall         6.11
-                                         (3.10)
-test_scan_force_register        all      SCAN_FORCE reset value and bits 15:0, then      6.7, F3
-                                         2,000 lookups at SCAN_INTVL 3 and SCAN_FORCE
-                                         16 stall in the forced slots only, 16 clocks
-                                         apart
-test_forced_slot_under_load     all      a lookup in every clock at M 2 (8 in the        6.7, 6.9, F3
-                                         layout build) with bursts of decision
-                                         backpressure: aged, closing and purged entries
-                                         all removed within one pass of 2^BKT_W x M
-                                         clocks, a slot taken down under load refused
-                                         with RETIRING, then added again once
-                                         SCAN_PASSES has moved by two, within
-                                         (2 x 2^BKT_W + 1) x M + 2L clocks of its
-                                         commit
-test_forced_slot_spacing        all      SCAN_INTVL and SCAN_FORCE of 12 and 5, 7 and    6.7, F3
-                                         7, 3 and 10, scan ops exactly M apart, one
-                                         aged flow per bucket the scanner reaches
-                                         looked up within M clocks of its scan op,
-                                         some kept and some inserted again
-test_interval_zero              all      SCAN_FORCE 5 at SCAN_INTVL 0 gives no stall     6.2, 6.7, F3
-                                         and no scan op in 3,000 lookups, SCAN_FORCE 0
-                                         with the scanner on gives no stall and scan
-                                         ops in idle clocks only
-test_reset_in_forced_slot       all      rst raised for the edge of a forced slot under  reset, 6.7
-                                         backpressure, outputs quiet in reset, a read
-                                         of SCAN_FORCE, a write and a lookup at the
-                                         first edge after reset, no decision or event
-                                         from before it, then forced slots again
-==============================  =======  ==============================================  ==============
+===============================  =======  ==============================================  ==============
+Test                             Builds   Checks                                          Covers
+===============================  =======  ==============================================  ==============
+test_smoke                       both     two pools over commands, 1,800 lookups at one   I1, latency
+                                          per clock with hits, misses and NOPOOL, random
+                                          backpressure, also from an X start
+test_sparse_pool                 both     5 members in 64 slots never report EMPTY        R4
+test_first_run                   both     64 new flows of one pool under a cycle          hang
+                                          watchdog, so a hang fails the test
+test_second_run                  both     the same after a second reset, with its own     hang
+                                          seed
+test_closing_flags               both     new flows each followed at once by a FIN or     hang, closing
+                                          RST packet and then a plain packet, under the
+                                          watchdog
+test_same_new_key                default  same new key on consecutive clocks, keys that   C1, R2
+                                          share both buckets, FIN and RST right behind
+test_tree_paths_meet             default  a record moves two slots in the two halves of   C2, R7
+                                          a 32-slot pool, so the second update reads the
+                                          root child that the first writes, exact root
+                                          after the bound
+test_no_eligible_member          default  all draining, all down, re-added members,       C3, I3
+                                          whole pool stale (FALLBACK), one member fresh
+                                          again
+test_commit_in_flight            default  four commits during 3,000 lookups               C4
+test_buckets_and_stash_full      default  eight ways and eight stash entries full,        C5
+                                          eviction by age, victim location and RST
+test_ecc_errors                  default  double-bit error on a hit entry (ECC_LOST,      C6
+                                          reselect, counted), single-bit error counted
+                                          on every read
+test_ecc_syndromes               default  syndromes of 13 single-bit and six double-bit   C6, 6.4
+                                          errors of the (111,103) word, on data, check
+                                          and parity bits, against values worked out
+                                          from the code-word layout
+test_syndrome_near_write         default  a new flow written with an injected single-bit  C6, 6.4
+                                          or double-bit error and read again 1 to 16
+                                          clocks later, event syndrome from the model
+test_lost_count_needs_valid      default  a double-bit error that inverts the valid bit   6.4
+                                          leaves ECC_LOST unchanged, one on two
+                                          fingerprint bits counts once
+test_ecc_before_rehome           default  single-bit errors on flows of a member taken    events
+                                          down, ECC_CORR leaves ahead of REHOMED for
+                                          each lookup
+test_write_then_same_flow        default  FIN and RST followed by the same flow at        R1
+                                          distances 1 to 16, the same for each flow that
+                                          rehomes off a downed member, and each evicted
+                                          flow looked up again after its eviction has
+                                          ended
+test_age_delete_then_same_flow   default  scan op deleting an aged flow, then the same    R1
+                                          flow at measured distances 1 to 16
+test_refresh_burst_and_scan      default  tick move, 14 refreshing hits, scan deletes     R3
+                                          six ways of one bucket pair
+test_refresh_burst_with_scan     default  the same burst and a scan op deleting six ways  R3
+                                          fill the 15 clocks ahead of lookups of the
+                                          deleted flows
+test_commit_between_packets      default  packet pairs of new flows across a commit that  R6
+                                          takes a member down
+test_root_convergence            default  lookups on every clock after a record see the   R7, 9.1
+                                          old root up to the clock before
+                                          2 x SLOT_W + 32 - L and the new root from it
+test_fin_until_close_timeout     default  closing flows stay on their member until        R9
+                                          CLOSE_TMO, then CLOSED
+test_readd_after_down            default  MEMBER_ADD refused with RETIRING after the      R10
+                                          commit and taken after three scanner passes,
+                                          no old flow returns to the slot
+test_stash_hit_scan_delete       default  stash hits of a down member while scan ops      R12
+                                          purge, every reselection eligible
+test_stash_purge_before_hit      default  scan op purging a stash entry exactly one       R12
+                                          clock before the entry's lookup
+test_descriptor_only_commit      default  range shrink and weighted change move the root  R13
+test_slots_left_by_commit        default  slots that a shrinking commit leaves out,       R13, 8.1
+                                          under P2C and least-loaded: their flows
+                                          rehome into the range with one REHOMED each,
+                                          new flows stay in the range while a slot
+                                          outside is lightest, a source left without a
+                                          slot is unmapped, and the slots take flows
+                                          of another pool
+test_busy_flows_sampler          default  eight flows at 95% hits, sampler enable < 10%   R14
+test_error_codes                 both     every error code of 5.3, no effect, ERR_INFO,   commands
+                                          ERR_CMD, ERR_COUNT and ERR_CLEAR
+test_queue_full                  both     SLVERR on a full queue, QUEUE_FULL and          commands
+                                          QUEUE_LEVEL, the refused command has no effect
+test_many_commits                both     300 commits, one member untouched keeps flows   R5
+test_drain_commit_down           both     DRAIN, commit, DOWN, commit with lookups in     R5, I3
+                                          flight
+test_sequence                    both     old, unmapped and wrapped sequence numbers      telemetry
+test_ewma_hysteresis             both     EWMA and hysteresis seen through the winner     telemetry
+test_fan_out                     both     one source on four slots, SOURCE_FULL           telemetry
+test_source_moves                both     a server moved to new slots under its source,   8.1
+                                          records reach only its current slots
+test_stale_sweep                 both     silent member turns stale, a record clears it   telemetry
+test_sample_saturates            minimal  depths past 16 bits after the scale shift lose  telemetry
+                                          to any load below 65,535, winners from the
+                                          test's own telemetry reference
+test_falling_hysteresis          minimal  a falling load is published only once it is     telemetry
+                                          2^hyst below the last published value, winners
+                                          from the same reference
+test_stale_pool_fallback         both     whole pool stale, removing one member moves     R4
+                                          only its flows
+test_one_bank_pool               both     one bank at one selection per clock still       R11
+                                          accepts telemetry and commands
+test_pending_around_record       both     one record, or eight in a row, and one          9.1, R16
+                                          selection at every distance from -50 to 50,
+                                          members rested with two records each, probe
+                                          member from the model's pending sum
+test_load_around_record          both     a raised load seen by every lookup from 40      9.1
+                                          clocks after its record
+test_selection_seen              both     a selection seen by probes 1 to 24 clocks       9.1
+                                          later, then two members at one lookup per
+                                          clock
+test_tree_root_under_busy_pool   both     records every 8 clocks move the loads of slots  9.1
+                                          0 to 3, while two records at the top slots
+                                          change the least-loaded member of a pool
+                                          there, and probes one tree window later go
+                                          to the new root (in the minimal build the
+                                          least-loaded pool is refused)
+test_root_after_single_change    both     a record at slot 1024, and 200 clocks later     9.1
+                                          one that changes the least-loaded member of
+                                          a pool at slots 8 to 15, probe exactly 136
+                                          clocks after it against the model's root one
+                                          tree window later, twice (in the minimal
+                                          build the least-loaded pool is refused)
+test_records_in_succession       both     three selections, two records 4 clocks apart,   7.2, R17
+                                          one selection, pending sum 1
+test_record_meets_selection      both     selections at -1, 0 and 1 clocks from a         7.2, R15
+                                          record, then a second record
+test_member_add_clears           both     both generations hold selections, DOWN and      7.2, 5.2
+                                          MEMBER_ADD again, pending sum 0
+test_stale_member_reports        both     a silent member with both generations set       7.2, R20
+                                          reports again, pending sum 0
+test_tree_pending_term           default  two selections in each generation of a          7.4, R21
+                                          least-loaded pool move the root at
+                                          TPEND_SHIFT 2
+test_pending_saturates           both     300 selections, a record and ten more keep      7.2, R22
+                                          the sum at 255
+test_snapshot_counters           both     snapshot counters quiet and while counting      counters
+                                          (frozen bank is one prefix of the decisions)
+test_flow_invariant              both     mixed FIN, RST, rehome, aging and purge, event  I3
+                                          backpressure with drops
+test_reset_mid_traffic           both     reset with lookups, records and commands in     reset, 7.2
+                                          flight, read and write on the bus at the first
+                                          edge after reset, taken in that clock, then
+                                          slots 0 to 2 added again to a P2C pool, where
+                                          24 spaced probes each go to the candidate with
+                                          fewer selections since the reset, and 600 new
+                                          flows
+test_outputs_quiet_in_reset      both     ready and valid outputs low in reset, sweep     reset
+                                          length
+test_throughput                  both     50,000 lookups, a quarter new, one record per   throughput,
+                                          four clocks, the scanner on with SCAN_FORCE at  latency, F3
+                                          zero, no stall, rate printed
+test_replay                      both     one random stream of commands, records and      replay
+                                          lookups run twice, each after a reset, with
+                                          identical decisions and events cycle for
+                                          cycle, both runs checked by the model
+test_closed_loop                 default  32 queues with rates up to 4:1, telemetry       balance
+                                          1,000 clocks late, deepest queue within 2x the
+                                          mean (3.1), least-loaded herding printed
+test_closed_loop_conn            default  the loop of 3.1 fed by connections, one new     balance
+                                          flow in four lookups, deepest queue within 2x
+                                          the mean (3.2), least-loaded and references
+                                          printed
+test_closed_loop_join            layout   a member joins the loop of 3.2 in a             6.11
+                                          least-loaded and a P2C pool, with and without
+                                          slow-start, live count within the effective
+                                          limit plus 10 at every decision and window
+                                          read, each early stage filled in the
+                                          least-loaded run (3.8)
+test_scan_pace                   layout   a lookup in every clock, one new flow in four,  6.7, 6.11
+                                          M 20, limits on every member: LIVE below the
+                                          table size, no eviction and aging at the pace
+                                          of inserts after the warm-up, live counts
+                                          against the model (3.9)
+test_power                       default  95% hits, one record per 64 clocks at fan-out   power, R8
+                                          four, P2C and least-loaded pools, each enable
+                                          at most 10%
+test_soak                        all      constrained-random mix of commands, refused     I1, I3, C1,
+                                          commands, telemetry, FIN, RST, aging, ECC       C4, C5, C6,
+                                          injection and backpressure with a reset in      reset
+                                          mid-traffic, on fixed seeds (3.3)
+test_register_readback           both     reset value, every field of every RW register   registers,
+                                          and the command words read back, unlisted       4.1, 4.2
+                                          addresses read zero, FLOWLET_TICK_PERIOD and
+                                          SCAN_FORCE zero and inert without the flow
+                                          table, FTICK read-only and 16 bits wide across
+                                          a wrap
+test_forced_scan_slots           both     a lookup in every clock with SCAN_FORCE above   6.2, 6.7
+                                          and below SCAN_INTVL, stalls exactly M clocks
+                                          apart and each a scan op, none without the
+                                          flow table, and no forced slot more than four
+                                          clocks after a write that ends forcing, at
+                                          every phase
+test_counter_window_limits       both     CNT_DATA of groups above 7 and of indices past  counters
+                                          the pool group reads zero
+test_commit_to_disjoint_range    both     commit to a range that does not meet the old    5.5
+                                          one with lookups in flight, and back again
+test_source_remaps               both     MEMBER_DOWN unmaps a source, a slot that left   telemetry
+                                          its range is added again with its own source
+test_wide_ring                   both     FALLBACK over 1,024 slots with six members,     6.5
+                                          including a wrap to the base
+test_saturated_keys              both     sampler and tree keys saturated at 16 bits,     7.2
+                                          ties to the lower slot
+test_rehome_every_distance       default  rehome, then the same flow at distances 1 to    R1
+                                          16, each one a hit on the new member
+test_evict_every_distance        default  an insert evicts the oldest way, the evicted    R1
+                                          flow follows at distances 1 to 16 and misses,
+                                          selects and inserts, victim fields of every
+                                          EVICTED event, EVICTED count and flow count
+test_lost_way_behind_write       default  double-bit error on a new flow, the same flow   6.4
+                                          1 to 16 clocks later, syndrome of the event
+test_boundary_ages               default  flowlet ages of gap, gap + 1 and gap + 2, each  F4, 6.10
+                                          followed at once by the same key, POOL_FLOWLT
+                                          after a SNAPSHOT
+test_same_key_at_boundary        default  the same key on three consecutive clocks at a   F6, 6.6
+                                          boundary and 1 to 4 clocks behind its first
+                                          packet, every later packet on the new member
+test_unmarked_then_same_key      default  entries written in normal mode, then flowlet    F2, F6
+                                          mode at one flowlet tick per clock, an
+                                          unmarked first hit that keeps its member and
+                                          the same key 1 to 16 clocks behind it, at a
+                                          boundary from 2 clocks on
+test_tick_moves_in_flight        default  eight flows every 7 to 16 clocks while the      F4, 6.3
+                                          period changes from 2 to 3, a flowlet exactly
+                                          where the tick moved by more than the gap
+test_idle_past_wrap              default  a flow idle for a whole wrap of the flowlet     F4, 6.10
+                                          tick, kept at coarse age 1 and moved at coarse
+                                          age 2, FTICK after the wrap
+test_draining_member             default  a drained member keeps the flowlets in          6.10
+                                          progress and gets none of three rounds of
+                                          boundaries
+test_pool_drained                default  every member drained, two rounds of boundaries  F1, 6.10
+                                          keep every flow with no event, then one EMPTY
+                                          with its POOL_EMPTY
+test_member_down_in_flowlet      default  flows of a member taken down inside their       6.3, 6.10
+                                          flowlet rehome with one REHOMED each and stay
+                                          on the new member
+test_fin_rst_at_boundary         default  FIN at a boundary keeps the member, RST         6.10
+                                          deletes, SYN starts a flowlet, and a closing
+                                          flow moves at the next boundary
+test_many_flowlets               default  40 flowlets of one flow in a 32-member P2C      F5, 7.1
+                                          pool, each winner the candidate of its flowlet
+                                          seed with the fewest selections, more than two
+                                          members
+test_flowlet_registers           both     FLOWLET_TICK_PERIOD and SCAN_FORCE read back,   4.1, 5.3
+                                          zero without the flow table, FTICK after a run
+                                          at period 8, a gap refused with UNSUPPORTED
+                                          without the flow table
+test_flowlet_mode_switch         default  flowlet mode switched on and off by commits     6.3, 6.10
+                                          under busy flows, marks cleared by writes in
+                                          normal mode (3.5)
+test_flowlet_stash               default  flowlet boundaries of way and stash entries     6.4, 6.10
+                                          with both buckets full, the same key 1 to 14
+                                          clocks behind (3.5)
+test_flowlet_ecc                 default  single-bit and double-bit errors on the stamp   6.4, 6.10
+                                          and mark of a new flow, read by its next
+                                          packet (3.5)
+test_fabric                      default  flowlet and normal mode over eight paths of     6.10
+                                          different delays, packets of every flow in
+                                          order (3.6)
+test_flowlet_throughput          both     50,000 lookups to a flowlet pool, no stall      throughput
+                                          (3.7)
+test_limit_throughput            all      50,000 lookups to a pool whose members fill     throughput,
+                                          their limits, LIMIT decisions, no stall         6.11
+                                          (3.10)
+test_scan_force_register         all      SCAN_FORCE reset value and bits 15:0, then      6.7, F3
+                                          2,000 lookups at SCAN_INTVL 3 and SCAN_FORCE
+                                          16 stall in the forced slots only, 16 clocks
+                                          apart
+test_forced_slot_under_load      all      a lookup in every clock at M 9 (the floor,      6.7, 6.9, F3
+                                          layout build) with bursts of decision
+                                          backpressure: aged, closing and purged entries
+                                          all removed within one pass of 2^BKT_W x M
+                                          clocks, a slot taken down under load refused
+                                          with RETIRING, then added again once
+                                          SCAN_PASSES has moved by two, within
+                                          (2 x 2^BKT_W + 1) x M + 2L clocks of its
+                                          commit
+test_forced_slot_spacing         all      SCAN_INTVL and SCAN_FORCE of 12 and 5, 7 and    6.7, F3
+                                          7, 3 and 10, scan ops exactly M apart, one
+                                          aged flow per bucket the scanner reaches
+                                          looked up within M clocks of its scan op,
+                                          some kept and some inserted again
+test_interval_zero               all      SCAN_FORCE 5 at SCAN_INTVL 0 gives no stall     6.2, 6.7, F3
+                                          and no scan op in 3,000 lookups, SCAN_FORCE 0
+                                          with the scanner on gives no stall and scan
+                                          ops in idle clocks only
+test_reset_in_forced_slot        all      rst raised for the edge of a forced slot under  reset, 6.7
+                                          backpressure, outputs quiet in reset, a read
+                                          of SCAN_FORCE, a write and a lookup at the
+                                          first edge after reset, no decision or event
+                                          from before it, then forced slots again
+test_limit_fields                all      limit and ramp code refused with UNSUPPORTED    5.3, S3
+                                          in the minimal build, RAMP (12) for a ramp
+                                          without a limit, in its place in the check
+                                          order
+test_window_registers            all      reset values of the window (CONN_STATE 0x4),    4.1, 4.2
+                                          write masks of CONN_SELECT and RAMP_PERIOD,
+                                          RAMP_TIME after a period write
+test_limit_one_at_a_time         both     flows one at a time until the pool takes        6.11, I5
+                                          exactly its limits, then LIMIT and one
+                                          POOL_FULL, a RST frees a place
+test_limit_burst                 both     new flows on consecutive clocks at limits 1, 4  6.11, I5
+                                          and 16 take exactly the model's overshoot,
+                                          never past limit + 10
+test_own_member_eviction         both     new flows that evict flows of their own         S4
+                                          member, spaced and back to back, leave the
+                                          count unchanged
+test_same_slot_distances         both     an increment and a decrement of one slot 1, 2   S4, 6.6
+                                          and 3 clocks apart, and three in a row
+test_scan_and_lookups_same_slot  both     lookups and RSTs 2 clocks before and 1 to 3     S4, 6.6
+                                          after a scan op that removes entries of the
+                                          same slot
+test_pool_full                   both     every member full: LIMIT, one POOL_FULL,        6.3, 6.11
+                                          POOL_LIMIT after SNAPSHOT, rehome and RST with
+                                          LIMIT leave the entry, POOL_FULL masked
+test_flowlet_boundary_limit      both     a flowlet boundary whose selection gives LIMIT  6.10
+                                          keeps the member with no event and no count
+test_full_root                   both     a full slot leaves the tree root, and the root  6.5, 6.11
+                                          check uses the maps of the lookup's version at
+                                          9, 10 and 11 clocks
+test_full_and_empty_episodes     both     POOL_FULL and POOL_EMPTY in turn keep separate  6.3
+                                          episodes
+test_commit_adds_limited_member  both     a commit adds a limited member with lookups in  6.6, 6.11
+                                          flight, one with a carried count above its
+                                          limit
+test_ring_between_levels         both     the ring's slot filled or freed between its     S5
+                                          two levels at distances 8 to 12, never LIMIT
+                                          while a slot is free
+test_decrement_kinds             layout   every decrement kind (eviction, RST, FIN and    6.11, I4
+                                          close timeout, aging, purge after MEMBER_DOWN
+                                          and after a range change, rehome, new
+                                          flowlet), each count read back
+test_scan_removes_nine           layout   one scan op removes eight ways and its stash    S1, 6.11
+                                          entry, each slot freed at its own edge
+test_ecc_lost_count              layout   a double-bit error leaves the count one high,   6.11, I4
+                                          through a lookup and a scan op, until
+                                          MEMBER_ADD after retirement clears it
+test_ramp_stages                 both     every stage boundary by CONN_STATE, CONN_LIMIT  S2, S3
+                                          and LIMIT decisions, with TICK_PERIOD zero and
+                                          no stale limit
+test_ramp_restart                both     a ramp goes on through MEMBER_DRAIN and a new   6.11
+                                          MEMBER_ADD starts it again
+test_stage_and_count_one_edge    both     RSTs from 16 clocks before to 15 after each of  6.6, 6.11
+                                          32 walker writes
+test_ramp_period_zero            both     RAMP_PERIOD zero ends a ramp at once            S3
+test_ramp_period_one             both     a ramp at RAMP_PERIOD 1, its smallest value     S3
+test_reset_mid_ramp              both     reset in mid-ramp and mid-traffic with counts   reset, 6.11
+                                          nonzero, a window read in the first clock
+                                          after reset answered after the sweep with zero
+===============================  =======  ==============================================  ==============
 
 In the minimal build SCAN_FORCE reads zero, so the forced scan slot tests
 check there that it stays zero and that the same streams run with the
@@ -1222,6 +1288,25 @@ same key across a boundary (1 clock)      test_same_key_at_boundary
 flowlet mark cleared in normal mode       test_flowlet_mode_switch
 flowlet boundary of a stash entry         test_flowlet_stash
 corrected flowlet mark at a boundary      test_flowlet_ecc
+RAMP error and its check order            test_limit_fields
+connection window registers               test_window_registers
+limit reached one flow at a time          test_limit_one_at_a_time
+burst overshoot of a limit                test_limit_burst
+eviction of a flow of its own member      test_own_member_eviction
+one slot changed 1 to 3 clocks apart      test_same_slot_distances
+scan op and lookups changing one slot     test_scan_and_lookups_same_slot
+every member of a pool full               test_pool_full
+POOL_FULL and POOL_EMPTY episodes         test_full_and_empty_episodes
+flowlet boundary with LIMIT               test_flowlet_boundary_limit
+full slot leaves the tree root            test_full_root
+limited member added in flight            test_commit_adds_limited_member
+ring slot filled between its levels       test_ring_between_levels
+every ramp stage boundary                 test_ramp_stages
+ramp started again by MEMBER_ADD          test_ramp_restart
+stage and count change at one edge        test_stage_and_count_one_edge
+RAMP_PERIOD zero ends a ramp              test_ramp_period_zero
+ramp at RAMP_PERIOD 1                     test_ramp_period_one
+reset in mid-ramp with live counts        test_reset_mid_ramp
 ========================================  ==============================================
 
 4.1 Line and branch coverage
