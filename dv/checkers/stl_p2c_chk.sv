@@ -93,17 +93,29 @@ module stl_p2c_chk #(
         end
     end
 
-    // Copies read by lookups that are between the class stage and the word
-    // fetch of the ring
-    logic [1:0]              copy_between;
-    logic [`STL_EPOCH_W-1:0] between_epoch;
+    // Pool ranges, per copy, of the lookups that are between the class stage
+    // and the word fetch of the ring. A lookup reads the full bits of its own
+    // range only, so a commit of another pool may change the same copy
+    // elsewhere without a record.
+    logic [(1<<SLOT_W)-1:0]     range_between0;
+    logic [(1<<SLOT_W)-1:0]     range_between1;
+    logic [(1<<SLOT_W)-1:0]     between_slots;
+    logic [`STL_EPOCH_W-1:0]    between_epoch;
+    logic [`STL_SLOT_MAX_W-1:0] between_base;
+    logic [3:0]                 between_size;
 
     always_comb begin
-        copy_between = 2'b00;
+        range_between0 = '0;
+        range_between1 = '0;
         for (int j = 3; j <= 4; j++) begin
             between_epoch = flight[j].ctx[`STL_CTX_EPOCH];
-            if (flight[j].need) begin
-                copy_between[between_epoch[0]] = 1'b1;
+            between_base  = flight[j].ctx[`STL_CTX_BASE];
+            between_size  = flight[j].ctx[`STL_CTX_SIZE_LOG];
+            between_slots = ~({(1 << SLOT_W){1'b1}} << (1 << between_size)) << between_base;
+            if (flight[j].need && between_epoch[0]) begin
+                range_between1 = range_between1 | between_slots;
+            end else if (flight[j].need) begin
+                range_between0 = range_between0 | between_slots;
             end
         end
     end
@@ -194,15 +206,15 @@ module stl_p2c_chk #(
     member_not_full: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[FULL_AGE])
         out_valid && out_need_sel && member_status |-> !member_full);
 
-    // The count unit names every full bit it changes in a copy that a lookup
-    // between its two reads of the maps uses, with the value before the
-    // change, or the ring and root cannot undo it
+    // The count unit names every full bit it changes in the range and copy
+    // of a lookup between its two reads of the maps, with the value before
+    // the change, or the ring and root cannot undo it
     full_change_records: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
         !chg_old_wrong);
 
     full_changes_named: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
-        (!copy_between[0] || ((full_map0 ^ full_seen0[1]) & ~chg_named) == '0) &&
-        (!copy_between[1] || ((full_map1 ^ full_seen1[1]) & ~chg_named) == '0));
+        ((full_map0 ^ full_seen0[1]) & range_between0 & ~chg_named) == '0 &&
+        ((full_map1 ^ full_seen1[1]) & range_between1 & ~chg_named) == '0);
 
     empty_pool_is_empty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_need_sel && upcnt == '0 |-> out_sel_status == `STL_STS_EMPTY);
