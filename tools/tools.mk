@@ -36,6 +36,9 @@ SIM_RUN     = $(POPPY) sim -f {files} --top {top} --seed {seed} \
 SIM_PARAM   = -G{name}={value}
 SIM_RANDOM  = --two-state=random:{seed} --two-state-module {top}
 
+# Mutant runs end at the first failed assertion or $error
+SIM_STOP    = --stop-after-errors 1
+
 # ----------------------------------------------------------------------------
 # Coverage (Verilator with cocotb over VPI)
 # ----------------------------------------------------------------------------
