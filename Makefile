@@ -48,14 +48,21 @@ CI_LANES   ?= test mutants coverage formal,elab,lint
 CI_SUMMARY := lint elab formal mutants coverage test
 comma      := ,
 
-# The coverage lane is the longest, so the other lanes take fewer jobs, and
-# wall-clock limits are stretched because the lanes share the cores
-CI_JOBS    := TEST_JOBS=$$(( ($(NPROC) * 3 + 3) / 4 )) MUTANT_JOBS=$$(( ($(NPROC) + 2) / 2 )) \
-              COV_JOBS=$(NPROC) SIM_TIME_SCALE=3
+# Every simulation, model build and proof of every lane takes one of NPROC
+# run slots, the bytes of a named pipe, and gives it back when it ends. More
+# runs than cores cost a quarter more CPU time each, because they evict each
+# other's caches. The mutants take the unchanged runs of their tests from the
+# test lane, which runs the same tree. Wall-clock limits are stretched because
+# a run can still share its core with a lint or a report.
+CI_SLOTS   := $(abspath $(CI_DIR)/slots)
+CI_JOBS    := TEST_JOBS=$(NPROC) MUTANT_JOBS=$(NPROC) COV_JOBS=$(NPROC) SIM_TIME_SCALE=3 \
+              RUN_SLOTS=$(CI_SLOTS) MUTANT_BASELINES=$(BUILD_DIR)/test
 
 ci:
-	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR) && mkfifo $(CI_SLOTS)
 	@begin=$$(date +%s); \
+	exec 3<>$(CI_SLOTS); \
+	printf '%*s' $(NPROC) '' | tr ' ' + >&3; \
 	$(MAKE) --no-print-directory -k -j$(words $(CI_LANES)) $(addprefix ci-lane-,$(CI_LANES)); \
 	seconds=$$(( $$(date +%s) - begin )); \
 	for target in $(CI_SUMMARY); do \
@@ -128,7 +135,7 @@ lint: lint-lists
 test:
 	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(BUILD_DIR)/test \
 	  --jobs $(TEST_JOBS) --run='$(SIM_RUN)' --param-format='$(SIM_PARAM)' \
-	  --random-start='$(SIM_RANDOM)' \
+	  --random-start='$(SIM_RANDOM)' $(if $(RUN_SLOTS),--slots $(RUN_SLOTS)) \
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
 
 # ----------------------------------------------------------------------------
@@ -165,7 +172,7 @@ coverage:
 	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
 	  --jobs $(COV_JOBS) --top-only $(TOP) --builds $(COV_BUILDS) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
-	  --random-start='$(COV_RANDOM)' \
+	  --random-start='$(COV_RANDOM)' $(if $(RUN_SLOTS),--slots $(RUN_SLOTS)) \
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') || status=1; \
 	data=$$(ls $(COV_DIR)/runs/*/coverage.dat 2>/dev/null); \
 	if [ -z "$$data" ]; then echo "coverage FAILED: no coverage data"; exit 1; fi; \

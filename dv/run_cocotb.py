@@ -32,6 +32,33 @@ MODEL_LOCKS = {}
 MODEL_LOCKS_GUARD = threading.Lock()
 BUILD_SLOTS = threading.Semaphore(1)
 PYTEST = "pytest"
+OUTCOME_FILE = "outcome.txt"
+RUNNER_FILE = "runner.pid"
+
+
+class Slots:
+    """Run slots shared by every runner of a CI run.
+
+    The slots are the bytes held in a named pipe, one a free slot. A run takes
+    one before it starts and puts it back when it ends, so the runs of all
+    targets together never outnumber the cores. Without a pipe nothing waits.
+    """
+
+    def __init__(self, path=None):
+        self.pipe = os.open(path, os.O_RDWR) if path else None
+
+    def take(self):
+        started = time.monotonic()
+        if self.pipe is not None:
+            os.read(self.pipe, 1)
+        return time.monotonic() - started
+
+    def give(self):
+        if self.pipe is not None:
+            os.write(self.pipe, b"+")
+
+
+RUN_SLOTS = Slots()
 
 
 # ----------------------------------------------------------------------------
@@ -150,6 +177,9 @@ class Outcome:
         self.problems = []
         self.seconds = 0.0
         self.build_seconds = 0.0
+        self.cpu_seconds = 0.0
+        self.build_cpu_seconds = 0.0
+        self.waited = 0.0
         self.log = None
 
     @property
@@ -257,7 +287,7 @@ def run_entry(entry, arguments):
     if entry.toplevel == PYTEST:
         run_steps(entry, steps, environment, workdir, outcome, None, None)
         read_results(outcome, results_file)
-        outcome.seconds = time.monotonic() - started
+        outcome.seconds = time.monotonic() - started - outcome.waited
         return outcome
 
     parameters = []
@@ -286,7 +316,21 @@ def run_entry(entry, arguments):
     step = run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
     if step == "run" or not outcome.problems:
         read_results(outcome, results_file)
-    outcome.seconds = time.monotonic() - started
+    outcome.seconds = time.monotonic() - started - outcome.waited
+    return outcome
+
+
+def run_and_record(entry, arguments):
+    """Run one line and leave its verdict beside its log for other runners to read."""
+    outcome = run_entry(entry, arguments)
+    status = "ok" if outcome.ok else "FAIL"
+    text = (f"{status} {outcome.passed} passed {outcome.failed} failed\n"
+            + "".join(f"{problem}\n" for problem in outcome.problems))
+    workdir = Path(arguments.out).resolve() / entry.name
+    if workdir.is_dir():
+        partial = workdir / (OUTCOME_FILE + ".part")
+        partial.write_text(text)
+        partial.replace(workdir / OUTCOME_FILE)
     return outcome
 
 
@@ -296,6 +340,21 @@ def time_scale():
     except ValueError:
         raise SystemExit("SIM_TIME_SCALE must be a number")
     return max(1.0, 8 / CORES) * max(1.0, shared)
+
+
+def wait_timed(process, limit):
+    """Wait like Popen.wait and also return the CPU seconds of the process tree."""
+    deadline = time.monotonic() + limit
+    pause = 0.05
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid == process.pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            raise subprocess.TimeoutExpired(process.args, limit)
+        time.sleep(pause)
+        pause = min(pause * 2, 0.5)
 
 
 def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir):
@@ -318,8 +377,10 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
             log.write(f"$ {shlex.join(command)}\n")
             log.flush()
             limit = round((BUILD_TIMEOUT if step == "build" else entry.timeout) * time_scale())
+            outcome.waited += RUN_SLOTS.take()
             step_started = time.monotonic()
             returncode = None
+            cpu = 0.0
             # A session of its own gives the run its own share of the cores
             # under the kernel's autogroup scheduling, and lets a run that
             # times out be ended with its children
@@ -337,13 +398,16 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
                 outcome.problems.append(f"{step} could not start ({error})")
             else:
                 try:
-                    returncode = process.wait(timeout=limit)
+                    returncode, cpu = wait_timed(process, limit)
                 except subprocess.TimeoutExpired:
                     os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
+                    _, cpu = wait_timed(process, BUILD_TIMEOUT)
                     outcome.problems.append(f"{step} timed out after {limit} s")
+            RUN_SLOTS.give()
+            outcome.cpu_seconds += cpu
             if step == "build":
                 outcome.build_seconds = time.monotonic() - step_started
+                outcome.build_cpu_seconds = cpu
                 if returncode == 0:
                     done_marker.write_text(f"{shlex.join(command)}\n")
                 BUILD_SLOTS.release()
@@ -373,7 +437,11 @@ def main():
     parser.add_argument("--filter", help="run only the lines whose name contains this text")
     parser.add_argument("--no-checkers", action="store_true", help="leave the bound checkers out")
     parser.add_argument("--jobs", type=int, default=CORES)
+    parser.add_argument("--slots", help="named pipe of run slots shared with other runners")
     arguments = parser.parse_args()
+
+    global RUN_SLOTS
+    RUN_SLOTS = Slots(arguments.slots)
 
     entries = read_list(arguments.list)
     if arguments.top_only:
@@ -401,17 +469,35 @@ def main():
     order = sorted(entries, key=lambda entry: keys[id(entry)])
     outcomes = []
     started = time.monotonic()
+
+    # The mutant runner waits on this file for results of lines it shares
+    runner_file = Path(arguments.out).resolve() / RUNNER_FILE
+    runner_file.parent.mkdir(parents=True, exist_ok=True)
+    runner_file.write_text(f"{os.getpid()}\n")
+    try:
+        status = run_all(entries, order, arguments, outcomes)
+    finally:
+        runner_file.unlink(missing_ok=True)
+    print(f"{len(outcomes)} runs in {time.monotonic() - started:.1f} s of wall time, "
+          f"{sum(outcome.seconds for outcome in outcomes):.1f} s summed over the runs, "
+          f"{sum(outcome.cpu_seconds for outcome in outcomes):.1f} s of CPU")
+    print(status[0])
+    return status[1]
+
+
+def run_all(entries, order, arguments, outcomes):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
-        futures = {id(entry): pool.submit(run_entry, entry, arguments) for entry in order}
+        futures = {id(entry): pool.submit(run_and_record, entry, arguments) for entry in order}
         for entry in entries:
             outcome = futures[id(entry)].result()
             status = "ok" if outcome.ok else ("KNOWN" if entry.known else "FAIL")
             detail = "; ".join(outcome.problems)
             if outcome.build_seconds:
-                detail = f"(model build {outcome.build_seconds:.1f} s) " + detail
+                detail = (f"(model build {outcome.build_seconds:.1f} s, "
+                          f"{outcome.build_cpu_seconds:.1f} s of CPU) " + detail)
             print(
                 f"{status:4} {outcome.entry.name:60} {outcome.passed:3} passed {outcome.failed:3} failed"
-                f" {outcome.seconds:7.1f} s {detail}",
+                f" {outcome.seconds:7.1f} s {outcome.cpu_seconds:7.1f} s CPU {detail}",
                 flush=True,
             )
             if not outcome.ok and outcome.log and outcome.log.is_file():
@@ -441,13 +527,10 @@ def main():
 
     if not outcomes:
         print("no test modules selected")
-    print(f"{len(outcomes)} runs in {time.monotonic() - started:.1f} s of wall time, "
-          f"{sum(outcome.seconds for outcome in outcomes):.1f} s summed over the runs")
     summary = f"{passed} passed, {failed} failed"
     if skipped:
         summary += f", {skipped} skipped"
-    print(summary)
-    return 0 if counted and failed == 0 and passed > 0 else 1
+    return summary, 0 if counted and failed == 0 and passed > 0 else 1
 
 
 if __name__ == "__main__":

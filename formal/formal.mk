@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of the tree and the flow table merge
+# formal.mk : SymbiYosys proofs of the tree, flow table and live counts
 # ============================================================================
 
 SHELL          := /bin/bash
@@ -12,12 +12,19 @@ FORMAL_TIMEOUT ?= 1800
 HAZARD_GAPS := 04 05 06 07 08 09 10 11 12 13 14 15 16
 FORMAL_RUNS := ttree.stl_ttree.bmc \
                ttree.stl_ttree.cover \
+               conn.stl_conn.bmc \
+               conn.stl_conn.cover \
                hazard.stl_hazard.bmc \
                hazard.stl_hazard.cover \
                $(foreach gap,$(HAZARD_GAPS),hazard.stl_hazard.window$(gap)) \
                hazard.stl_hazard.window_cover \
                hazard.stl_hazard.flowlet01 \
                hazard.stl_hazard.flowlet11
+
+# The longest tasks start first
+FORMAL_FIRST := hazard.stl_hazard.cover \
+                hazard.stl_hazard.window_cover \
+                hazard.stl_hazard.bmc
 
 .PHONY: formal
 
@@ -26,7 +33,7 @@ FORMAL_RUNS := ttree.stl_ttree.bmc \
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(NPROC) \
-	  $(addprefix formal-task.,$(FORMAL_RUNS)) || true
+	  $(addprefix formal-task.,$(filter $(FORMAL_RUNS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS))) || true
 	@status=0; \
 	for run in $(FORMAL_RUNS); do \
 	  set -- $${run//./ }; \
@@ -40,9 +47,13 @@ formal:
 
 # Each task runs in a session of its own, because the kernel's autogroup
 # scheduling shares the cores by session and the tasks would otherwise split
-# the share of one
+# the share of one. Under RUN_SLOTS a task holds a run slot (see the Makefile).
 formal-task.%:
 	@set -- $(subst ., ,$*); \
 	out=$(abspath $(FORMAL_DIR)); \
+	$(if $(RUN_SLOTS),exec 9<>$(RUN_SLOTS) && read -r -n 1 -u 9 &&) \
 	cd formal/$$1 && setsid -w timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$out/$$2_$$3 $$2.sby $$3 \
-	  > $$out/$$2_$$3.log 2>&1
+	  > $$out/$$2_$$3.log 2>&1; \
+	status=$$?; \
+	$(if $(RUN_SLOTS),printf + >&9;) \
+	exit $$status

@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import csv
 import io
+import os
 import re
 import shutil
 import subprocess
@@ -18,7 +19,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(REPO / "dv"))
-from run_cocotb import time_scale  # noqa: E402
+from run_cocotb import OUTCOME_FILE, RUNNER_FILE, Entry, Slots, time_scale  # noqa: E402
 COPIED = ["rtl", "dv", "doc", "sw"]
 
 
@@ -104,10 +105,11 @@ class Result:
         self.status = "error"
         self.detail = ""
         self.seconds = 0.0
+        self.cpu_seconds = 0.0
         self.log = None
 
 
-def run_test(folder, test, arguments, extra):
+def run_test(folder, test, arguments, extra, first_failure=False):
     list_file = folder / "mutant_list.txt"
     list_file.write_text(test + " " + " ".join(extra) + "\n")
     out = folder / "run"
@@ -118,12 +120,23 @@ def run_test(folder, test, arguments, extra):
     ]
     if arguments.random_start:
         command.append(f"--random-start={arguments.random_start}")
+    if arguments.slots:
+        command.append(f"--slots={arguments.slots}")
+    # A mutant is killed by its first failing test, so the later ones are skipped
+    environment = dict(os.environ)
+    if first_failure:
+        environment["COCOTB_MAX_FAILURES"] = "1"
     summary = folder / "runner.txt"
     with open(summary, "w") as handle:
         subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL)
+                       stdin=subprocess.DEVNULL, env=environment)
     runs = [path for path in out.iterdir() if path.is_dir()] if out.is_dir() else []
     return summary.read_text(errors="replace"), (runs[0] if runs else None)
+
+
+def cpu_seconds(runner_text):
+    match = re.search(r"([\d.]+) s of CPU$", runner_text, re.MULTILINE)
+    return float(match.group(1)) if match else 0.0
 
 
 def judge(result, runner_text, workdir):
@@ -141,6 +154,7 @@ def judge(result, runner_text, workdir):
     results_file = workdir / "results.xml"
     failures = []
     passed = 0
+    stopped = False
     if results_file.is_file():
         try:
             root = ElementTree.parse(results_file).getroot()
@@ -153,12 +167,18 @@ def judge(result, runner_text, workdir):
             if problem is not None:
                 message = (problem.get("message") or "").strip().splitlines()
                 failures.append(f"{case.get('name')}: {message[0][:100] if message else 'failed'}")
+                stopped = stopped or (len(failures) == 1 and problem.get("type") == "SimFailure")
             elif case.find("skipped") is None:
                 passed += 1
 
     testbench_ran = "cocotb.regression" in log
     exited = re.search(r"run exited with (\d+)", runner_text)
-    if failures:
+    if stopped and exited:
+        # The simulator stops at the first failed bound assertion and the test
+        # that was running fails with it
+        result.status = "killed"
+        result.detail = "assertion or $error in the simulator"
+    elif failures:
         result.status = "killed"
         result.detail = failures[0]
     elif passed and exited:
@@ -182,6 +202,7 @@ def run_proof(folder, template, arguments):
     config = folder / "proof.eqy"
     config.write_text(text)
     log = folder / "proof.log"
+    arguments.run_slots.take()
     try:
         with open(log, "w") as handle:
             process = subprocess.run([arguments.eqy, "-f", "-d", str(folder / "proof"), str(config)],
@@ -192,6 +213,8 @@ def run_proof(folder, template, arguments):
         return "error", f"{arguments.eqy} not found", log
     except subprocess.TimeoutExpired:
         return "timeout", "proof hit the wall-clock limit", log
+    finally:
+        arguments.run_slots.give()
     if process.returncode == 0:
         return "equivalent", f"proved by {template}", log
     return "not proved", f"eqy exited with {process.returncode}", log
@@ -216,11 +239,32 @@ def run_row(row, arguments):
     if words[0] == "eqy":
         result.status, result.detail, result.log = run_proof(folder, words[1], arguments)
     else:
-        runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra)
+        runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra, True)
         judge(result, runner_text, workdir)
+        result.cpu_seconds = cpu_seconds(runner_text)
     result.detail = detail + result.detail
     result.seconds = time.monotonic() - started
     return result
+
+
+def shared_baseline(test, arguments, started):
+    """Result of a test line from the test runner of the same tree, or None."""
+    words = test.split()
+    name = Entry(0, words[0], words[1], words[2], words[3:]).name
+    folder = Path(arguments.baselines).resolve()
+    workdir = folder / name
+    outcome = workdir / OUTCOME_FILE
+    while True:
+        if outcome.is_file() and outcome.stat().st_mtime >= started:
+            result = Result(test)
+            judge(result, outcome.read_text(errors="replace"), workdir)
+            result.detail = f"from {workdir}: {result.detail}"
+            return result
+        try:
+            os.kill(int((folder / RUNNER_FILE).read_text()), 0)
+        except (OSError, ValueError):
+            return None
+        time.sleep(5)
 
 
 def run_baseline(test, index, arguments):
@@ -230,6 +274,7 @@ def run_baseline(test, index, arguments):
     make_copy(folder, arguments.source)
     runner_text, workdir = run_test(folder, test, arguments, arguments.extra)
     judge(result, runner_text, workdir)
+    result.cpu_seconds = cpu_seconds(runner_text)
     result.seconds = time.monotonic() - started
     return result
 
@@ -253,8 +298,13 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=600)
     parser.add_argument("--worktree", action="store_true",
                         help="copy the working tree instead of the last commit")
+    parser.add_argument("--slots", help="named pipe of run slots shared with other runners")
+    parser.add_argument("--baselines", help="take the unchanged runs from this test runner folder of the "
+                        "same tree where it has them, and run the rest")
     parser.add_argument("extra", nargs="*", help="options added to every list line, such as timeout=S")
     arguments = parser.parse_args()
+    arguments.run_slots = Slots(arguments.slots)
+    started = time.time()
 
     arguments.source = Path(arguments.out).resolve() / "source"
     export_tree(arguments.source, arguments.worktree)
@@ -279,8 +329,11 @@ def main():
             return 2 if words[0] == "default" else 1
         return 1 if words[0] == "eqy" else 0
 
+    # The unchanged runs that the test runner shares are read after the rows,
+    # by which time it has usually finished them
+    own = [] if arguments.baselines else tests
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
-        jobs = [(weight(test), 1, test, None) for test in tests]
+        jobs = [(weight(test), 1, test, None) for test in own]
         jobs += [(weight(row["test"]), 0, row["id"], row) for row in rows]
         baseline_jobs = {}
         row_jobs = []
@@ -289,14 +342,24 @@ def main():
                 baseline_jobs[name] = pool.submit(run_baseline, name, tests.index(name), arguments)
             else:
                 row_jobs.append((row, pool.submit(run_row, row, arguments)))
-        baselines = {test: job.result() for test, job in baseline_jobs.items()}
         results = [(row, job.result()) for row, job in row_jobs]
+        baselines = {}
+        for test in tests:
+            if test not in baseline_jobs:
+                baselines[test] = shared_baseline(test, arguments, started)
+                if baselines[test] is None:
+                    baseline_jobs[test] = pool.submit(run_baseline, test, tests.index(test), arguments)
+        baselines.update({test: job.result() for test, job in baseline_jobs.items()})
 
     for row in unlisted:
         result = Result(row["id"])
         result.status = "error"
         result.detail = f"test '{normal(row['test'])}' is not in {arguments.list}"
         results.append((row, result))
+
+    if arguments.baselines:
+        shared = len(tests) - len(baseline_jobs)
+        print(f"unchanged runs: {shared} of {len(tests)} taken from {arguments.baselines}")
 
     # A kill only counts where the test passes on the unchanged design
     broken = {test for test, result in baselines.items() if result.status != "survived"}
@@ -316,7 +379,7 @@ def main():
             status = "waived"
         counts[status] = counts.get(status, 0) + 1
         print(f"{row['id']:4} {status:11} {row['file']}:{row['line']:<5} {row['kind']:7} "
-              f"{result.seconds:6.1f} s  {result.detail}", flush=True)
+              f"{result.seconds:6.1f} s {result.cpu_seconds:6.1f} s CPU  {result.detail}", flush=True)
         if status not in ("killed", "waived", "equivalent") and result.log:
             print(f"     log: {result.log}")
         waived += status == "waived"
