@@ -33,7 +33,7 @@ help:
 	@echo "make equiv     equivalence of the routed netlist and the RTL"
 	@echo "make gates     smoke and reset tests on the synthesized layout netlist"
 	@echo "make mutants   planted one-line faults against their tests"
-	@echo "make formal    SymbiYosys proofs of the tree and the flow-table merge"
+	@echo "make formal    SymbiYosys proofs of the tree, the flow-table merge and the live counts"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
 # ----------------------------------------------------------------------------

@@ -5,9 +5,10 @@ Stilton-LB Formal Proofs
 1 Proofs
 ========
 
-Two blocks are proved with SymbiYosys at small sizes: the winner tree
-(``stl_ttree``) and the flow table together with the selector's merge
-(``stl_ftab`` and ``stl_sel``). Both proofs are bounded model checks. Each has
+Three blocks are proved with SymbiYosys at small sizes: the winner tree
+(``stl_ttree``), the flow table together with the selector's merge
+(``stl_ftab`` and ``stl_sel``), and the live count store of the connection
+limits (``stl_conn``). All three proofs are bounded model checks. Each has
 a cover task whose witnesses show that the bound reaches the cases it is meant
 to cover, so a pass is not vacuous.
 
@@ -23,6 +24,8 @@ Task                            Size                Mode   Depth     Engine
 ``stl_hazard`` cover            2.1                 cover  33        smtbmc yices
 ``stl_hazard`` window_cover     2.1, 3 operations   cover  39        smtbmc yices
 ``stl_hazard`` flowlet01, 11    2.1, 3 operations   bmc    38, 48    smtbmc bitwuzla
+``stl_conn`` bmc                4 slots, 3-bit      bmc    20        smtbmc bitwuzla
+``stl_conn`` cover              4 slots, 3-bit      cover  20        smtbmc yices
 ==============================  ==================  =====  ========  ===============
 
 The target fails when any task ends in anything but PASS, including a failed
@@ -192,13 +195,47 @@ one level below a root (``meet_below_root``) or at the root
 (``meet_at_root``) in step 11, and a quiet pipeline after updates in both
 pools (``settled_after_pair``) in step 20.
 
-4 Not proved
+4 Live counts
+=============
+
+The count proof (``formal/conn``) runs ``stl_conn`` at ``SLOT_W`` = 2 with
+3-bit counts and limits. Each clock the harness may present an increment, a
+lookup decrement and a scan decrement on any slots, configuration words of
+MEMBER_ADD and of a fold, and window reads. It watches one slot chosen in
+reset and keeps its own count of the updates applied to it. The properties
+are listed below, each also a concurrent assertion of the bound checker
+``dv/checkers/stl_conn_chk.sv``.
+
+==========================  ===============================================
+Property                    Holds
+==========================  ===============================================
+lane count                  the count that each of the three update lanes
+                            writes for the watched slot equals the
+                            harness count, with updates of one slot on two
+                            or three ports in one clock and in each of the
+                            four clocks before
+window count                a window read of the watched slot returns the
+                            harness count at its sample edge
+full bits                   both full bits of the watched slot equal
+                            ``limit != 0 && count >= max(1, limit >> (4 -
+                            stage))`` of their copy at every edge
+==========================  ===============================================
+
+Depth 20 spans reset, the two-row sweep, four clocks of settling and twelve
+clocks of updates, so the last update is checked after its four-clock
+pipeline. The cover task reaches updates of the watched slot on all three
+ports and in nearby clocks. MEMBER_ADD words come at least three clocks
+apart, other words carry a limit that one copy of the slot already holds, as
+the engine's words do, and RAMP_PERIOD stays below 4. No commit word starts a
+ramp, so the walker is checked by the unit test and the bound checker only.
+
+5 Not proved
 ============
 
-The following are outside both proofs.
+The following are outside the proofs.
 
-* Both proofs are bounded. Traces longer than the depths of 2.4 are covered
-  only by simulation and by the concurrent assertions. Mixes of more than
+* Every proof is bounded. Traces longer than the depths of 2.4, 3 and 4 are
+  covered only by simulation and by the concurrent assertions. Mixes of more than
   three operations are proved only when they are accepted back to back
   within four clocks, and the three operations of a window task sit at fixed
   steps.
@@ -209,4 +246,7 @@ The following are outside both proofs.
   fingerprint.
 * The sampler, tree, load and telemetry paths, events and counters are not
   part of the flow table proof. The sampler's choice is free.
-* The minimal build has no flow table, so the proof does not apply to it.
+* The minimal build has no flow table, so the flow table and count proofs
+  do not apply to it.
+* The ramp walker and the start of a ramp at a commit are outside the count
+  proof.
