@@ -277,6 +277,54 @@ The routed netlist of run 7 was proved equal to the RTL (``make equiv``, 198
 macros compared at their pins), and the synthesized netlist passed ``make
 gates`` (reset from X, smoke replay of 6,025 clocks without a mismatch).
 
+3.2 Connection limits
+---------------------
+
+The RTL with connection limits (commit 2713b90) was laid out twice. Its
+synthesis gave 489,091 cells, 111,982 registers and 217 register-file macros,
+19 of them the live count store, and +11 ps by the layout estimate (``make
+pnr-synth``). Run 8 kept the constraints and settings of run 7. It met every
+limit but hold at BC, where one macro address pin of the telemetry unit missed
+by 3.32 ps and two telemetry registers by about 1 ps, with 11,427 hold buffers.
+Its routed clock tree reached the registers after 398 to 524 ps at WC and 251
+to 323 ps at BC, so run 9 took insertion delays of 460 ps and 290 ps into the
+constraints and a hold margin of 20 ps. The figures of run 9 are listed below
+(``make pnr``).
+
+=============================  ==================================
+Figure                         Run 9
+=============================  ==================================
+Standard cells                 673,655
+Register-file macros           217
+Cell area                      142,690 um2 (60,954 um2 of macros)
+Core area, utilization         325,328 um2, 43.9%
+Signal nets, routed            652,582 of 652,582
+Router DRC violations          0
+Setup slack, WC and BC         +104.80 ps and +554.73 ps
+Hold slack, WC and BC          +52.93 ps and +10.34 ps
+Ports at each corner's figure  setup +113.78 ps and hold +108.48 ps at WC,
+                               setup +724.73 ps and hold +54.96 ps at BC
+Hold buffers                   92,661
+Clock tree at the registers    417 to 568 ps at WC, 258 to 344 ps at BC
+=============================  ==================================
+
+The power test, with its flowlet and limited pools, replayed on the routed
+netlist of run 9 in 25,360 clocks without a mismatch, gives the power below.
+
+=================  ============  ============
+Group              Power at WC   Power at BC
+=================  ============  ============
+Sequential         59.9 mW       96.4 mW
+Combinational      6.3 mW        9.1 mW
+Clock              32.2 mW       53.7 mW
+Macro              699 mW        699 mW
+Total              798 mW        859 mW
+=================  ============  ============
+
+The synthesized netlist of run 9 passed ``make gates`` (reset from X and the
+smoke replay), and the routed netlist was proved equal to the RTL (``make
+equiv``, 217 macros compared at their pins).
+
 4 Equivalence and gate-level tests
 ==================================
 

@@ -1342,21 +1342,24 @@ range still starts at that function and ends at its ``endfunction``.
 The figures of ``make coverage`` over the 29 top-level runs of both builds
 were first taken before and after the exclusions above and the tests
 test_register_readback to test_lost_way_behind_write of section 3. The last
-row is the run of ``.ci/run`` at commit 42be0fe, with flowlet mode, the
-forced scan slot and their tests, where 33 of the 33 cover points of section
-4 were reached.
+rows before the last are the run of ``.ci/run`` at commit 42be0fe, with
+flowlet mode, the forced scan slot and their tests, where 33 of the 33 cover
+points of section 4 were reached. The last is the run at b4799f3, with
+connection limits and their tests, where 52 of the 52 cover points were
+reached.
 
-======  ========================  ========================  ========================
-Figure  Before                    After                     At 42be0fe
-======  ========================  ========================  ========================
-line    83.5% (598 of 716)        99.0% (625 of 631)        98.8% (680 of 688)
-branch  96.1% (1,188 of 1,236)    98.0% (1,197 of 1,222)    98.1% (1,307 of 1,332)
-======  ========================  ========================  ========================
+======  ========================  ========================  ========================  ========================
+Figure  Before                    After                     At 42be0fe                At b4799f3
+======  ========================  ========================  ========================  ========================
+line    83.5% (598 of 716)        99.0% (625 of 631)        98.8% (680 of 688)        97.2% (867 of 892)
+branch  96.1% (1,188 of 1,236)    98.0% (1,197 of 1,222)    98.1% (1,307 of 1,332)    97.0% (1,779 of 1,834)
+======  ========================  ========================  ========================  ========================
 
 The points that no run reaches are listed below, and none of them is excluded.
 The line points were read again from the annotated sources of the run at
 42be0fe. The branch rows come from the earlier runs and were not checked
-against it.
+against it. The points left unreached by the run at b4799f3 in the connection
+count unit and its neighbours were not read from its annotated sources.
 
 ==================================================  ==============================================
 Point                                               Reason not reached
