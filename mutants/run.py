@@ -255,14 +255,19 @@ def shared_baseline(test, arguments, started):
     workdir = folder / name
     outcome = workdir / OUTCOME_FILE
     while True:
+        try:
+            os.kill(int((folder / RUNNER_FILE).read_text()), 0)
+            running = True
+        except (OSError, ValueError):
+            running = False
+
+        # The runner writes each verdict before it ends, so a missing one is final
         if outcome.is_file() and outcome.stat().st_mtime >= started:
             result = Result(test)
             judge(result, outcome.read_text(errors="replace"), workdir)
             result.detail = f"from {workdir}: {result.detail}"
             return result
-        try:
-            os.kill(int((folder / RUNNER_FILE).read_text()), 0)
-        except (OSError, ValueError):
+        if not running:
             return None
         time.sleep(5)
 

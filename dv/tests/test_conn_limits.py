@@ -8,6 +8,7 @@ from env import Bench
 from env.cover import reached
 from model import fields as F
 from model.hashes import flow_hash, flow_key, keys_for_buckets, pack_lookup, with_flags
+from model.stl_model import SCAN_SPACING
 
 OVERSHOOT = 10
 
@@ -312,6 +313,38 @@ async def test_scan_and_lookups_same_slot(dut):
     await bench.check_counters(["AGED", "RESET", "LIVE", "INSERTED", "SCAN_OPS"], exact_scan_ops=True)
     await bench.finish(conn=True)
     reached("scan op and lookups changing one slot")
+
+
+@cocotb.test()
+async def test_scan_ops_nine_apart(dut):
+    bench, build = await conn_bench(dut, 312)
+    pool, slot = 9, 90
+    await limited_pool(bench, pool, slot, 0, {slot: 100})
+    mask = (1 << build.bkt_w) - 1
+    first = await bench.gcnt(F.GC_SCAN_OPS) & mask
+
+    # Aged ways at the next three scan indices
+    for number in range(3):
+        index = (first + number) & mask
+        await bench.run_lookups(keys_for_buckets(flow(pool, 9000 + 100 * number), build.bkt_w, index, index, count=8))
+    await bench.write(F.REG_IDLE_TMO, 1)
+    await bench.advance_tick(1)
+    await expect_counts(bench, [slot])
+
+    # Idle clocks eight apart hold one scan op
+    idle, ops = await bench.stream_with_gaps(bench.filler(LEAD + 20), {LEAD, LEAD + 7})
+    assert ops == len(idle) == 1, f"{len(idle)} scan ops placed by the model, {ops} by the block"
+    assert bench.model.gcnt[F.GC_AGED] == 8
+    await expect_counts(bench, [slot])
+
+    # Idle clocks nine apart hold two
+    idle, ops = await bench.stream_with_gaps(bench.filler(LEAD + 20), {LEAD, LEAD + 8})
+    assert ops == len(idle) == 2, f"{len(idle)} scan ops placed by the model, {ops} by the block"
+    assert idle[1] - idle[0] == SCAN_SPACING, f"scan ops at {idle}, {SCAN_SPACING} clocks apart planned"
+    assert bench.model.gcnt[F.GC_AGED] == 24
+    await expect_counts(bench, [slot])
+    await bench.check_counters(["AGED", "LIVE", "INSERTED", "SCAN_OPS"], exact_scan_ops=True)
+    await bench.finish(conn=True)
 
 
 # ----------------------------------------------------------------------------
