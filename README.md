@@ -14,11 +14,12 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 
 ## Contents
 
-This is release 1.0 of the block with two later features added: flowlet mode
-and the forced scan slot. It holds:
+This is release 1.0 of the block with three later features added: flowlet
+mode, the forced scan slot, and slow-start with connection limits. It holds:
 
-- the RTL of all ten units wired into `stl_top`, in the default, minimal and
-  layout builds, flowlet mode and the forced scan slot included,
+- the RTL of all ten units and the connection count unit wired into
+  `stl_top`, in the default, minimal and layout builds, the three later
+  features included,
 - the interface specification, the register header, the design review, the
   verification plan, the proofs and the sign-off description,
 - the cocotb testbench with its reference model, unit and top-level tests,
@@ -47,6 +48,10 @@ figures and the make target that measured them.
              EWMA, hysteresis,                                8 banks, maps,                winner tree,
              stale sweep                                      dirty map, feeder             pool roots
 
+ stl_sel ---- count changes ----> stl_conn ---- full maps ----> stl_p2c, stl_load
+                                  live counts, limits,
+                                  ramp walker
+
  stl_load serves the sampler's candidate reads and the member maps. stl_ttree serves the pool roots.
 ```
 
@@ -74,7 +79,14 @@ figures and the make target that measured them.
   acceptance. It needs the flow table.
 - A forced scan slot (SCAN_FORCE), so aging, closing and the purge of
   retired slots go on under a lookup in every clock, at a cost of one lookup
-  slot in `max(SCAN_INTVL, SCAN_FORCE, 2)` clocks.
+  slot in `max(SCAN_INTVL, SCAN_FORCE, 9)` clocks.
+- Connection limits and slow-start: MEMBER_ADD can give a member a limit on
+  the flows that the table holds for it and a ramp code. A live count per
+  slot follows every insert, rehome, new flowlet, eviction, deletion and
+  scanner removal, a full member takes no new flow, and a pool whose up
+  members are all full reports LIMIT with one POOL_FULL event per episode. A
+  ramping member's limit starts at one sixteenth and doubles in four stages
+  timed by RAMP_PERIOD. It needs the flow table.
 
 Four build parameters remove features: `HAS_TREE`, `HAS_WEIGHT`, `HAS_ECC` and
 `HAS_FTAB`. Two builds ship. The default build has all four. The minimal build
@@ -88,7 +100,7 @@ table, from the same configuration, and is the one `make pnr` lays out.
 make ci          # lint, elab, formal, mutants, coverage and test, as CI runs them
 make test        # cocotb unit and top-level tests in the simulator
 make coverage    # the top-level tests under Verilator with line and branch coverage
-make formal      # SymbiYosys proofs of the tree and the flow-table merge
+make formal      # SymbiYosys proofs of the tree, the flow-table merge and the live counts
 make mutants     # planted one-line faults against their tests
 make synth       # synthesis of the full-size default build and its timing
 make pnr         # layout of the layout build with its sign-off checks (not part of CI)
@@ -134,38 +146,45 @@ the customer's requirements.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Decision latency | at most 24 clocks, fixed | 19 clocks (15 minimal), every decision of every top-level test | `make test` |
-| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default, minimal and layout builds (575 M lookups/s), also with a flowlet pool (28,689 flowlets in the default build) and with SCAN_FORCE at zero and the scanner running | `make test` (test_throughput) |
+| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default, minimal and layout builds (575 M lookups/s), also with a flowlet pool (28,689 flowlets in the default build) with SCAN_FORCE at zero and the scanner running, and with a limited pool (12,252 LIMIT decisions in the default build) | `make test` (test_throughput) |
 | Closed-loop balance, weighted P2C d=2 | deepest queue within 2x the mean | 2.56x in bytes, 3.46x in queueing delay (missed, see known issues) | `make test` (test_closed_loop) |
 | Herding of least-loaded without pending counts | printed | 5.45x the mean, 99.9% of new flows to one member per report interval | `make test` (test_closed_loop) |
 | Closed-loop balance with connections, weighted P2C d=2 | deepest queue within 2x the mean | 3.53x in bytes, 3.96x in queueing delay (missed, see known issues) | `make test` (test_closed_loop_conn) |
 | Herding of least-loaded with connections | printed | 7.79x the mean, 99.9% of new connections to one member per report interval | `make test` (test_closed_loop_conn) |
-| Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8% | `make test` (test_power) |
-| Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9% | `make test` (test_power) |
-| Power enables, flowlet pool (gap 4, flowlet tick of 64 clocks) | printed | sampler 56.1%, tree 6.2%, table 93.4% (see known issues) | `make test` (test_power) |
+| A member joining a busy pool, telemetry 1,000 clocks late | new member's flows per interval printed, live count at most the effective limit plus 10 with slow-start | least-loaded pool: 6 new flows in the first two intervals with slow-start (peak count 67, at most 3 above the effective limit) and 285 without (peak 252); P2C pool: 7 and 19 (peaks 37 and 38); deepest queue over the mean 8.82x and 8.66x (least-loaded), 3.85x and 4.17x (P2C) | `make test` (test_closed_loop_join, layout build) |
+| Scanner pace under a lookup every clock, one new flow in four | the table settles below its size and aging keeps pace with inserts | after warm-up 5,120 flows inserted and 5,165 aged, LIVE at most 1,765 of 4,104 places, no eviction, at M 20 (layout build) | `make test` (test_scan_pace) |
+| Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8%; count store writes 4.8%, ramp walker 0.0% (printed) | `make test` (test_power) |
+| Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9%; count store writes 4.9%, ramp walker 0.0% (printed) | `make test` (test_power) |
+| Power enables, flowlet pool (gap 4, flowlet tick of 64 clocks) | printed | sampler 56.1%, tree 6.2%, table 93.4%, count store writes 50.3% (see known issues) | `make test` (test_power) |
 | Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
-| Power of the routed layout build | printed by OpenROAD from the power test's activity | 731 mW at WC and 789 mW at BC, with the power test (its flowlet pool included) replayed on the routed netlist in 24,976 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 288 passed, 0 failed in 75 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone run at 42be0fe, with the two closed-loop runs failing as known issues | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 98.8% (680 of 688 points), branch 98.1% (1,307 of 1,332), 33 of 33 cover points, in the clean-clone run at 42be0fe | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 40 rows (10 drawn on the lines of flowlet mode and the forced scan slot): 37 killed, 1 proved equivalent (m19), 2 waived (m25, m27), in the clean-clone run at 42be0fe | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22) and hazard merge proofs (bounded, depths 28 to 48, stamps, flowlet mark and flowlet flag included) pass with their cover tasks, the longest task taking 199 s at 53f53b0 | `make formal` |
-| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +45.7 ps by the synthesis layout estimate; -1,467 ps before buffering (see known issues) | `make synth` |
-| Size at full scale | | 761,535 cells, 124,027 registers, 1,812 register-file macros, 600,967 um2 | `make synth` |
-| Layout build after synthesis | | 447,690 cells, 105,957 registers, 198 register-file macros, +30.8 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 524,238 of 524,238 signal nets routed, 0 router DRC violations, setup +130.05 ps and hold +37.60 ps at WC, setup +538.13 ps and hold +3.38 ps at BC, every port also met with the insertion delay of each corner (544,881 cells, 15,692 hold buffers, 42.2% utilization, 37 minutes in the flow) | `make pnr` |
-| Equivalence with the RTL, layout build | routed netlist proved | routed netlist proved equal (198 macros compared at their pins, about 3 minutes) | `make equiv` |
-| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of 8bc596c (reset from X, smoke replay of 6,025 clocks, no mismatch); the power test replayed on the routed netlist also matched the RTL in all 24,976 clocks | `make gates`, `make pnr` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 8 cores: `make ci` took 1,519 s (25 minutes, 8,326 s of CPU) at 42be0fe, its four lanes side by side, while a layout run shared the machine. 2 cores: 3,019 s (50 minutes, 5,978 s of CPU) at 524e67a, the CI changes on the release test set of 220 tests; not measured at the final commit (see known issues) | `.ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Fabric paths, a few long flows carrying most packets | busiest path printed | 0 packets out of order; time-averaged busiest path 2.54x the mean in flowlet mode and 2.51x in normal mode (see known issues) | `make test` (test_fabric) |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | 798 mW at WC and 859 mW at BC, with the power test (its flowlet and limited pools included) replayed on the routed netlist without a mismatch | `make pnr` (`pnr-report` step) |
+| Tests | every test passes | 377 passed, 0 failed in 87 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone `.ci/run` at b4799f3, with the two closed-loop runs failing as known issues | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 97.2% (867 of 892 points), branch 97.0% (1,779 of 1,834), 52 of 52 cover points, in the clean-clone `.ci/run` at b4799f3 | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 50 rows (10 drawn on the lines of flowlet mode and the forced scan slot, 10 on those of connection limits): 45 killed, 3 proved equivalent (m19, m42, m45), 2 waived (m25, m27). In the clean-clone `.ci/run` at b4799f3 m42, m45 and m46 survived; m42 and m45 were then proved equivalent and m46 is killed by the new test_scan_ops_nine_apart (`make mutants MUTANT_IDS=m42,m45,m46` on the final commit: m42 and m45 proved, m46 killed) | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, stamps, flowlet mark and flowlet flag included) and live count proof (bounded, depth 20, 4 slots) pass with their cover tasks, in the clean-clone `.ci/run` at b4799f3 (formal lane 1,094 s) | `make formal` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +29.6 ps by the synthesis layout estimate; -1,594 ps before buffering (see known issues) | `make synth` |
+| Size at full scale | | 1,172,570 cells, 169,185 registers, 2,116 register-file macros (304 of them the live count store), 736,159 um2 | `make synth` |
+| Layout build after synthesis | | 489,091 cells, 111,982 registers, 217 register-file macros (19 of them the live count store), +11 ps by the layout estimate | `make pnr-synth` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 652,582 of 652,582 signal nets routed, 0 router DRC violations, setup +104.80 ps and hold +52.93 ps at WC, setup +554.73 ps and hold +10.34 ps at BC, every port also met with the insertion delay of each corner (92,661 hold buffers, 43.9% utilization) | `make pnr` |
+| Equivalence with the RTL, layout build | routed netlist proved | routed netlist of the second layout run proved equal (217 macros compared at their pins) | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist (reset from X and the smoke replay, 2 passed, 0 failed) | `make gates` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 8 cores: `make ci` took 1,805 s (30 minutes, 11,638 s of CPU) at b4799f3 while a layout run shared the machine. 2 cores: 3,487 s (58 minutes, 6,554 s of CPU) for the last landing's tests with the CI changes; not measured at the final commit (see known issues) | `.ci/run`, `taskset -c 0,1 make ci` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
 it: timing at both corners, routed nets, router DRC, power with the activity of
 the power test, and equivalence with the RTL. The figures above come from
-`make pnr` on the RTL of commit 8bc596c, which is the RTL of this release. Routing needs `syn/macro_pins.tcl`, which keeps
-the router from dropping vias onto the register-file macros' M4 pins, and the
-hold repair keeps a margin of 10 ps. The ports are timed against virtual
-clocks at the insertion delay of the clock tree (Stilton-LB Interface
-Specification, section 13), which cut the hold buffers from 82,196 with the
-release constraints to 13,380 on the release RTL. The flow, the runs that set
+the second `make pnr` run on the RTL of commit 2713b90, which is the RTL of
+this release (the run was made at 752c8b4, whose RTL is the same). Routing
+needs `syn/macro_pins.tcl`, which keeps the router from dropping vias onto the
+register-file macros' M4 pins. The first run on this RTL, with a hold margin of
+10 ps, met every limit but hold at BC (-3.32 ps on a macro address pin of the
+telemetry unit), so the hold repair now keeps a margin of 20 ps. The ports are
+timed against virtual clocks at the insertion delay of the clock tree
+(Stilton-LB Interface Specification, section 13). The constraints take those
+delays from the clock tree of the first run, which the sign-off step now
+reports at each corner. The flow, the runs that set
 these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
@@ -174,13 +193,19 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+45.7 ps, `make synth`) but not before buffering (-1,467 ps worst, -8,416 ns in total). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured, so none of these drives more than about 500 loads. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, and the reset has about 70,700 loads. The worst path by the layout estimate now runs from the table write decision into the flowlet age of the early check (+45.7 ps). |
-| `make ci` on two cores is not measured at the final commit | `.ci/run` in a clean clone at 42be0fe took 1,519 s on 8 cores (`make ci`, 8,326 s of CPU), while a layout run and a second CI run shared the machine (load 15 to 38). Pinned to two cores (`taskset -c 0,1`), the CI changes on the release test set (commit 524e67a, 220 tests, 30 mutants) took 3,019 s with 5,978 s of CPU, and 767 s on all 8 cores of an otherwise idle machine. The final commit needs about 40% more CPU for flowlet mode, the forced scan slot and ten more mutants, so two cores should take about 70 minutes, inside the aim of 90, but that run was not made. The coverage models now compile their run-once code without optimization, and each compile and proof runs in a session of its own. |
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+29.6 ps, `make synth`) but not before buffering (-1,594 ps worst). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
+| `make ci` on two cores is not measured at the final commit | Pinned to two cores (`taskset -c 0,1 make ci`) on a shared machine, the last landing (b82bf2f) took 4,287 s with 8,503 s of CPU, and the same tree with the run slots, the shared mutant baselines and the early stop of mutant runs took 3,487 s (58 minutes) with 6,554 s of CPU, with the same results. Connection limits add tests, ten mutant rows and a proof, which raise the CPU of the eight-core run to 11,638 s. CPU on eight cores runs higher than on two (16,328 s against 8,503 s for the last landing), so two cores should take between 60 and 80 minutes, which is not measured. The two-core run of the final commit was not made, because it takes longer than the time left after the final eight-core run. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
-| Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. |
+| Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
-| Hold slack at BC is thin | The routed layout build has +3.38 ps of hold slack at BC (`make pnr`). The port clocks take one insertion delay per side for both corners, because the constraint file serves both, and the sign-off times every port again at each corner's own figure. |
+| Hold repair adds many buffers | The routed layout build meets hold at BC with +10.34 ps (`make pnr`), after a hold repair with a 20 ps margin that added 92,661 hold buffers. The first run on this RTL with a 10 ps margin added 11,427 and missed by 3.32 ps on one macro address pin. A margin between the two was not tried. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
+| Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
+| The count proof leaves the ramp walker out | The live count proof (`make formal`, conn tasks) sends no commit word that starts a ramp and bounds RAMP_PERIOD below 4, so the walker and the start of a ramp are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker. |
+| A lost entry leaves its member's count one high | An entry lost to an uncorrectable error names no member that can be trusted, so no count is decremented (Stilton-LB Interface Specification, section 6.11). The member looks one flow fuller until it is taken down, retires and is added again. An absent slot that is added again keeps its count, because entries made before a range change can still name it. |
+| The live count store is large at full size | The count store is a live-value table of three banks with a replica for each of four readers, plus the limits and ramp records, all in 1R1W macros: 304 macros at full size and 19 in the layout build (`make synth`, `make pnr-synth`). The full-size build grew from 761,535 to 1,172,570 cells. Counts kept per source were estimated larger and were not built. |
+| The insertion delays come from the first layout run | The constraints take 460 ps (WC) and 290 ps (BC) from the clock tree of the first run on this RTL (398 to 524 ps and 251 to 323 ps). The second run, whose figures are given above, built a tree of 417 to 568 ps at WC and 258 to 344 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners with both figures, and no third run was made. |
+| Count and ECC tests of the connection limits run in the layout build only | test_conn_counts needs about nine scanner passes for purging and retirement, about 74,000 clocks each at full size, so it runs in the layout build only, and its lines do not count in `make coverage`, which merges the default and minimal builds. |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
