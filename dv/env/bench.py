@@ -398,17 +398,18 @@ class Bench:
         ops = (await self.gcnt(F.GC_SCAN_OPS) - ops_before) % (1 << 32)
         return state["idle"], ops
 
-    async def raw_bus_handshakes(self):
+    async def raw_bus_handshakes(self, limit=40):
         """Finish one read and one write that the caller drove straight onto the bus.
 
         Returns the read data and the clock, counted from the next edge, at
-        which each channel handshook. The master's response sinks take the
-        beats too, and they belong to no request of its own, so they are dropped.
+        which each channel handshook, following the bus for up to limit
+        clocks. The master's response sinks take the beats too, and they
+        belong to no request of its own, so they are dropped.
         """
         dut = self.dut
         taken = {}
         data = None
-        for clock in range(1, 40):
+        for clock in range(1, limit):
             await RisingEdge(dut.clk)
             for channel in ("ar", "aw", "w"):
                 if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \

@@ -422,31 +422,7 @@ async def release_with_access(bench, select):
     bench.model.ramp_origin = bench.cycle
     bench.scoreboard.call(bench.cycle, bench.model.write_register, F.REG_CONN_SELECT, select)
 
-    taken = {}
-    data = None
-    for clock in range(1, INIT_LIMIT):
-        await RisingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
-                    and int(getattr(dut, f"s_axil_{channel}ready").value):
-                taken[channel] = clock
-        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-            data = int(dut.s_axil_rdata.value)
-            taken["r"] = clock
-        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
-            taken["b"] = clock
-        await FallingEdge(dut.clk)
-        for channel in ("ar", "aw", "w"):
-            if channel in taken:
-                getattr(dut, f"s_axil_{channel}valid").value = 0
-        if "r" in taken and "b" in taken:
-            break
-
-    # The master's response sinks took these beats too, for no request of its own
-    for sink in (bench.axil.read_if.r_channel, bench.axil.write_if.b_channel):
-        while not sink.empty():
-            sink.recv_nowait()
-    return data, taken
+    return await bench.raw_bus_handshakes(limit=INIT_LIMIT)
 
 
 @cocotb.test()
