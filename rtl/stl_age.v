@@ -64,41 +64,16 @@ module stl_age #(
     // ------------------------------------------------------------------------
     // The restart strobe arrives one clock after the write response rises,
     // so this count runs one clock behind the flowlet tick of acceptance and
-    // the ingress samples it one clock after acceptance. A restart counts
-    // its own clock as the first of the new period.
-    reg                    flowlet_on_reg;
-    reg [31:0]             flowlet_last_reg;
-    reg [31:0]             flowlet_count_reg;
-    reg [`STL_FTICK_W-1:0] ftick_reg;
-
-    wire flowlet_step_now = (flowlet_period == 32'd1);
-
-    always @(posedge clk) begin
-        if (rst) begin
-            flowlet_on_reg    <= 1'b0;
-            flowlet_last_reg  <= 32'd0;
-            flowlet_count_reg <= 32'd0;
-            ftick_reg         <= {`STL_FTICK_W{1'b0}};
-        end else begin
-            flowlet_on_reg   <= (flowlet_period != 32'd0);
-            flowlet_last_reg <= flowlet_period - 32'd1;
-            if (flowlet_restart) begin
-                flowlet_count_reg <= flowlet_step_now ? 32'd0 : 32'd1;
-                if (flowlet_step_now) begin
-                    ftick_reg <= ftick_reg + 1'b1;
-                end
-            end else if (flowlet_on_reg) begin
-                if (flowlet_count_reg >= flowlet_last_reg) begin
-                    flowlet_count_reg <= 32'd0;
-                    ftick_reg         <= ftick_reg + 1'b1;
-                end else begin
-                    flowlet_count_reg <= flowlet_count_reg + 32'd1;
-                end
-            end
-        end
-    end
-
-    assign ftick = ftick_reg;
+    // the ingress samples it one clock after acceptance.
+    stl_tick #(
+        .TICK_W (`STL_FTICK_W)
+    ) u_flowlet_tick (
+        .clk     (clk),
+        .rst     (rst),
+        .period  (flowlet_period),
+        .restart (flowlet_restart),
+        .tick    (ftick)
+    );
 
     // ------------------------------------------------------------------------
     // Scan requests

@@ -111,42 +111,17 @@ module stl_conn #(
     // ========================================================================
     // Ramp time
     // ========================================================================
-    // Same rule as the flowlet tick: the restart strobe comes one clock after
-    // the write response rises and counts its own clock as the first of the
-    // new period.
-    reg        ramp_on_reg;
-    reg [31:0] ramp_last_reg;
-    reg [31:0] ramp_count_reg;
-    reg [15:0] ramp_time_reg;
-
-    wire ramp_step_now = (ramp_period == 32'd1);
-
-    always @(posedge clk) begin
-        if (rst) begin
-            ramp_on_reg    <= 1'b0;
-            ramp_last_reg  <= 32'd0;
-            ramp_count_reg <= 32'd0;
-            ramp_time_reg  <= 16'd0;
-        end else begin
-            ramp_on_reg   <= (ramp_period != 32'd0);
-            ramp_last_reg <= ramp_period - 32'd1;
-            if (ramp_restart) begin
-                ramp_count_reg <= ramp_step_now ? 32'd0 : 32'd1;
-                if (ramp_step_now) begin
-                    ramp_time_reg <= ramp_time_reg + 1'b1;
-                end
-            end else if (ramp_on_reg) begin
-                if (ramp_count_reg >= ramp_last_reg) begin
-                    ramp_count_reg <= 32'd0;
-                    ramp_time_reg  <= ramp_time_reg + 1'b1;
-                end else begin
-                    ramp_count_reg <= ramp_count_reg + 32'd1;
-                end
-            end
-        end
-    end
-
-    assign ramp_time = ramp_time_reg;
+    // The restart strobe comes one clock after the write response rises, as
+    // for the flowlet tick.
+    stl_tick #(
+        .TICK_W (16)
+    ) u_ramp_tick (
+        .clk     (clk),
+        .rst     (rst),
+        .period  (ramp_period),
+        .restart (ramp_restart),
+        .tick    (ramp_time)
+    );
 
     // ========================================================================
     // Update history
@@ -272,7 +247,7 @@ module stl_conn #(
         .cfg_addr      (cfg_addr),
         .cfg_data      (cfg_data),
         .ramp_period   (ramp_period),
-        .ramp_time     (ramp_time_reg),
+        .ramp_time     (ramp_time),
         .rd_en         (cfg_rd_en),
         .rd_row        (cfg_rd_row),
         .limit_row     (limit_rd_data[4*LIMIT_RW +: LIMIT_RW]),
@@ -335,7 +310,7 @@ module stl_conn #(
         .rst           (rst),
         .init_done     (init_done_reg),
         .ramp_period   (ramp_period),
-        .ramp_time     (ramp_time_reg),
+        .ramp_time     (ramp_time),
         .walk_even     (walk_even),
         .walk_row      (walk_row),
         .walk_next_row (walk_next_row),
@@ -452,19 +427,6 @@ module stl_conn #(
     wire [1:0]        shared_source_e = map_source[3*2 +: 2];
     wire [1:0]        shared_source_o = map_source[4*2 +: 2];
 
-    // Rows of the odd visit are held a clock, with the limit write of that
-    // clock applied
-    reg [3*COUNT_RW-1:0] odd_count_row_reg;
-    reg [LIMIT_RW-1:0]   odd_limit_row_reg;
-    reg [1:0]            odd_source_reg;
-
-    always @(posedge clk) begin
-        odd_count_row_reg <= bank_rd_data[3*3*COUNT_RW +: 3*COUNT_RW];
-        odd_limit_row_reg <= (limit_wr_en && (limit_wr_row == wk1_odd_slot[SLOT_W-1:1])) ?
-                             limit_wr_data : limit_rd_data[3*LIMIT_RW +: LIMIT_RW];
-        odd_source_reg    <= shared_source_o;
-    end
-
     // ========================================================================
     // Lanes
     // ========================================================================
@@ -525,104 +487,40 @@ module stl_conn #(
     // ------------------------------------------------------------------------
     // Walker lanes
     // ------------------------------------------------------------------------
-    wire                walk_e_done;
-    wire [SLOT_W-1:0]   walk_e_slot;
-    wire                walk_e_full0;
-    wire                walk_e_full1;
-    wire [SLOT_W-1:0]   walk_e_stage_slot;
-    wire                walk_o_done;
-    wire [SLOT_W-1:0]   walk_o_slot;
-    wire                walk_o_full0;
-    wire                walk_o_full1;
-    wire [SLOT_W-1:0]   walk_o_stage_slot;
+    wire              walk_done;
+    wire [SLOT_W-1:0] walk_slot;
+    wire              walk_full0;
+    wire              walk_full1;
 
-    wire [CNT_W-1:0]    walk_e_count;
-    wire [CNT_W-1:0]    walk_o_count;
-    wire [ST_W-1:0]     walk_unused_stage [0:1];
-    wire [LIM_W-1:0]    walk_unused_limit [0:3];
-    wire [1:0]          walk_unused_wr;
-    wire [2*ROW_W-1:0]  walk_unused_row;
-    wire [2*COUNT_RW-1:0] walk_unused_data;
-    wire [1:0]          walk_unused_source;
-
-    stl_conn_lane #(
-        .SLOT_W   (SLOT_W),
-        .CNT_W    (CNT_W),
-        .LIM_W    (LIM_W),
-        .OWN_BANK (3),
-        .WINDOW   (3)
-    ) u_walk_even (
-        .clk          (clk),
-        .rst          (rst),
-        .op_valid     (act_e),
-        .op_slot      (visit_e_slot),
-        .op_source    (shared_source_e),
-        .upd_valid    (hist_valid[8:0]),
-        .upd_slot     (hist_slot[9*SLOT_W-1:0]),
-        .clear_valid  (ev_clear[2:0]),
-        .clear_slot   (ev_slot[3*SLOT_W-1:0]),
-        .count_row    (bank_rd_data[3*3*COUNT_RW +: 3*COUNT_RW]),
-        .limit_row    (limit_rd_data[3*LIMIT_RW +: LIMIT_RW]),
-        .stage_slot   (walk_e_stage_slot),
-        .stage        (even_stage),
-        .done_valid   (walk_e_done),
-        .done_slot    (walk_e_slot),
-        .done_count   (walk_e_count),
-        .done_stage   (walk_unused_stage[0]),
-        .done_limit0  (walk_unused_limit[0]),
-        .done_limit1  (walk_unused_limit[1]),
-        .done_full0   (walk_e_full0),
-        .done_full1   (walk_e_full1),
-        .bank_wr_en   (walk_unused_wr[0]),
-        .bank_wr_row  (walk_unused_row[0 +: ROW_W]),
-        .bank_wr_data (walk_unused_data[0 +: COUNT_RW]),
-        .source_wr_en (walk_unused_source[0])
+    stl_conn_pair #(
+        .SLOT_W (SLOT_W),
+        .CNT_W  (CNT_W),
+        .LIM_W  (LIM_W)
+    ) u_pair (
+        .clk           (clk),
+        .rst           (rst),
+        .act_e         (act_e),
+        .visit_e_slot  (visit_e_slot),
+        .source_e      (shared_source_e),
+        .even_stage    (even_stage),
+        .act_o         (act_o),
+        .odd_slot      (wk1_odd_slot),
+        .source_o      (shared_source_o),
+        .odd_stage     (odd_stage),
+        .hist_valid    (hist_valid),
+        .hist_slot     (hist_slot),
+        .ev_clear      (ev_clear[3:0]),
+        .ev_slot       (ev_slot[4*SLOT_W-1:0]),
+        .count_row     (bank_rd_data[3*3*COUNT_RW +: 3*COUNT_RW]),
+        .limit_row     (limit_rd_data[3*LIMIT_RW +: LIMIT_RW]),
+        .limit_wr_en   (limit_wr_en),
+        .limit_wr_row  (limit_wr_row),
+        .limit_wr_data (limit_wr_data),
+        .walk_done     (walk_done),
+        .walk_slot     (walk_slot),
+        .walk_full0    (walk_full0),
+        .walk_full1    (walk_full1)
     );
-
-    stl_conn_lane #(
-        .SLOT_W   (SLOT_W),
-        .CNT_W    (CNT_W),
-        .LIM_W    (LIM_W),
-        .OWN_BANK (3),
-        .WINDOW   (4)
-    ) u_walk_odd (
-        .clk          (clk),
-        .rst          (rst),
-        .op_valid     (act_o),
-        .op_slot      (wk1_odd_slot),
-        .op_source    (odd_source_reg),
-        .upd_valid    (hist_valid),
-        .upd_slot     (hist_slot),
-        .clear_valid  (ev_clear[3:0]),
-        .clear_slot   (ev_slot[4*SLOT_W-1:0]),
-        .count_row    (odd_count_row_reg),
-        .limit_row    (odd_limit_row_reg),
-        .stage_slot   (walk_o_stage_slot),
-        .stage        (odd_stage),
-        .done_valid   (walk_o_done),
-        .done_slot    (walk_o_slot),
-        .done_count   (walk_o_count),
-        .done_stage   (walk_unused_stage[1]),
-        .done_limit0  (walk_unused_limit[2]),
-        .done_limit1  (walk_unused_limit[3]),
-        .done_full0   (walk_o_full0),
-        .done_full1   (walk_o_full1),
-        .bank_wr_en   (walk_unused_wr[1]),
-        .bank_wr_row  (walk_unused_row[ROW_W +: ROW_W]),
-        .bank_wr_data (walk_unused_data[COUNT_RW +: COUNT_RW]),
-        .source_wr_en (walk_unused_source[1])
-    );
-
-    wire unused_walk = &{1'b0, walk_e_count, walk_o_count, walk_unused_stage[0],
-                         walk_unused_stage[1], walk_unused_limit[0], walk_unused_limit[1],
-                         walk_unused_limit[2], walk_unused_limit[3], walk_unused_wr,
-                         walk_unused_row, walk_unused_data, walk_unused_source,
-                         walk_e_stage_slot, walk_o_stage_slot};
-
-    wire              walk_done  = walk_e_done || walk_o_done;
-    wire [SLOT_W-1:0] walk_slot  = walk_e_done ? walk_e_slot : walk_o_slot;
-    wire              walk_full0 = walk_e_done ? walk_e_full0 : walk_o_full0;
-    wire              walk_full1 = walk_e_done ? walk_e_full1 : walk_o_full1;
 
     // Observed by the power test: the walker reads or writes in this clock
     // verilator lint_off UNUSEDSIGNAL

@@ -8,6 +8,7 @@ rtl/stl_conn.v
 rtl/stl_conn_cfg.v
 rtl/stl_conn_lane.v
 rtl/stl_conn_maps.v
+rtl/stl_conn_pair.v
 rtl/stl_conn_store.v
 rtl/stl_conn_walk.v
 rtl/stl_csr.v
@@ -43,5 +44,6 @@ rtl/stl_sel_place.v
 rtl/stl_sel_view.v
 rtl/stl_tel.v
 rtl/stl_tel_slot.v
+rtl/stl_tick.v
 rtl/stl_top.v
 rtl/stl_ttree.v

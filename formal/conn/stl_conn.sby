@@ -25,7 +25,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_conn_lane.v stl_conn_store.v stl_conn_cfg.v stl_conn_walk.v stl_conn_maps.v stl_conn.v stl_conn_formal.sv --top stl_conn_formal
+read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_conn_lane.v stl_conn_pair.v stl_conn_store.v stl_conn_cfg.v stl_conn_walk.v stl_conn_maps.v stl_tick.v stl_conn.v stl_conn_formal.sv --top stl_conn_formal
 prep -top stl_conn_formal
 memory_map
 opt -fast
@@ -34,9 +34,11 @@ opt -fast
 ../../rtl/stl_defs.vh
 ../../rtl/stl_ram_1r1w.v
 ../../rtl/stl_conn_lane.v
+../../rtl/stl_conn_pair.v
 ../../rtl/stl_conn_store.v
 ../../rtl/stl_conn_cfg.v
 ../../rtl/stl_conn_walk.v
 ../../rtl/stl_conn_maps.v
+../../rtl/stl_tick.v
 ../../rtl/stl_conn.v
 stl_conn_formal.sv
