@@ -30,6 +30,11 @@ before the specification was written, and each is part of the specification,
 the model and the RTL. The scan op spacing of S1 raised the floor of ``M``
 that F7 set from 2 to 9.
 
+The plan of the ECN mark rate as a second load key was taken through the same
+kind of cases before its RTL, which gave E1 to E7 of section 3. Their fixes
+were made in the plan before the specification was written, and each is part
+of the specification. E4 needs no change to the stage count.
+
 2 Findings
 ==========
 
@@ -430,3 +435,92 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
      - ``test_conn_limits.test_ring_between_levels``,
        ``test_stl_p2c.test_full_between_levels`` (unit test), the sampler
        checker's ``full_changes_named``
+
+3 ECN load key findings
+=======================
+
+The findings of the ECN load key are listed below in the form of section 2.
+Section numbers refer to Stilton-LB Interface Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Slot 301 takes depth records from its server and ECN records from the
+       switch in front of it, both as source 0x0A1. After depth record 5512,
+       ECN record 100 is 5,412 behind by serial-number comparison and is
+       dropped as old, so one kind is nearly always lost.
+     - high
+     - Each source entry holds a last sequence number and a valid bit for
+       each kind, and a record is checked only against its own kind (8.1,
+       8.3).
+     - ``test_ecn_tel.test_interleaved_kinds``,
+       ``test_ecn_tel.test_old_record_each_kind``
+   * - E2
+     - Pool 12 keys on depth and ECN with telemetry 1,000 clocks late. ECN
+       records between the depth records retire selections that no depth
+       record shows yet, so with ECN records every 64 clocks ``pend`` holds
+       only the last 64 to 128 clocks and the pool herds.
+     - high
+     - Depth records retire pending counts when the key holds depth, and ECN
+       records only when it holds ECN alone. A record of either kind in the
+       key clears the stale mark and stamps the slot (7.2, 8.3).
+     - ``test_ecn_tel.test_pending_by_kind``, ``test_closed_loop_ecn``
+   * - E3
+     - A slot of a pool keyed on both with ecn_alpha 4 goes stale with an
+       ECN load of 48,000, and a depth record clears the mark. ECN records at
+       a rate of 0 then find the slot fresh and move the ECN average by a
+       sixteenth each, so its ECN load stays above 1,000 for 60 records.
+     - high
+     - Each kind has a seed bit per slot, set by MEMBER_ADD and by the stale
+       mark, and the next record of that kind re-seeds its average. The mark
+       also sets a pending-clear flag that only a retiring record acts on
+       (7.2, 8.2, 8.3).
+     - ``test_ecn_tel.test_stale_return_each_kind``,
+       ``test_ecn_tel.test_member_add_each_kind``
+   * - E4
+     - Read as planned, the bank data reaches the sampler's key stage about
+       0.22 ns into the clock, and the stage must then shift and clamp the
+       ECN term, add three operands and saturate, about 1.6 ns of the
+       1.739 ns period.
+     - medium
+     - None to the stage count. The stage takes registered bank data, shifts
+       the ECN term beside the pending shift and adds one carry-save row
+       ahead of its add. One saturation at the end is exact because every
+       term is non-negative (7.3). If synthesis shows the stage failing, the
+       shift moves into the stage that registers the bank read.
+     - ``make synth``, ``make pnr``,
+       ``test_ecn_key.test_sampler_exact_saturating``
+   * - E5
+     - A source written for the first record format sets reserved bit 12 of
+       a depth record of 18,432 bytes, and the record is read as an ECN
+       record with a mark rate of 28%.
+     - low
+     - Bits 13:12 are the record kind and must be zero in a depth record,
+       and records of kinds 2 and 3 are dropped and counted (3.3, 8.1).
+     - ``test_ecn_tel.test_dropped_kinds``
+   * - E6
+     - The sixteen global counters fill 0x080 to 0x0BC and CNT_SELECT sits at
+       0x0C0, so a seventeenth counter placed after them lands on CNT_SELECT.
+     - low
+     - The counter of dropped kinds is TEL_KIND at a free address of the
+       register map and the register header, and it is not a GCNT index
+       (4.1, 10.1).
+     - ``test_ecn_tel.test_dropped_kinds`` (TEL_KIND read)
+   * - E7
+     - A 64-slot least-loaded pool switches from depth to ECN alone. Until
+       the feeder reaches them, slots behind a congested link keep their
+       depth key of about 0 and beat slots already re-keyed to an ECN key of
+       about 100, so lookups of the new epoch go to congested members.
+     - low
+     - The plan no longer claims one setting for the root. The sampler uses
+       the settings of the lookup's epoch, and 7.4 states that a root can mix
+       both settings until the re-key ends and the bound after which every
+       root is the argmin of the new key.
+     - ``test_ecn_key.test_key_switch_4096``

@@ -12,8 +12,10 @@ of clocks later. A lookup of a known flow returns the member that the flow was
 given before. A new flow gets the best of ``d`` sampled members (P2C policy)
 or the least-loaded member of its pool as kept by a winner tree (least-loaded
 policy). Queue-depth telemetry enters on a second stream and moves the load
-figures that both policies compare. Events (flow evicted, flow rehomed, ECC
-corrected, ECC lost, pool empty, pool full) leave on a third stream. The host
+figures that both policies compare. Sources can also report the ECN mark rate
+of the path to a member, and a pool can key its selections on depth, on that
+rate or on their sum. Events (flow evicted, flow rehomed, ECC corrected, ECC
+lost, pool empty, pool full) leave on a third stream. The host
 configures the block over AXI4-Lite through a command queue. A member can be
 given a connection limit, the number of flows the table may hold for it, and a
 slow-start ramp that raises that limit in steps after the member joins.
@@ -135,16 +137,27 @@ A new flowlet (6.10) reports the status of its selection with ``hit=0`` and
 3.3 Telemetry record
 --------------------
 
-A telemetry record reports the queue depth of one telemetry source.
+A telemetry record reports one figure of one telemetry source, either the
+queue depth of its member (kind 0) or the ECN mark rate of the path to it
+(kind 1). The record fields are listed below.
 
-=======  ========  ===================================
+=======  ========  ===================================================
 Bits     Field     Description
-=======  ========  ===================================
+=======  ========  ===================================================
 11:0     source    telemetry source
-15:12    reserved  ignored
-31:16    seq       record sequence number
-63:32    depth     queue depth in bytes
-=======  ========  ===================================
+13:12    kind      0 depth, 1 ECN, 2 and 3 dropped
+15:14    reserved  ignored
+31:16    seq       record sequence number, counted per source and kind
+63:32    depth     kind 0: queue depth in bytes
+47:32    rate      kind 1: packets marked per 65,536 over the source's
+                   report interval (0xFFFF when all were marked)
+63:48    unused    kind 1: ignored
+=======  ========  ===================================================
+
+A depth record must carry zeros in bits 13:12. These bits were reserved in the
+first record format, so a depth record from a source written for it that sets
+bit 12 or 13 is now read as an ECN record or dropped. Records of kind 2 or 3
+are dropped and counted in TEL_KIND (8.1).
 
 3.4 Event
 ---------
@@ -226,6 +239,7 @@ Offset   Name                 Type  Reset        Description
 0x0D4    FTICK                RO    0            current flowlet tick, bits 15:0
 0x0D8    CONN_STATE           RO    0x4          ramp state of the selected slot (4.2)
 0x0DC    RAMP_TIME            RO    0            current ramp time, bits 15:0
+0x0E0    TEL_KIND             RO    0            telemetry records dropped for kind 2 or 3 (10.1)
 =======  ===================  ====  ===========  ========================================
 
 Register widths narrower than 32 bits read zero in their unused bits. The
@@ -326,18 +340,33 @@ MEMBER_DRAIN    3       11:0       slot
 MEMBER_DOWN     4       11:0       slot
 EPOCH_COMMIT    5       7:0        pool
 SNAPSHOT        6       -          none
+POOL_KEY        7       7:0        pool
+                        8          depth enable, depth load in the key
+                        9          ECN enable, ECN load in the key
+                        15:12      gain g of the ECN load (7.3)
+                        19:16      ecn_alpha, ECN EWMA shift
+                        23:20      ecn_hyst, ECN hysteresis 2^ecn_hyst
 ==============  ======  =========  ==================================================
 
 POOL_SET writes the shadow descriptor of a pool. MEMBER_ADD, MEMBER_DRAIN and
 MEMBER_DOWN edit the shadow state of one slot. Shadow changes take effect for
 lookups only at the pool's next EPOCH_COMMIT. MEMBER_ADD also clears the
-slot's load, both generations of its pending count (7.2) and its EWMA, and
-stamps its report time, at once. The telemetry source mapping of MEMBER_ADD
-and its removal by MEMBER_DOWN or EPOCH_COMMIT take effect when the command
-ends, whatever the epoch (8.1). In an unweighted pool the weight is kept but
+slot's depth and ECN loads, both EWMAs, both generations of its pending count
+and its pending-clear flag (7.2), sets both seed bits (8.3), and stamps its
+report time, at once. The telemetry source mapping of MEMBER_ADD and its
+removal by MEMBER_DOWN or EPOCH_COMMIT take effect when the command ends,
+whatever the epoch (8.1). In an unweighted pool the weight is kept but
 not used. MEMBER_ADD writes the limit and ramp code into the slot's shadow
 state like the weight, and they take effect at the pool's next EPOCH_COMMIT
 (6.11).
+
+POOL_KEY writes the key settings of a pool's shadow state and nothing else.
+It needs no shadow descriptor, and POOL_SET leaves the key settings as they
+are. EPOCH_COMMIT makes them active together with the shadow descriptor. After
+reset the shadow and the active key settings of every pool have the depth
+enable set, the ECN enable clear and g, ecn_alpha and ecn_hyst zero, so a
+pool that has never taken a POOL_KEY keys on depth alone. POOL_KEY is taken
+in every build.
 
 5.3 Errors
 ----------
@@ -348,7 +377,7 @@ listed below, in the order the checks are made.
 ====  ============  ===========================================================
 Code  Name          Condition
 ====  ============  ===========================================================
-1     OPCODE        opcode 0 or 7 to 15
+1     OPCODE        opcode 0 or 8 to 15
 2     POOL          pool number not below 2^POOL_W, or EPOCH_COMMIT of a pool
                     that has no shadow descriptor
 3     ALIGN         size_log above SLOT_W, base not a multiple of the size,
@@ -372,7 +401,11 @@ Code  Name          Condition
 11    EXISTS        MEMBER_ADD of a slot that is up or draining in the
                     shadow state, or in the active state of the pool whose
                     range holds it
+13    KEY           POOL_KEY with both enables clear
 ====  ============  ===========================================================
+
+A POOL_KEY is checked for POOL and then for KEY, and for nothing else, so it
+is never refused as UNSUPPORTED.
 
 5.4 Execution time
 ------------------
@@ -393,6 +426,7 @@ EPOCH_COMMIT    4 x 2^size_log + 128 (size of the larger of the old
                 new range does not meet the old one, plus 3 for
                 each source mapping that the commit removes
 SNAPSHOT        2^SLOT_W + 128
+POOL_KEY        16
 failed command  16
 ==============  ==================================================
 
@@ -416,7 +450,8 @@ range moved before it committed, is taken over as absent, and its source
 mapping is removed as well. A later commit of the other pool does not bring
 it back. After a commit, the pool's tree root is brought up to date
 for every slot of its range within the bound of 9.1, whether or not a slot's
-load changed.
+load changed. A commit that changes the key settings therefore re-keys the
+whole pool (7.4).
 
 6 Lookup processing
 ===================
@@ -604,21 +639,35 @@ is in flight                                  (6.3)
 EPOCH_COMMIT switching flowlet mode with      each lookup uses the mode and gap of its own
 lookups in flight                             epoch, and a write under normal mode clears
                                               the flowlet mark (6.10)
+POOL_KEY with lookups or records in flight    no effect on them, because POOL_KEY changes
+                                              only the shadow key settings
+EPOCH_COMMIT changing the key settings with   the sampler forms the keys of each lookup
+lookups in flight                             with exactly one key setting, that of the
+                                              lookup's epoch (7.3), and the tree root can
+                                              mix both settings for a bounded time (7.4)
+EPOCH_COMMIT changing the key settings while  each slot of the record is updated wholly
+a telemetry record is applied                 with the active settings from before the
+                                              commit or wholly with those from after it,
+                                              either one
 two selections of one slot                    both raise pending, in decision order
-selection and telemetry record of one slot    a selection by a lookup accepted before the
+selection and retiring record of one slot     a selection by a lookup accepted before the
                                               record is moved to the old generation by
                                               the record, and one accepted in the same
                                               clock or later counts in the new young
                                               generation (7.2)
 telemetry record and configuration write of   applied in arrival order
 one slot
+two telemetry records of one slot, of either  applied in acceptance order, and the second
+kind, at any distance                         sees the EWMAs, seed bits, pending
+                                              generations and stale mark that the first
+                                              left (8.3)
 stale sweep step and MEMBER_ADD of one slot   applied in the order the telemetry unit
                                               takes them. A sweep step taken before
                                               the slot reset of MEMBER_ADD is undone
                                               by it, and one taken after it sees the
                                               new stamp, so the slot is not stale
-                                              after MEMBER_ADD and its first record
-                                              retires one generation (7.2)
+                                              after MEMBER_ADD and its first retiring
+                                              record retires one generation (7.2)
 candidate reads of one lookup                 never meet (one bank each)
 two tree updates on one node                  the later one sees the earlier one's value
 selection and removal of one slot one to      each count change takes effect at its own
@@ -939,53 +988,64 @@ the same commands and lookups with the same timing draws the same candidates.
 
 The pending count of a slot holds the new flows it was given that its
 telemetry may not show yet. It is kept as two generations. The young
-generation counts the selections of the slot since its last accepted record,
+generation counts the selections of the slot since its last retiring record,
 and the old generation holds the count that was young when that record was
 accepted. Each generation is eight bits and saturates at 255. Where a key
 uses ``pend``, it is ``min(255, young + old)``.
 
+A retiring record is an accepted record whose kind shows the flows just sent
+to the slot. That is a depth record when the key of the slot's pool holds
+depth, and an ECN record when the key holds ECN alone (8.3). A mark rate does
+not show new flows, so in a pool keyed on both only depth records retire, and
+a selection stays in the key until depth records can show it. Each slot
+also holds a pending-clear flag. The stale mark sets it (8.2), and MEMBER_ADD,
+reset and every retiring record clear it.
+
 The generations change only as listed below.
 
-==================================  ========================  ==========
-Event                               young                     old
-==================================  ========================  ==========
-selection of the slot (6.3)         ``min(255, young + 1)``   unchanged
-accepted record of the slot (8.1)   0                         young
-accepted record of a stale slot     0                         0
-MEMBER_ADD of the slot (5.2)        0                         0
-reset                               0                         0
-==================================  ========================  ==========
+=========================================  ========================  ==========
+Event                                      young                     old
+=========================================  ========================  ==========
+selection of the slot (6.3)                ``min(255, young + 1)``   unchanged
+retiring record, pending-clear flag clear  0                         young
+retiring record, pending-clear flag set    0                         0
+MEMBER_ADD of the slot (5.2)               0                         0
+reset                                      0                         0
+=========================================  ========================  ==========
 
-Selections and records are ordered by the acceptance edges of their lookups
-and records. A selection by a lookup accepted at the same edge as a record,
-or later, is counted in the young generation that the record opens. A
-selection by a lookup accepted earlier is in the generation that the record
-moves to old. A record therefore removes only the selections made before the previous
-accepted record of the slot. It follows that ``pend`` equals the number of
-selections of the slot by lookups accepted at or after its second most recent
-accepted record, saturated at 255, where a MEMBER_ADD, a reset or a record of a
-stale slot counts as two records at once. With fewer than two records since then, every selection
-since then counts.
+Selections and retiring records are ordered by the acceptance edges of their
+lookups and records. A selection by a lookup accepted at the same edge as a
+retiring record, or later, is counted in the young generation that the record
+opens. A selection by a lookup accepted earlier is in the generation that the
+record moves to old. A retiring record therefore removes only the selections
+made before the previous retiring record of the slot. It follows that
+``pend`` equals the number of selections of the slot by lookups accepted at
+or after its second most recent retiring record, saturated at 255, where a
+MEMBER_ADD, a reset or a retiring record that finds the pending-clear flag set
+counts as two records at once. With fewer than two retiring records since
+then, every selection since then counts.
 
-Two records of one slot in quick succession each retire a generation. With
-records accepted at edges ``t1`` and ``t2``, and none between, ``old`` holds
-the selections of lookups accepted from ``t1`` to ``t2 - 1`` and ``young``
-those from ``t2`` on. Every earlier selection is gone. Because the telemetry
-port accepts at most one record every four clocks, ``t2`` is at least
-``t1 + 4``.
+Two retiring records of one slot in quick succession each retire a
+generation. With such records accepted at edges ``t1`` and ``t2``, and none
+between, ``old`` holds the selections of lookups accepted from ``t1`` to
+``t2 - 1`` and ``young`` those from ``t2`` on. Every earlier selection is
+gone. Because the telemetry port accepts at most one record every four
+clocks, ``t2`` is at least ``t1 + 4``.
 
-A record changes the generations of every slot it is applied to, whatever the
-slot's state. A record that finds its slot stale re-seeds the EWMA (8.1) and
-clears both generations, as MEMBER_ADD does, because the re-seeded depth
-already shows nearly all of the decisions that the slot took while it was
-stale. A record dropped as old or unmapped changes no generation.
-MEMBER_DRAIN, MEMBER_DOWN and EPOCH_COMMIT leave both generations as they are.
+Whether a record retires is decided for each slot it is applied to, by the
+active key settings of that slot's pool, and a retiring record changes the generations
+whatever the slot's state. The first retiring record after a stale mark
+clears both generations, as MEMBER_ADD does. It normally re-seeds its EWMA as
+well (8.3), and the re-seeded value already shows nearly all of the decisions
+that the slot took while it was stale. A record that does not retire, a record
+dropped for its kind or as old or unmapped, the stale mark, MEMBER_DRAIN,
+MEMBER_DOWN and EPOCH_COMMIT leave both generations as they are.
 
 A record carries no sample time, so the rule cannot tell which selections its
-depth already shows. ``pend`` covers every selection that the depth does not
-show only when the slot's record period is at least the delay of its
-telemetry. With a shorter period a record can remove selections that are
-newer than its depth.
+value already shows. ``pend`` covers every selection that the value does not
+show only when the period of the slot's retiring records is at least the
+delay of its telemetry. With a shorter period a record can remove selections
+that are newer than its value.
 
 7.3 Keys and classes
 --------------------
@@ -1001,17 +1061,32 @@ Class  Meaning
 2      draining, down, absent, outside any pool, or full (6.11)
 =====  ==========================================
 
-``load`` is the slot's published load and ``pend`` the saturated sum of its
-two pending generations (7.2). The keys are listed below, each saturated to
-16 bits before weighting. The tree key shifts the sum, not each generation.
+The load ``C`` of a slot combines its published depth load ``L`` (8.1) and
+its published ECN load ``E`` (8.3) under the key settings of its pool (5.2).
+The ECN term and ``C`` are formed as below, with ``g`` the gain:
+
+* ``ecn_term = min(65535, (E x 2^g) >> 8)``,
+* ``C = min(65535, (depth enable ? L : 0) + (ECN enable ? ecn_term : 0))``.
+
+A gain of 8 adds ``E`` as it is, and each step of ``g`` doubles or halves it.
+``pend`` is the saturated sum of the slot's two pending generations (7.2). The
+keys are listed below, each saturated to 16 bits before weighting. The tree
+key shifts the sum, not each generation.
 
 =======================  ==============================================
 Key                      Value
 =======================  ==============================================
-sampler                  load + (pend << PEND_SHIFT)
-tree, least-loaded pool  load + (pend >> TPEND_SHIFT)
-tree, P2C pool           load
+sampler                  C + (pend << PEND_SHIFT)
+tree, least-loaded pool  C + (pend >> TPEND_SHIFT)
+tree, P2C pool           C
 =======================  ==============================================
+
+The sampler forms ``C`` with the key settings of the lookup's epoch, which the
+lookup carries from its acceptance. The tree feeder forms it with the pool's
+active key settings when it sends the slot's update (7.4). Every term is
+non-negative, so saturating ``C`` and then the key gives exactly the sum of
+the enabled loads and the pending term saturated once, which is how the
+sampler forms its key.
 
 In a weighted pool a key ``k`` becomes ``(k x R[w]) >> 16``, where ``w`` is the
 slot's weight in the epoch and ``R[w] = floor(65536 / w)``.
@@ -1023,8 +1098,8 @@ Each pool of size ``2^k`` at base ``b`` is one subtree, and its root holds the
 lowest ``{class, key, slot}`` over slots ``b`` to ``b + 2^k - 1`` under the
 pool's active epoch.
 
-A slot is queued for a tree update by every accepted record of the slot, by
-every command that writes its state, and by a selection only when the
+A slot is queued for a tree update by every in-key record of the slot (8.3),
+by every command that writes its state, and by a selection only when the
 selection changes ``pend >> TPEND_SHIFT``. A slot that is queued again
 before its update has been sent is updated once.
 
@@ -1032,6 +1107,16 @@ A write of TPEND_SHIFT queues no slot. Each slot's tree key takes the new
 shift at the slot's next update, so until then a root can compare keys formed
 under the old and the new shift. A commit updates every slot of its new range
 (5.5), which brings the whole pool to the new shift.
+
+A commit that changes the key settings re-keys the whole pool in the same way,
+one slot update at a time. Until the last of them has reached the root, the
+root can compare keys formed under the old and the new settings. A
+least-loaded lookup in that time still takes its member by the rules of 6.5,
+because the class of a slot does not depend on its key, but that member need
+not be the lowest under either setting. Once the commit has ended, every root
+is its pool's eligible argmin of the new key within the tree root bound of
+9.1, counted from the later of the edge at which DONE_COUNT counts the commit
+and the last change of any other slot state.
 
 8 Telemetry
 ===========
@@ -1050,34 +1135,43 @@ updates the slot, and a record accepted while the command runs may or may not
 update it. Each record is applied either to the old mapping or to the new one,
 never to a mix of both.
 
-A record from a source that maps no slot is dropped (TEL_UNMAPPED). A
-record whose sequence is not newer than the last accepted one of its source, by
-16-bit serial-number comparison (``(seq - last) mod 65536`` in 1 to 32,767), is
-dropped (TEL_OLD). The first record after any change of a source's mapping is
-accepted. Accepted records are counted (TEL_ACCEPT) and applied to every mapped
-slot in turn:
+A record of kind 2 or 3 is dropped before any other check, whatever its
+source, and counted in TEL_KIND (10.1). It changes no sequence state and no
+other counter. A record from a source that maps no slot is dropped
+(TEL_UNMAPPED). A record whose sequence is not newer than the last accepted
+one of its source and kind, by 16-bit serial-number comparison (``(seq -
+last) mod 65536`` in 1 to 32,767), is dropped (TEL_OLD). The first record of
+each kind after any change of a source's mapping is accepted (8.3). Accepted
+records are counted (TEL_ACCEPT) and applied to every mapped slot in turn. A
+depth record is applied in the steps below, and an ECN record in those of
+8.3.
 
 1. The sample is ``min(65535, depth >> TEL_SCALE)``.
-2. The slot's EWMA, a value with 8 fraction bits, becomes ``sample << 8`` when
-   the slot has had no accepted record since MEMBER_ADD or is stale, and
-   otherwise moves by ``((sample << 8) - ewma) >>> alpha`` (arithmetic shift)
-   with the alpha of its pool's active descriptor. Hysteresis and the stale
-   limit are also taken from the active descriptor.
-3. The published load becomes ``ewma >> 8`` when it was re-seeded in step 2,
-   or when ``|(ewma >> 8) - load|`` is at least ``2^hyst``, and otherwise stays.
-4. The slot's pending generations are retired, or both cleared when the slot
-   was stale (7.2). Its stale mark is cleared and its report time is stamped.
+2. The slot's depth EWMA, a 24-bit value with 8 fraction bits, becomes
+   ``sample << 8`` when the slot's depth seed bit is set (8.3), and otherwise
+   moves by ``((sample << 8) - ewma) >>> alpha`` (arithmetic shift) with the
+   alpha of its pool's active descriptor. Hysteresis and the stale limit are
+   also taken from the active descriptor.
+3. The published depth load ``L`` becomes ``ewma >> 8`` when it was re-seeded
+   in step 2, or when ``|(ewma >> 8) - L|`` is at least ``2^hyst``, and
+   otherwise stays.
+4. The depth seed bit clears, and the record has the effects that 8.3 gives
+   for a depth record under the key of the slot's pool.
+
+A slot whose pool has no active descriptor takes alpha and hyst as zero and
+has the reset key settings of 5.2.
 
 ``s_tel_tready`` is low during reset and initialization. The port accepts at
-most one record every four clocks, whatever its fan-out, and sustains that
-rate when no stale limit is set. A stale sweep step or a slot reset from a
-command can hold the next record off for a few clocks.
+most one record every four clocks, whatever its fan-out and the mix of kinds,
+and sustains that rate when no stale limit is set. A stale sweep step or a
+slot reset from a command can hold the next record off for a few clocks.
 
 8.2 Stale marks
 ---------------
 
 Time is counted in units of 64 clocks from reset. MEMBER_ADD stamps the slot
-and clears its stale mark.
+and clears its stale mark. Every in-key record (8.3) stamps the slot as well,
+and nothing else does.
 A sweep visits one slot every STALE_RATE clocks, in slot order, and marks the
 slot stale when its pool's stale limit is not zero and more than that many
 units have passed since its stamp. The sweep runs only while the active
@@ -1087,12 +1181,80 @@ stay below 32,768 units, and a slot must be visited before 65,536 units have
 passed since its stamp, so ``2^SLOT_W x STALE_RATE`` must be below
 ``(65536 - limit) x 64`` clocks.
 
-A mark is cleared only by an accepted record of the slot (8.1), by
-MEMBER_ADD and by reset. A commit that changes the pool's stale limit clears
-no mark. Visits after the commit mark the slot under the new limit, and a
-visit may keep or clear a mark that the new limit does not call for. A slot
+A visit marks only a slot that is not stale yet, and the visit that marks it
+also sets both of its seed bits and its pending-clear flag. The next record
+of each kind then re-seeds that kind's EWMA (8.3), and the next retiring
+record clears both pending generations (7.2). Because only in-key records
+stamp a slot, a slot of a pool keyed on ECN alone whose source sends only
+depth records is marked stale, and so is a slot of a pool keyed on depth
+alone whose source sends only ECN records.
+
+A mark is cleared only by an in-key record of the slot (8.3), by MEMBER_ADD
+and by reset. A commit that changes the pool's stale limit or key settings
+clears no mark. Visits after the commit mark the slot under the new limit,
+and a visit may keep or clear a mark that the new limit does not call for. A slot
 marked under an old limit can therefore stay stale under a larger limit, or a
-limit of zero, until its next accepted record.
+limit of zero, until its next in-key record.
+
+8.3 ECN records
+---------------
+
+An ECN record carries the fraction of packets that its source marked with
+ECN on the path to the member, so a pool can key on congestion that the
+member's own queue does not show. The source is typically the member's NIC
+or the switch in front of it, and it sends ECN records under the same source
+number as the member's depth records.
+
+Each source entry holds a last sequence number and a valid bit for each
+kind, because the depth and the ECN records of one source can come from two
+devices whose sequence numbers are unrelated. A record is compared (8.1) only
+with the last sequence number of its own kind, and only while that kind's
+valid bit is set. MEMBER_ADD with the source, and the removal of the source's
+mapping by MEMBER_DOWN or EPOCH_COMMIT, clear both valid bits. An accepted
+record sets the valid bit and the last sequence number of its own kind and
+leaves those of the other kind as they are.
+
+Beside its depth EWMA and ``L``, each slot holds an ECN EWMA (24 bits with 8
+fraction bits), a published ECN load ``E`` (16 bits), a seed bit for each
+kind and the pending-clear flag of 7.2. MEMBER_ADD and the stale mark
+(8.2) set both seed bits. The next accepted record of each kind re-seeds that
+kind's EWMA with its sample and clears its seed bit, so a slot that returns
+from silence keeps no old value of either kind. An accepted ECN record is
+applied to every mapped slot in turn, in the steps below.
+
+1. The sample is the rate, with no shift by TEL_SCALE.
+2. The ECN EWMA becomes ``sample << 8`` when the ECN seed bit is set, and
+   otherwise moves by ``((sample << 8) - ewma) >>> ecn_alpha``.
+3. ``E`` becomes ``ewma >> 8`` when it was re-seeded in step 2, or when
+   ``|(ewma >> 8) - E|`` is at least ``2^ecn_hyst``, and otherwise stays.
+4. The ECN seed bit clears, and the record has the effects of the table
+   below for an ECN record under the key of the slot's pool.
+
+The values of ecn_alpha and ecn_hyst are those of the active key settings of
+the slot's pool.
+
+A record is in key for a slot when the active key settings of the slot's pool
+enable its kind. Each slot of a record's fan-out is judged by its own pool.
+An in-key record clears the slot's stale mark, stamps its report time (8.2)
+and queues the slot for a tree update (7.4). A record out of key changes only
+the EWMA, the published load and the seed bit of its own kind, so a pool whose
+key is switched later starts from a current value of both kinds. A record
+retires pending generations (7.2) only when it is in key, and an ECN record
+only in a pool keyed on ECN alone. The outcomes are listed below.
+
+=======  ==============  ======  =======
+Kind     Pool key        In key  Retires
+=======  ==============  ======  =======
+depth    depth alone     yes     yes
+depth    depth and ECN   yes     yes
+depth    ECN alone       no      no
+ECN      depth alone     no      no
+ECN      depth and ECN   yes     no
+ECN      ECN alone       yes     yes
+=======  ==============  ======  =======
+
+Records of either kind on one slot are applied in acceptance order, and each
+sees what the one before it left (6.6).
 
 9 Visibility
 ============
@@ -1108,9 +1270,13 @@ Change                          Seen
 ==============================  =======================================================
 selection at acceptance edge n  by the sampler of lookups accepted at n + 12 or later,
                                 and never of lookups accepted at n or earlier
-telemetry record accepted at t  load and retired pending generation of each mapped
+telemetry record accepted at t  depth load or ECN load, and the pending generations
+                                that the record retires or clears, of each mapped
                                 slot by the sampler of lookups accepted at t + 40 or
-                                later
+                                later, for records of either kind
+record out of key (8.3)         changes no decision while the pool's key settings,
+                                active and in the epochs of lookups in flight, stay
+                                those it was applied under
 stale mark                      set at a sweep visit, seen by the sampler 8 clocks
                                 later
 EPOCH_COMMIT                    see 5.5
@@ -1131,7 +1297,8 @@ single record                   a record accepted at t that changes the tree key
                                 (L of 6.2), and for none accepted earlier. This
                                 holds when the key's pending term is zero and no
                                 other tree update is queued (7.4) until the root
-                                changes.
+                                changes. An ECN record counts as such a record in a
+                                pool whose key holds ECN.
 ==============================  =======================================================
 
 The ``2 x SLOT_W`` term of the single-record row comes from the tree, which
@@ -1168,6 +1335,11 @@ Index  Name            Counts
 14     DECISIONS       decisions transferred
 15     SCAN_OPS        scan ops decided
 =====  ==============  ===================================================
+
+TEL_ACCEPT, TEL_OLD and TEL_UNMAPPED count records of kinds 0 and 1 only.
+Records of kind 2 or 3 are counted in TEL_KIND (4.1), which is 32 bits,
+saturating and live like the global counters and is cleared only by reset.
+TEL_KIND is not a GCNT index, and CNT_SELECT does not reach it.
 
 10.2 Snapshot counters
 ----------------------
@@ -1209,10 +1381,13 @@ takes at most 2^max(BKT_W, SLOT_W) + 64 clocks. STATUS.INIT_DONE is zero during
 the sweep, ``s_lookup_tready`` and ``s_tel_tready`` stay low, and queued
 commands wait. The AXI4-Lite port is served from the first clock after
 ``rst`` falls. After the sweep no pool is active, every slot is absent with
-load, both pending generations and the live count zero, no limit, stage 4,
-the table and stash are empty, the ramp time is zero, and every register holds
-its reset value. A reset in mid-traffic drops every lookup, record, command
-and event in flight, and the host must configure the block again.
+both loads, both EWMAs, both pending generations and the live count zero,
+both seed bits set, the pending-clear flag clear, no limit and stage 4, every
+pool's key settings hold their reset values (5.2), no source has a valid
+sequence number of either kind, the table and stash are empty, the ramp time
+is zero, and every register holds its reset value. A reset in mid-traffic
+drops every lookup, record, command and event in flight, and the host must
+configure the block again.
 
 12 Observation points
 =====================

@@ -156,9 +156,9 @@ with ``flowlet=1`` is taken as proof that its entry was still present.
 1.4 Invariants
 --------------
 
-The requirements rest on three invariants, and connection limits add two
-more, I4 and I5. The tests that check them carry the names I1 to I5 in the
-test table of section 3.
+The requirements rest on three invariants. Connection limits add two more,
+I4 and I5, and the ECN load key adds I6 to I8. The tests that check them carry
+their names in the test table of section 3.
 
 ====  ========================================================================
 Name  Invariant
@@ -181,6 +181,17 @@ I5    A member never takes a new flow while its live count, as the lookup
       sees it (the full maps just after the lookup's acceptance edge plus
       9), is at or above its effective limit, so selections never raise a
       count above the effective limit plus 10 (section 6.11).
+I6    A record is checked for age only against the last accepted record of
+      its own source and kind, so a record of one kind never makes one of
+      the other kind old, and the first record of each kind after a change
+      of the source's mapping is accepted (sections 8.1 and 8.3).
+I7    A record out of the key of its slot's pool changes only the average,
+      the published load and the seed bit of its own kind, and no decision
+      while the pool's key settings, active and in the epochs of lookups in
+      flight, stay those it was applied under (sections 8.3 and 9.1).
+I8    Every lookup's sampler key is formed with exactly one key setting,
+      that of the lookup's epoch, whatever commits run while it is in
+      flight (sections 6.6 and 7.3).
 ====  ========================================================================
 
 2 Running
@@ -1242,6 +1253,128 @@ test_power               The write enable of the count store and the walker's
                          each run. They are not held to 10%.
 =======================  ======================================================
 
+3.11 Closed-loop ECN test
+-------------------------
+
+The ECN test (``test_closed_loop_ecn``) puts a congested link in front of
+some members of the plant of 3.1 and shows how each key setting steers new
+flows around it. The 32 members of one pool sit behind four shared links of
+eight members each, slots ``base`` to ``base + 7`` behind link 0 and so on, so
+every link has one member in each bank. Link 0 forwards less than its members
+can serve, so its queue builds while the queues of its members stay short
+and their depth records show little load. Links 1 to 3 forward every byte in
+the clock it arrives, so their members see the plant of 3.1. Every member
+reports both its queue depth and the ECN mark rate of its link. The test runs
+in the default build, which has the tree and weights.
+
+A decision that names a member behind link 0 adds the flow's bytes to the
+link queue. The link forwards up to its rate in bytes every clock, in arrival
+order, into the member queues, and each member queue drains at its service
+rate as in 3.1. A flow joins the link whole, so the plant takes it as one
+packet, and the flow is marked when it finds the link queue above the
+threshold. Every flow has one size, so the share of flows marked is also the
+share of packets and of bytes marked. The ECN record of a member behind link
+0 carries ``min(65535, 65536 x marked / joined)`` over the flows that joined
+the link in the member's last report period, and 0 when none joined. Members
+of links 1 to 3 report a rate of 0.
+
+The settings were fixed before any run and are listed below with the reason
+for each. Settings not listed are those of 3.1.
+
+==================  ===============================  ==========================================
+Setting             Value                            Reason
+==================  ===============================  ==========================================
+members             32 slots of one pool, 8 behind   four shared links, each with one member
+                    each of links 0 to 3             in every bank
+service rates       the rates of 3.1                 the 4:1 spread of 3.1, so link 0's
+                                                     members serve 1,455 bytes per clock
+                                                     together
+link 0              60% of its members' service,     its queue builds while its members'
+                    873 bytes per clock              queues stay short
+links 1 to 3        no limit                         only link 0 is congested
+offered load        90% of the 4,471 bytes per       the load of 3.1, taken against what the
+                    clock that the plant can         plant can serve
+                    deliver (link 0 and the 24
+                    members of links 1 to 3)
+new flows           one per clock, fixed size of     a fixed arrival rate, every lookup a new
+                    4,024 bytes                      flow as in 3.1
+threshold           16,384 bytes in the link queue   about four flows and 19 clocks of link
+                                                     0's service, short against the queueing
+                                                     delay of about 120 clocks in 3.1
+ECN reports         every member once per 1,024      two records every 32 clocks at the port
+                    clocks, 16 clocks after its
+                    depth sample
+telemetry delay     1,000 clocks for both kinds      the delay of the requirement
+ECN sequence        a count of its own for each      a record checked against the other kind
+                    member, started far from its     would be dropped as old
+                    depth count
+PEND_SHIFT          9 (512 load units)               nearest power of two to one flow in load
+                                                     units (503)
+key settings        depth alone, then depth and      g 5 makes a fully marked member count
+                    ECN with g 5, then ECN alone     8,191 load units, 64 KB at TEL_SCALE 3
+                    with g 5, ecn_alpha and          or about sixteen flows, more than the
+                    ecn_hyst 0                       deepest queue of 3.1 holds on average.
+                                                     Each rate is taken as it is, as alpha 0
+                                                     does for depth
+pools               weighted P2C with ``d = 2`` and  the policies of 3.1, six runs in all
+                    weighted least-loaded, each
+                    under every key setting
+==================  ===============================  ==========================================
+
+Two figures are printed for each run. The delay figure takes, in each
+measured clock, the end-to-end delay of every member, its link queue over the
+link rate (link 0 only) plus its member queue over its service rate, and
+averages the worst of the 32 over the measured clocks. The share figure is
+the share of the new flows of the measured part that were sent behind link
+0. The test also prints the share of the deliverable service that link 0
+carries (19.5%), which a perfect balance would send there. The requirements
+set no target for this test, so the figures are printed and not checked.
+Every decision is checked against the model as in every other test, the
+records of both kinds included. The test also fails when link 0 marked no
+flow in the depth-alone P2C run, because the plant would then not hold the
+congestion that it is built to show.
+
+The fabric test of 3.6 also runs in the minimal build, where the block is a
+per-packet path selector. Without the flow table every lookup selects
+(Stilton-LB Interface Specification, section 6.3, rule 4 without the insert),
+so each packet is placed on its own. Every path marks the packets that find
+its server busy and reports the marked share as ECN records beside its depth
+records. The even set of 3.6 runs once under each key setting, each on a pool
+of its own, in an unweighted P2C pool with ``d = 2``. Settings not listed
+below are those of 3.6.
+
+==================  ===============================  ==========================================
+Setting             Value                            Reason
+==================  ===============================  ==========================================
+build               minimal, gap 0                   no flow table, so every packet is placed
+                                                     on its own
+traffic             the even set of 3.6              the set whose depth-only placement 3.6
+                                                     already measures
+marking             a packet that finds at least 2   a path marks as soon as a packet has to
+                    packets in its path's server is  wait behind more than the one in service
+                    marked
+ECN reports         each path every 128 clocks, 8    as the depth reports of 3.6, one record
+                    clocks after its depth sample    every 8 clocks at the port
+                    and 100 clocks late, the marked
+                    share of the packets that
+                    entered the path since its last
+                    ECN report (0 when none did)
+key settings        depth alone, ECN alone, and      g 2 makes a fully marked path count
+                    depth and ECN, with g 2,         1,023 load units, about eleven packets
+                    ecn_alpha and ecn_hyst 0         of server queue at TEL_SCALE 4
+run                 4,000 clocks of warm-up and      as 3.6, on three pools
+                    20,000 measured for each key
+                    setting
+==================  ===============================  ==========================================
+
+The three runs print the figures of 3.6 in one table, so the ECN runs stand
+beside the depth-only run. Packets of one flow take different paths here, so
+the order check of 3.6 does not apply. The candidates of a lookup depend on
+its fingerprint (Stilton-LB Interface Specification, section 7.1), so a flow
+is always placed on one of the same two paths, and the keys only choose
+between them. Every decision is checked against the model, ECN records
+included, and a gap is refused with UNSUPPORTED.
+
 4 Cover points
 ==============
 
@@ -1307,6 +1440,11 @@ stage and count change at one edge        test_stage_and_count_one_edge
 RAMP_PERIOD zero ends a ramp              test_ramp_period_zero
 ramp at RAMP_PERIOD 1                     test_ramp_period_one
 reset in mid-ramp with live counts        test_reset_mid_ramp
+depth and ECN records on one source       test_interleaved_kinds
+records of kind 2 and kind 3 dropped      test_dropped_kinds
+pools keyed on depth, ECN and both        test_pending_by_kind
+ECN term saturated by its gain            test_sampler_exact_saturating
+commit that switches a pool's key         test_key_switch_4096
 ========================================  ==============================================
 
 4.1 Line and branch coverage
