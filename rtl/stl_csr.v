@@ -84,6 +84,7 @@ module stl_csr #(
     input  wire [`STL_CNT_W-1:0]        cnt_rd_data,
     output wire                         snap_req,
     input  wire                         snap_done,
+    input  wire [`STL_CNT_W-1:0]        tel_kind_count,
 
     // Connection counts and slow-start
     input  wire [15:0]                  ramp_time,
@@ -181,6 +182,7 @@ module stl_csr #(
         .cnt_rd_done       (cnt_rd_done),
         .cnt_rd_data       (cnt_rd_data),
         .snap_done         (snap_done),
+        .tel_kind_count    (tel_kind_count),
         .ramp_time         (ramp_time),
         .win_rd_valid      (win_rd_valid),
         .win_rd_slot       (win_rd_slot),

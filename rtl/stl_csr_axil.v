@@ -79,6 +79,7 @@ module stl_csr_axil #(
     input  wire                         cnt_rd_done,
     input  wire [`STL_CNT_W-1:0]        cnt_rd_data,
     input  wire                         snap_done,
+    input  wire [`STL_CNT_W-1:0]        tel_kind_count,
 
     // Connection window
     input  wire [15:0]                  ramp_time,
@@ -395,6 +396,7 @@ module stl_csr_axil #(
             `STL_REG_RAMP_PERIOD: read_value = HAS_CONN ? ramp_period : 32'd0;
             `STL_REG_CONN_SELECT: read_value[11:0] = conn_select_reg;
             `STL_REG_RAMP_TIME:   read_value[15:0] = HAS_CONN ? ramp_time : 16'd0;
+            `STL_REG_TEL_KIND:    read_value = tel_kind_count;
             default: begin
                 if (read_gcnt) begin
                     read_value = gcnt_flat[ar_addr_reg[5:2] * `STL_CNT_W +: `STL_CNT_W];

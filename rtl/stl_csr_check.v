@@ -42,6 +42,7 @@ module stl_csr_check #(
     wire              op_drain    = (op == `STL_OP_MEMBER_DRAIN);
     wire              op_down     = (op == `STL_OP_MEMBER_DOWN);
     wire              op_commit   = (op == `STL_OP_EPOCH_COMMIT);
+    wire              op_pool_key = (op == `STL_OP_POOL_KEY);
 
     wire [7:0]        pool_field  = op_add ? command[`STL_MA_POOL] : command[`STL_PS_POOL];
     wire [11:0]       slot_field  = command[`STL_MA_SLOT];
@@ -68,6 +69,7 @@ module stl_csr_check #(
     // ------------------------------------------------------------------------
     reg        bad_opcode_reg;
     reg        bad_pool_reg;
+    reg        bad_key_reg;
     reg        bad_align_reg;
     reg        bad_overlap_reg;
     reg        bad_unsupported_reg;
@@ -83,9 +85,10 @@ module stl_csr_check #(
 
     always @(posedge clk) begin
         if (check_en) begin
-            bad_opcode_reg      <= (op == 4'd0) || (op > `STL_OP_SNAPSHOT);
-            bad_pool_reg        <= (op_pool_set || op_add || op_commit) && pool_high ||
+            bad_opcode_reg      <= (op == 4'd0) || (op > `STL_OP_POOL_KEY);
+            bad_pool_reg        <= (op_pool_set || op_add || op_commit || op_pool_key) && pool_high ||
                                    op_commit && !range_set;
+            bad_key_reg         <= op_pool_key && !command[`STL_PK_DEPTH] && !command[`STL_PK_ECN];
             bad_align_reg       <= op_pool_set &&
                                    (({28'd0, size_field} > SLOT_W) || base_high ||
                                     ((base & size_mask) != {SLOT_W{1'b0}}));
@@ -122,6 +125,7 @@ module stl_csr_check #(
 
     assign code = bad_opcode_reg      ? `STL_ERR_OPCODE      :
                   bad_pool_reg        ? `STL_ERR_POOL        :
+                  bad_key_reg         ? `STL_ERR_KEY         :
                   bad_align_reg       ? `STL_ERR_ALIGN       :
                   bad_overlap_reg     ? `STL_ERR_OVERLAP     :
                   bad_unsupported_reg ? `STL_ERR_UNSUPPORTED :

@@ -1,5 +1,5 @@
 // ============================================================================
-// stl_csr_engine.v : command engine and configuration bus
+// stl_csr_engine.v : command sequencer, shadow stores and checks
 // ============================================================================
 `include "stl_defs.vh"
 
@@ -28,11 +28,11 @@ module stl_csr_engine #(
     output wire [63:0]                 err_command,
 
     // Configuration bus
-    output reg                         cfg_valid,
-    output reg  [`STL_CFG_KIND_W-1:0]  cfg_kind,
-    output reg                         cfg_copy,
-    output reg  [`STL_CFG_ADDR_W-1:0]  cfg_addr,
-    output reg  [`STL_CFG_DATA_W-1:0]  cfg_data,
+    output wire                        cfg_valid,
+    output wire [`STL_CFG_KIND_W-1:0]  cfg_kind,
+    output wire                        cfg_copy,
+    output wire [`STL_CFG_ADDR_W-1:0]  cfg_addr,
+    output wire [`STL_CFG_DATA_W-1:0]  cfg_data,
 
     // Scanner and snapshot
     input  wire [31:0]                 scan_passes,
@@ -54,7 +54,6 @@ module stl_csr_engine #(
 
     // Slot record
     localparam SR_ADMIN  = 0;
-    localparam SR_WEIGHT = 2;
     localparam SR_POOL   = 10;
     localparam SR_SRC    = SR_POOL + POOL_W;
     localparam SR_SRCV   = SR_SRC + 12;
@@ -74,8 +73,11 @@ module stl_csr_engine #(
     localparam PS_STAMP  = PS_SIZE + 4;
     localparam PS_W      = PS_STAMP + 32;
 
-    // Pool parameters, kept as command bits 59:24
+    // Pool parameters, kept as command bits 59:24, and the key settings of
+    // POOL_KEY above them in the same row
     localparam PP_W      = 36;
+    localparam PK_W      = 14;
+    localparam PR_W      = PP_W + PK_W;
 
     // ------------------------------------------------------------------------
     // States
@@ -103,7 +105,8 @@ module stl_csr_engine #(
                      S_CM_END     = 5'd20,
                      S_DONE       = 5'd21,
                      S_CM_UNMAP   = 5'd22,
-                     S_ADD_WAIT   = 5'd23;
+                     S_ADD_WAIT   = 5'd23,
+                     S_POOL_KEY   = 5'd24;
 
     reg [4:0] state_reg;
     reg [4:0] state_next;
@@ -116,46 +119,6 @@ module stl_csr_engine #(
         input [7:0] epoch;
         begin
             epoch_after = epoch + 8'd1;
-        end
-    endfunction
-
-    function [`STL_CFG_ADDR_W-1:0] slot_addr;
-        input [SLOT_W-1:0] slot;
-        begin
-            slot_addr = {`STL_CFG_ADDR_W{1'b0}};
-            slot_addr[SLOT_W-1:0] = slot;
-        end
-    endfunction
-
-    function [SRC_ENTRY_W-1:0] source_entry;
-        input [SLOT_W-1:0] slot;
-        begin
-            source_entry = {SRC_ENTRY_W{1'b0}};
-            source_entry[SRC_ENTRY_W-1] = 1'b1;
-            source_entry[SLOT_W-1:0]    = slot;
-        end
-    endfunction
-
-    function [`STL_CFG_DATA_W-1:0] slot_word;
-        input [1:0]        admin;
-        input [7:0]        weight;
-        input [POOL_W-1:0] pool;
-        input              reset;
-        input              inpool;
-        input [15:0]       limit;
-        input [2:0]        ramp;
-        input              clear;
-        begin
-            slot_word = {`STL_CFG_DATA_W{1'b0}};
-            slot_word[`STL_CFGS_ADMIN]  = admin;
-            slot_word[`STL_CFGS_WEIGHT] = weight;
-            slot_word[`STL_CFGS_POOL]   = 8'd0;
-            slot_word[10 +: POOL_W]     = pool;
-            slot_word[`STL_CFGS_RESET]  = reset;
-            slot_word[`STL_CFGS_INPOOL] = inpool;
-            slot_word[`STL_CFGS_LIMIT]  = limit;
-            slot_word[`STL_CFGS_RAMP]   = ramp;
-            slot_word[`STL_CFGS_CLEAR]  = clear;
         end
     endfunction
 
@@ -172,17 +135,16 @@ module stl_csr_engine #(
     wire              op_down     = (op == `STL_OP_MEMBER_DOWN);
     wire              op_commit   = (op == `STL_OP_EPOCH_COMMIT);
     wire              op_snapshot = (op == `STL_OP_SNAPSHOT);
+    wire              op_pool_key = (op == `STL_OP_POOL_KEY);
 
     wire [7:0]        pool_field  = op_add ? cmd_reg[`STL_MA_POOL] : cmd_reg[`STL_PS_POOL];
     wire [POOL_W-1:0] cmd_pool    = pool_field[POOL_W-1:0];
     wire [SLOT_W-1:0] cmd_slot    = cmd_reg[SLOT_W-1:0];
-    wire [PP_W-1:0]   ps_params   = cmd_reg[59:24];
-
-    wire [7:0]        ma_weight   = cmd_reg[`STL_MA_WEIGHT];
     wire [11:0]       ma_src      = cmd_reg[`STL_MA_SRC];
     wire              ma_src_valid = cmd_reg[`STL_MA_SRC_VALID];
-    wire [15:0]       ma_limit    = cmd_reg[`STL_MA_LIMIT];
-    wire [2:0]        ma_ramp     = cmd_reg[`STL_MA_RAMP];
+
+    // The engine reads a source row, and the edit step picks its column
+    wire              unused_src_col = &{1'b0, ma_src[SRC_COL_W-1:0]};
 
     // ------------------------------------------------------------------------
     // Range field copies
@@ -224,25 +186,26 @@ module stl_csr_engine #(
     reg                     slot_rd_en;
     reg  [SLOT_W-1:0]       slot_rd_addr;
     wire [SR_W-1:0]         slot_rd_data;
-    reg                     slot_wr_en;
-    reg  [SLOT_W-1:0]       slot_wr_addr;
-    reg  [SR_W-1:0]         slot_wr_data;
+    wire                    slot_wr_en;
+    wire [SLOT_W-1:0]       slot_wr_addr;
+    wire [SR_W-1:0]         slot_wr_data;
 
     reg                     state_rd_en;
     reg  [POOL_W-1:0]       state_rd_addr;
     wire [PS_W-1:0]         state_rd_data;
-    reg                     state_wr_en;
-    reg  [PS_W-1:0]         state_wr_data;
+    wire                    state_wr_en;
+    wire [PS_W-1:0]         state_wr_data;
 
-    reg                     param_wr_en;
-    wire [PP_W-1:0]         param_rd_data;
+    wire [PR_W-1:0]         param_rd_data;
+    wire                    param_wr_en;
+    wire [PR_W-1:0]         param_wr_data;
 
     reg                     src_rd_en;
     reg  [SRC_ROW_W-1:0]    src_rd_addr;
     wire [SRC_ROW_BITS-1:0] src_rd_data;
-    reg                     src_wr_en;
-    reg  [SRC_ROW_W-1:0]    src_wr_addr;
-    reg  [SRC_ROW_BITS-1:0] src_wr_data;
+    wire                    src_wr_en;
+    wire [SRC_ROW_W-1:0]    src_wr_addr;
+    wire [SRC_ROW_BITS-1:0] src_wr_data;
 
     wire                    sweep_last;
 
@@ -270,7 +233,7 @@ module stl_csr_engine #(
         .state_wr_data (state_wr_data),
         .param_wr_en   (param_wr_en),
         .param_wr_addr (cmd_pool),
-        .param_wr_data (ps_params),
+        .param_wr_data (param_wr_data),
         .src_rd_en     (src_rd_en),
         .src_rd_addr   (src_rd_addr),
         .src_rd_data   (src_rd_data),
@@ -311,58 +274,19 @@ module stl_csr_engine #(
     reg [PS_W-1:0]         pool_rec_reg;
     reg                    owner_parity_reg;
     reg [31:0]             owner_stamp_reg;
-    reg [PP_W-1:0]         param_reg;
+    reg [PR_W-1:0]         param_reg;
     reg [SRC_ROW_BITS-1:0] src_row_reg;
     reg [SRC_ROW_BITS-1:0] unmap_row_reg;
     reg [SLOT_W-1:0]       unmap_slot_reg;
 
     wire [1:0]        rec_admin  = slot_rec_reg[SR_ADMIN +: 2];
-    wire [7:0]        rec_weight = slot_rec_reg[SR_WEIGHT +: 8];
-    wire [POOL_W-1:0] rec_pool   = slot_rec_reg[SR_POOL +: POOL_W];
-    wire [11:0]       rec_src    = slot_rec_reg[SR_SRC +: 12];
     wire              rec_srcv   = slot_rec_reg[SR_SRCV];
     wire              rec_stv    = slot_rec_reg[SR_STV];
     wire              rec_stp    = slot_rec_reg[SR_STP];
     wire [31:0]       rec_stamp  = slot_rec_reg[SR_STAMP +: 32];
     wire              rec_live   = slot_rec_reg[SR_LIVE];
-    wire [15:0]       rec_limit  = slot_rec_reg[SR_LIMIT +: 16];
-    wire [2:0]        rec_ramp   = slot_rec_reg[SR_RAMP +: 3];
 
-    // ------------------------------------------------------------------------
-    // Source mapping
-    // ------------------------------------------------------------------------
-    // MEMBER_ADD takes the first free entry of its source. MEMBER_DOWN and a
-    // commit that makes a mapped slot absent clear the slot's entry.
-    wire [SLOT_W-1:0]    unmap_slot  = op_commit ? unmap_slot_reg : cmd_slot;
-    wire [SRC_COL_W-1:0] src_col     = ma_src[SRC_COL_W-1:0];
-    wire [SRC_ROW_W-1:0] src_row     = ma_src[11:SRC_COL_W];
-    wire [SRC_W-1:0]     src_entry   = src_row_reg[src_col * SRC_W +: SRC_W];
-    wire [SRC_COL_W-1:0] unmap_col   = rec_src[SRC_COL_W-1:0];
-    wire [SRC_ROW_W-1:0] unmap_row   = rec_src[11:SRC_COL_W];
-    wire [SRC_W-1:0]     unmap_entry = unmap_row_reg[unmap_col * SRC_W +: SRC_W];
-
-    reg  [SRC_W-1:0]        src_entry_added;
-    reg  [SRC_W-1:0]        src_entry_removed;
-    reg                     src_free;
-    reg  [SRC_ROW_BITS-1:0] unmap_row_next;
-    integer e;
-
-    always @(*) begin
-        src_entry_added   = src_entry;
-        src_entry_removed = unmap_entry;
-        src_free          = 1'b0;
-        for (e = 0; e < 4; e = e + 1) begin
-            if (!src_entry[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] && !src_free) begin
-                src_entry_added[e * SRC_ENTRY_W +: SRC_ENTRY_W] = source_entry(cmd_slot);
-                src_free = 1'b1;
-            end
-            if (unmap_entry[e * SRC_ENTRY_W +: SRC_ENTRY_W] == source_entry(unmap_slot)) begin
-                src_entry_removed[e * SRC_ENTRY_W + SRC_ENTRY_W - 1] = 1'b0;
-            end
-        end
-        unmap_row_next = unmap_row_reg;
-        unmap_row_next[unmap_col * SRC_W +: SRC_W] = src_entry_removed;
-    end
+    wire              src_free;
 
     // ------------------------------------------------------------------------
     // Checks
@@ -398,8 +322,9 @@ module stl_csr_engine #(
     wire [7:0] add_epoch    = epoch_after(pool_rec_reg[PS_EPOCH +: 8]);
     wire       member_copy  = !owner_parity_reg;
 
-    // A slot added again after it has retired starts its flow count afresh
-    wire       add_clear    = (HAS_FTAB != 0) && (rec_admin == `STL_ADMIN_DOWN);
+    // Key settings as the descriptor carries them, the depth enable
+    // turned back from its stored sense
+    wire [PK_W-1:0] key_settings = param_reg[PP_W +: PK_W] ^ {{(PK_W-1){1'b0}}, 1'b1};
 
     // ------------------------------------------------------------------------
     // Commit walk
@@ -445,7 +370,8 @@ module stl_csr_engine #(
         .old_size     (pool_rec_reg[PS_SIZE +: 4]),
         .setup_epoch  (add_epoch),
         .old_stamp    (pool_rec_reg[PS_STAMP +: 32]),
-        .params       (param_reg),
+        .params       (param_reg[PP_W-1:0]),
+        .key_settings (key_settings),
         .scan_passes  (scan_passes),
         .slot_rd_en   (walk_rd_en),
         .slot_rd_addr (walk_rd_addr),
@@ -500,6 +426,8 @@ module stl_csr_engine #(
                     state_next = S_DONE;
                 end else if (op_pool_set) begin
                     state_next = S_POOL_SET;
+                end else if (op_pool_key) begin
+                    state_next = S_POOL_KEY;
                 end else if (op_add) begin
                     state_next = S_ADD_SLOT;
                 end else if (op_drain || op_down) begin
@@ -513,6 +441,7 @@ module stl_csr_engine #(
                 end
             end
             S_POOL_SET:   state_next = S_DONE;
+            S_POOL_KEY:   state_next = S_DONE;
             S_ADD_SLOT:   state_next = S_ADD_TSLOT;
             S_ADD_TSLOT:  state_next = ma_src_valid ? S_ADD_SRC : S_ADD_WAIT;
             S_ADD_SRC:    state_next = S_ADD_WAIT;
@@ -617,147 +546,58 @@ module stl_csr_engine #(
     end
 
     // ------------------------------------------------------------------------
-    // Store writes
+    // Store writes and configuration bus
     // ------------------------------------------------------------------------
-    always @(*) begin
-        slot_wr_en    = 1'b0;
-        slot_wr_addr  = cmd_slot;
-        slot_wr_data  = slot_rec_reg;
-        state_wr_en   = 1'b0;
-        state_wr_data = walk_pool_record;
-        param_wr_en   = 1'b0;
-        src_wr_en     = 1'b0;
-        src_wr_addr   = src_row;
-        src_wr_data   = src_row_reg;
-
-        case (state_reg)
-            S_POOL_SET: begin
-                param_wr_en = 1'b1;
-            end
-
-            S_ADD_SLOT: begin
-                slot_wr_en = 1'b1;
-                slot_wr_data = {SR_W{1'b0}};
-                slot_wr_data[SR_ADMIN +: 2]       = `STL_ADMIN_UP;
-                slot_wr_data[SR_WEIGHT +: 8]      = ma_weight;
-                slot_wr_data[SR_POOL +: POOL_W]   = cmd_pool;
-                slot_wr_data[SR_SRC +: 12]        = ma_src;
-                slot_wr_data[SR_SRCV]             = ma_src_valid;
-                slot_wr_data[SR_LIMIT +: 16]      = ma_limit;
-                slot_wr_data[SR_RAMP +: 3]        = ma_ramp;
-            end
-
-            S_ADD_TSLOT: begin
-                src_wr_en = ma_src_valid;
-                src_wr_data[src_col * SRC_W +: SRC_W] = src_entry_added;
-            end
-
-            S_MEMBER: begin
-                slot_wr_en = 1'b1;
-                slot_wr_data[SR_ADMIN +: 2] = op_down ? `STL_ADMIN_DOWN : `STL_ADMIN_DRAIN;
-                if (op_down) begin
-                    slot_wr_data[SR_SRCV] = 1'b0;
-                    slot_wr_data[SR_STV]  = 1'b0;
-                    slot_wr_data[SR_STP]  = 1'b0;
-                end
-            end
-
-            S_UNMAP_SRC: begin
-                src_wr_en   = 1'b1;
-                src_wr_addr = unmap_row;
-                src_wr_data = unmap_row_next;
-            end
-
-            S_CM_REBUILD, S_CM_FOLD: begin
-                slot_wr_en   = walk_wr_en;
-                slot_wr_addr = walk_wr_addr;
-                slot_wr_data = walk_wr_data;
-            end
-
-            S_CM_END: begin
-                state_wr_en = 1'b1;
-            end
-
-            default: begin
-            end
-        endcase
-    end
-
-    // ------------------------------------------------------------------------
-    // Configuration bus
-    // ------------------------------------------------------------------------
-    reg                         bus_valid;
-    reg [`STL_CFG_KIND_W-1:0]   bus_kind;
-    reg                         bus_copy;
-    reg [`STL_CFG_ADDR_W-1:0]   bus_addr;
-    reg [`STL_CFG_DATA_W-1:0]   bus_data;
-
-    always @(*) begin
-        bus_valid = walk_bus_valid;
-        bus_kind  = walk_bus_kind;
-        bus_copy  = walk_bus_copy;
-        bus_addr  = walk_bus_addr;
-        bus_data  = walk_bus_data;
-
-        case (state_reg)
-            S_ADD_SLOT: begin
-                bus_valid = 1'b1;
-                bus_kind  = `STL_CFG_SLOT;
-                bus_copy  = add_epoch[0];
-                bus_addr  = slot_addr(cmd_slot);
-                bus_data  = slot_word(`STL_ADMIN_UP, ma_weight, cmd_pool, 1'b1, 1'b1,
-                                      ma_limit, ma_ramp, add_clear);
-            end
-
-            S_ADD_TSLOT: begin
-                bus_valid = 1'b1;
-                bus_kind  = `STL_CFG_TSLOT;
-                bus_addr  = slot_addr(cmd_slot);
-                bus_data  = {`STL_CFG_DATA_W{1'b0}};
-                bus_data[POOL_W-1:0]         = cmd_pool;
-                bus_data[`STL_CFGT_ASSIGNED] = 1'b1;
-            end
-
-            S_ADD_SRC: begin
-                bus_valid = 1'b1;
-                bus_kind  = `STL_CFG_SRC;
-                bus_addr  = {4'd0, ma_src};
-                bus_data  = {`STL_CFG_DATA_W{1'b0}};
-                bus_data[SRC_W-1:0] = src_entry_added;
-            end
-
-            S_MEMBER: begin
-                bus_valid = 1'b1;
-                bus_kind  = `STL_CFG_SLOT;
-                bus_copy  = member_copy;
-                bus_addr  = slot_addr(cmd_slot);
-                bus_data  = slot_word(op_down ? `STL_ADMIN_DOWN : `STL_ADMIN_DRAIN,
-                                      rec_weight, rec_pool, 1'b0, 1'b1, rec_limit, rec_ramp, 1'b0);
-            end
-
-            S_UNMAP_SRC: begin
-                bus_valid = 1'b1;
-                bus_kind  = `STL_CFG_SRC;
-                bus_addr  = {4'd0, rec_src};
-                bus_data  = {`STL_CFG_DATA_W{1'b0}};
-                bus_data[SRC_W-1:0] = src_entry_removed;
-            end
-
-            default: begin
-            end
-        endcase
-    end
-
-    always @(posedge clk) begin
-        if (rst) begin
-            cfg_valid <= 1'b0;
-        end else begin
-            cfg_valid <= bus_valid;
-        end
-        cfg_kind <= bus_kind;
-        cfg_copy <= bus_copy;
-        cfg_addr <= bus_addr;
-        cfg_data <= bus_data;
-    end
+    stl_csr_edit #(
+        .HAS_FTAB (HAS_FTAB),
+        .SLOT_W   (SLOT_W),
+        .POOL_W   (POOL_W)
+    ) u_edit (
+        .clk               (clk),
+        .rst               (rst),
+        .pool_set_en       (state_reg == S_POOL_SET),
+        .pool_key_en       (state_reg == S_POOL_KEY),
+        .add_slot_en       (state_reg == S_ADD_SLOT),
+        .add_tslot_en      (state_reg == S_ADD_TSLOT),
+        .add_src_en        (state_reg == S_ADD_SRC),
+        .member_en         (state_reg == S_MEMBER),
+        .unmap_src_en      (state_reg == S_UNMAP_SRC),
+        .walk_en           ((state_reg == S_CM_REBUILD) || (state_reg == S_CM_FOLD)),
+        .commit_end_en     (state_reg == S_CM_END),
+        .command           (cmd_reg),
+        .pool              (cmd_pool),
+        .slot_record       (slot_rec_reg),
+        .pool_params       (param_reg),
+        .source_row        (src_row_reg),
+        .unmap_row         (unmap_row_reg),
+        .commit_unmap_slot (unmap_slot_reg),
+        .add_copy          (add_epoch[0]),
+        .member_copy       (member_copy),
+        .source_free       (src_free),
+        .walk_wr_en        (walk_wr_en),
+        .walk_wr_addr      (walk_wr_addr),
+        .walk_wr_data      (walk_wr_data),
+        .walk_pool_record  (walk_pool_record),
+        .walk_bus_valid    (walk_bus_valid),
+        .walk_bus_kind     (walk_bus_kind),
+        .walk_bus_copy     (walk_bus_copy),
+        .walk_bus_addr     (walk_bus_addr),
+        .walk_bus_data     (walk_bus_data),
+        .slot_wr_en        (slot_wr_en),
+        .slot_wr_addr      (slot_wr_addr),
+        .slot_wr_data      (slot_wr_data),
+        .state_wr_en       (state_wr_en),
+        .state_wr_data     (state_wr_data),
+        .param_wr_en       (param_wr_en),
+        .param_wr_data     (param_wr_data),
+        .src_wr_en         (src_wr_en),
+        .src_wr_addr       (src_wr_addr),
+        .src_wr_data       (src_wr_data),
+        .cfg_valid         (cfg_valid),
+        .cfg_kind          (cfg_kind),
+        .cfg_copy          (cfg_copy),
+        .cfg_addr          (cfg_addr),
+        .cfg_data          (cfg_data)
+    );
 
 endmodule

@@ -23,17 +23,17 @@ module stl_csr_store #(
     input  wire [SLOT_W-1:0]        slot_wr_addr,
     input  wire [POOL_W+76:0]       slot_wr_data,
 
-    // Pool state and parameters, read at one address
+    // Pool state, parameters and key settings, read at one address
     input  wire                     state_rd_en,
     input  wire [POOL_W-1:0]        state_rd_addr,
     output wire [SLOT_W+44:0]       state_rd_data,
-    output wire [35:0]              param_rd_data,
+    output wire [49:0]              param_rd_data,
     input  wire                     state_wr_en,
     input  wire [POOL_W-1:0]        state_wr_addr,
     input  wire [SLOT_W+44:0]       state_wr_data,
     input  wire                     param_wr_en,
     input  wire [POOL_W-1:0]        param_wr_addr,
-    input  wire [35:0]              param_wr_data,
+    input  wire [49:0]              param_wr_data,
 
     // Source rows, eight sources of four entries each
     input  wire                     src_rd_en,
@@ -46,7 +46,7 @@ module stl_csr_store #(
 
     localparam SR_W         = POOL_W + 77;
     localparam PS_W         = SLOT_W + 45;
-    localparam PP_W         = 36;
+    localparam PP_W         = 50;
     localparam SRC_ROW_W    = 9;
     localparam SRC_ROW_BITS = 32 * `STL_CFGR_ENTRY_W;
     localparam SWEEP_W      = (SLOT_W > SRC_ROW_W) ? SLOT_W : SRC_ROW_W;

@@ -32,6 +32,7 @@ module stl_csr_walk #(
     input  wire [7:0]                  setup_epoch,
     input  wire [31:0]                 old_stamp,
     input  wire [35:0]                 params,
+    input  wire [13:0]                 key_settings,
     input  wire [31:0]                 scan_passes,
 
     // Slot store
@@ -80,6 +81,13 @@ module stl_csr_walk #(
     localparam PP_HYST     = PP_ALPHA + 4;
     localparam PP_STALE    = PP_HYST + 4;
     localparam PP_GAP      = PP_STALE + 16;
+
+    // Key settings, in descriptor order
+    localparam PK_DEPTH     = 0;
+    localparam PK_ECN       = 1;
+    localparam PK_GAIN      = 2;
+    localparam PK_ECN_ALPHA = 6;
+    localparam PK_ECN_HYST  = 10;
 
     // ------------------------------------------------------------------------
     // Helpers
@@ -361,7 +369,7 @@ module stl_csr_walk #(
                 bus_kind  = `STL_CFG_LIST;
                 bus_addr[`STL_CFGL_BANK] = p2_bank;
                 bus_addr[ROW_W-1:0]      = list_row;
-                bus_data[ROW_W-1:0]      = p2_row;
+                bus_data[ROW_W-1:0]       = p2_row;
             end else if (p2_new_reg && (!p2_old_reg || !p2_owned)) begin
                 bus_valid = p2_valid_reg;
                 bus_addr  = slot_addr(p2_slot_reg);
@@ -379,18 +387,23 @@ module stl_csr_walk #(
             bus_valid = 1'b1;
             bus_kind  = `STL_CFG_DESC;
             bus_addr[POOL_W-1:0] = cm_pool_reg;
-            bus_data[`STL_DESC_VALID]    = 1'b1;
-            bus_data[`STL_DESC_EPOCH]    = cm_epoch_reg;
-            bus_data[`STL_DESC_BASE]     = 12'd0;
-            bus_data[9 +: SLOT_W]        = cm_new_base_reg;
-            bus_data[`STL_DESC_SIZE_LOG] = cm_new_size_reg;
-            bus_data[`STL_DESC_POLICY]   = params[PP_POLICY];
-            bus_data[`STL_DESC_DSEL]     = params[PP_DSEL +: 2];
-            bus_data[`STL_DESC_WEIGHTED] = params[PP_WEIGHTED];
-            bus_data[`STL_DESC_ALPHA]    = params[PP_ALPHA +: 4];
-            bus_data[`STL_DESC_HYST]     = params[PP_HYST +: 4];
-            bus_data[`STL_DESC_STALE]    = params[PP_STALE +: 16];
-            bus_data[`STL_DESC_GAP]      = params[PP_GAP +: `STL_GAP_W];
+            bus_data[`STL_DESC_VALID]     = 1'b1;
+            bus_data[`STL_DESC_EPOCH]     = cm_epoch_reg;
+            bus_data[`STL_DESC_BASE]      = 12'd0;
+            bus_data[9 +: SLOT_W]         = cm_new_base_reg;
+            bus_data[`STL_DESC_SIZE_LOG]  = cm_new_size_reg;
+            bus_data[`STL_DESC_POLICY]    = params[PP_POLICY];
+            bus_data[`STL_DESC_DSEL]      = params[PP_DSEL +: 2];
+            bus_data[`STL_DESC_WEIGHTED]  = params[PP_WEIGHTED];
+            bus_data[`STL_DESC_ALPHA]     = params[PP_ALPHA +: 4];
+            bus_data[`STL_DESC_HYST]      = params[PP_HYST +: 4];
+            bus_data[`STL_DESC_STALE]     = params[PP_STALE +: 16];
+            bus_data[`STL_DESC_GAP]       = params[PP_GAP +: `STL_GAP_W];
+            bus_data[`STL_DESC_KEY_DEPTH] = key_settings[PK_DEPTH];
+            bus_data[`STL_DESC_KEY_ECN]   = key_settings[PK_ECN];
+            bus_data[`STL_DESC_GAIN]      = key_settings[PK_GAIN +: 4];
+            bus_data[`STL_DESC_ECN_ALPHA] = key_settings[PK_ECN_ALPHA +: 4];
+            bus_data[`STL_DESC_ECN_HYST]  = key_settings[PK_ECN_HYST +: 4];
             for (k = 0; k < `STL_BANKS; k = k + 1) begin
                 bus_data[`STL_DESC_LENS_LSB + k * `STL_LEN_W +: `STL_LEN_W] = len_reg[k];
             end

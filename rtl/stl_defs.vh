@@ -115,8 +115,13 @@
 // ----------------------------------------------------------------------------
 `define STL_TEL_W           64
 `define STL_TEL_SRC         11:0
+`define STL_TEL_KIND        13:12
 `define STL_TEL_SEQ         31:16
 `define STL_TEL_DEPTH       63:32
+`define STL_TEL_RATE        47:32
+
+`define STL_KIND_DEPTH      2'd0
+`define STL_KIND_ECN        2'd1
 
 // ----------------------------------------------------------------------------
 // Event stream payload (m_event_tdata)
@@ -150,6 +155,7 @@
 `define STL_OP_MEMBER_DOWN  4'd4
 `define STL_OP_EPOCH_COMMIT 4'd5
 `define STL_OP_SNAPSHOT     4'd6
+`define STL_OP_POOL_KEY     4'd7
 
 `define STL_PS_POOL         7:0
 `define STL_PS_BASE         19:8
@@ -170,6 +176,13 @@
 `define STL_MA_LIMIT        56:41
 `define STL_MA_RAMP         59:57
 
+`define STL_PK_POOL         7:0
+`define STL_PK_DEPTH        8
+`define STL_PK_ECN          9
+`define STL_PK_GAIN         15:12
+`define STL_PK_ECN_ALPHA    19:16
+`define STL_PK_ECN_HYST     23:20
+
 `define STL_MS_SLOT         11:0
 `define STL_EC_POOL         7:0
 
@@ -189,6 +202,7 @@
 `define STL_ERR_RETIRING    8'd10
 `define STL_ERR_EXISTS      8'd11
 `define STL_ERR_RAMP        8'd12
+`define STL_ERR_KEY         8'd13
 
 // ----------------------------------------------------------------------------
 // Member admin states
@@ -205,7 +219,7 @@
 // ----------------------------------------------------------------------------
 // Active pool descriptor (configuration bus and descriptor copies)
 // ----------------------------------------------------------------------------
-`define STL_DESC_W          154
+`define STL_DESC_W          168
 `define STL_DESC_VALID      0
 `define STL_DESC_EPOCH      8:1
 `define STL_DESC_BASE       20:9
@@ -220,13 +234,18 @@
 `define STL_DESC_LENS_LSB   53
 `define STL_DESC_UPCNT      145:133
 `define STL_DESC_GAP        153:146
+`define STL_DESC_KEY_DEPTH  154
+`define STL_DESC_KEY_ECN    155
+`define STL_DESC_GAIN       159:156
+`define STL_DESC_ECN_ALPHA  163:160
+`define STL_DESC_ECN_HYST   167:164
 
 // ----------------------------------------------------------------------------
 // Configuration bus
 // ----------------------------------------------------------------------------
 `define STL_CFG_KIND_W      4
 `define STL_CFG_ADDR_W      16
-`define STL_CFG_DATA_W      160
+`define STL_CFG_DATA_W      168
 
 `define STL_CFG_DESC        4'd1
 `define STL_CFG_SLOT        4'd2
@@ -257,7 +276,7 @@
 // ----------------------------------------------------------------------------
 // Lookup context carried down the pipeline
 // ----------------------------------------------------------------------------
-`define STL_CTX_W           272
+`define STL_CTX_W           278
 `define STL_CTX_SCAN        0
 `define STL_CTX_FIN         1
 `define STL_CTX_RST         2
@@ -280,6 +299,9 @@
 `define STL_CTX_TICK        247:240
 `define STL_CTX_FTICK       263:248
 `define STL_CTX_GAP         271:264
+`define STL_CTX_KEY_DEPTH   272
+`define STL_CTX_KEY_ECN     273
+`define STL_CTX_GAIN        277:274
 
 // ----------------------------------------------------------------------------
 // Telemetry writes into the load banks
@@ -369,6 +391,7 @@
 `define STL_REG_FTICK       12'h0D4
 `define STL_REG_CONN_STATE  12'h0D8
 `define STL_REG_RAMP_TIME   12'h0DC
+`define STL_REG_TEL_KIND    12'h0E0
 
 `define STL_ID_VALUE        32'h53544C42
 

@@ -46,6 +46,7 @@
 #define STL_REG_FTICK           0x0D4u
 #define STL_REG_CONN_STATE      0x0D8u
 #define STL_REG_RAMP_TIME       0x0DCu
+#define STL_REG_TEL_KIND        0x0E0u
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -145,6 +146,7 @@
 #define STL_OP_MEMBER_DOWN              4u
 #define STL_OP_EPOCH_COMMIT             5u
 #define STL_OP_SNAPSHOT                 6u
+#define STL_OP_POOL_KEY                 7u
 
 #define STL_POOL_SET_POOL_SHIFT         0
 #define STL_POOL_SET_POOL_MASK          0x00000000000000FFull
@@ -189,6 +191,19 @@
 #define STL_EPOCH_COMMIT_POOL_SHIFT     0
 #define STL_EPOCH_COMMIT_POOL_MASK      0x00000000000000FFull
 
+#define STL_POOL_KEY_POOL_SHIFT         0
+#define STL_POOL_KEY_POOL_MASK          0x00000000000000FFull
+#define STL_POOL_KEY_DEPTH_SHIFT        8
+#define STL_POOL_KEY_DEPTH_MASK         0x0000000000000100ull
+#define STL_POOL_KEY_ECN_SHIFT          9
+#define STL_POOL_KEY_ECN_MASK           0x0000000000000200ull
+#define STL_POOL_KEY_GAIN_SHIFT         12
+#define STL_POOL_KEY_GAIN_MASK          0x000000000000F000ull
+#define STL_POOL_KEY_ECN_ALPHA_SHIFT    16
+#define STL_POOL_KEY_ECN_ALPHA_MASK     0x00000000000F0000ull
+#define STL_POOL_KEY_ECN_HYST_SHIFT     20
+#define STL_POOL_KEY_ECN_HYST_MASK      0x0000000000F00000ull
+
 #define STL_POLICY_P2C                  0u
 #define STL_POLICY_LEAST_LOADED         1u
 #define STL_D_2                         0u
@@ -211,6 +226,25 @@
 #define STL_ERR_RETIRING                10u
 #define STL_ERR_EXISTS                  11u
 #define STL_ERR_RAMP                    12u
+#define STL_ERR_KEY                     13u
+
+/* ----------------------------------------------------------------------------
+ * Telemetry record (s_tel_tdata)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_TEL_SOURCE_SHIFT            0
+#define STL_TEL_SOURCE_MASK             0x0000000000000FFFull
+#define STL_TEL_KIND_SHIFT              12
+#define STL_TEL_KIND_MASK               0x0000000000003000ull
+#define STL_TEL_SEQ_SHIFT               16
+#define STL_TEL_SEQ_MASK                0x00000000FFFF0000ull
+#define STL_TEL_DEPTH_SHIFT             32
+#define STL_TEL_DEPTH_MASK              0xFFFFFFFF00000000ull
+#define STL_TEL_RATE_SHIFT              32
+#define STL_TEL_RATE_MASK               0x0000FFFF00000000ull
+
+#define STL_TEL_KIND_DEPTH              0u
+#define STL_TEL_KIND_ECN                1u
 
 /* ----------------------------------------------------------------------------
  * Decision status (decision bits 15:13)

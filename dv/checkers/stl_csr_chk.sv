@@ -162,8 +162,13 @@ module stl_csr_chk #(
     // Flowlet mode needs the flow table
     descriptor_gap: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC |->
-            cfg_data[`STL_CFG_DATA_W-1:`STL_DESC_W] == '0 &&
+            (cfg_data >> `STL_DESC_W) == '0 &&
             (HAS_FTAB != 0 || cfg_data[`STL_DESC_GAP] == '0));
+
+    // POOL_KEY refuses a key without a term, and reset keys on depth
+    descriptor_keyed: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_DESC |->
+            cfg_data[`STL_DESC_KEY_DEPTH] || cfg_data[`STL_DESC_KEY_ECN]);
 
     // Each commit moves the pool to the next epoch, modulo 256
     epoch_advances: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -225,6 +230,9 @@ module stl_csr_chk #(
 
     commit_seen: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_DESC);
+
+    ecn_keyed_commit: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        cfg_valid && cfg_kind == `STL_CFG_DESC && cfg_data[`STL_DESC_KEY_ECN]);
 
     limit_added: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         cfg_valid && cfg_kind == `STL_CFG_SLOT && cfg_data[`STL_CFGS_RESET] &&

@@ -29,7 +29,8 @@ async def test_error_codes(dut):
 
     cases = [
         (0 << 60 | 0x123, F.ERR_OPCODE),
-        (7 << 60, F.ERR_OPCODE),
+        (8 << 60, F.ERR_OPCODE),
+        (7 << 60, F.ERR_KEY),
         (15 << 60 | 1, F.ERR_OPCODE),
         (F.cmd_epoch_commit(200), F.ERR_POOL),
         (F.cmd_pool_set(2, 40, 4), F.ERR_ALIGN),

@@ -13,7 +13,7 @@ CMD_LO, CMD_HI, STATUS, ERR_INFO, ERR_COUNT, ERR_CLEAR, DONE_COUNT = 0x0C, 0x10,
 ERR_CMD_LO, ERR_CMD_HI = 0x24, 0x28
 FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK = 0x68, 0x6C, 0xD4
 EVENT_MASK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT = 0x60, 0x70, 0x74, 0x78, 0x7C
-CONN_STATE, RAMP_TIME = 0xD8, 0xDC
+CONN_STATE, RAMP_TIME, TEL_KIND = 0xD8, 0xDC, 0xE0
 ABSENT, UP, DRAIN, DOWN = 0, 1, 2, 3
 DESC, SLOT, LIST, SRC, TSLOT, DIRTY = 1, 2, 3, 4, 5, 6
 
@@ -42,6 +42,26 @@ def commit(pool):
     return 5 << 60 | pool
 
 
+def pool_key(pool, depth=1, ecn=0, gain=0, alpha=0, hyst=0):
+    return 7 << 60 | hyst << 20 | alpha << 16 | gain << 12 | ecn << 9 | depth << 8 | pool
+
+
+# Key settings of a pool that no POOL_KEY has written
+KEY_RESET = dict(depth=1, ecn=0, gain=0, alpha=0, hyst=0)
+
+
+def key_fields(word):
+    return dict(depth=(word >> 8) & 1, ecn=(word >> 9) & 1, gain=(word >> 12) & 0xF,
+                alpha=(word >> 16) & 0xF, hyst=(word >> 20) & 0xF)
+
+
+def param_fields(word):
+    """Descriptor parameters of a POOL_SET word."""
+    return dict(policy=(word >> 24) & 1, dsel=(word >> 25) & 3, weighted=(word >> 27) & 1,
+                alpha=(word >> 28) & 0xF, hyst=(word >> 32) & 0xF, stale=(word >> 36) & 0xFFFF,
+                gap=(word >> 52) & 0xFF)
+
+
 # ----------------------------------------------------------------------------
 # Command model written from the specification
 # ----------------------------------------------------------------------------
@@ -52,8 +72,10 @@ class Model:
         self.has_tree, self.has_weight, self.has_ftab = has_tree, has_weight, has_ftab
         self.shadow = {}
         self.active = {}
-        self.shadow_gap = {}
-        self.active_gap = {}
+        self.shadow_params = {}
+        self.active_params = {}
+        self.shadow_key = {}
+        self.active_key = {}
         self.epoch = {}
         self.admin = {}
         self.slot_pool = {}
@@ -71,8 +93,14 @@ class Model:
 
     def check(self, word, passes):
         op = word >> 60
-        if op == 0 or op >= 7:
+        if op == 0 or op >= 8:
             return 1
+        if op == 7:
+            if word & 0xFF >= 1 << self.pool_w:
+                return 2
+            if not (word >> 8) & 3:
+                return 13
+            return 0
         if op == 1:
             pool, base, size = word & 0xFF, (word >> 8) & 0xFFF, (word >> 20) & 0xF
             if pool >= 1 << self.pool_w:
@@ -135,7 +163,7 @@ class Model:
         if op == 1:
             pool = word & 0xFF
             self.shadow[pool] = ((word >> 8) & 0xFFF, (word >> 20) & 0xF)
-            self.shadow_gap[pool] = (word >> 52) & 0xFF
+            self.shadow_params[pool] = param_fields(word)
         elif op == 2:
             slot, pool = word & 0xFFF, (word >> 12) & 0xFF
             self.admin[slot] = UP
@@ -149,6 +177,8 @@ class Model:
                 self.slot_source[slot] = source
         elif op == 3:
             self.admin[word & 0xFFF] = DRAIN
+        elif op == 7:
+            self.shadow_key[word & 0xFF] = key_fields(word)
         elif op == 4:
             slot = word & 0xFFF
             self.admin[slot] = DOWN
@@ -174,7 +204,8 @@ class Model:
                     self.unmap(slot)
                 self.live[slot] = self.admin.get(slot) in (UP, DRAIN)
             self.active[pool] = new
-            self.active_gap[pool] = self.shadow_gap[pool]
+            self.active_params[pool] = self.shadow_params[pool]
+            self.active_key[pool] = self.shadow_key.get(pool, KEY_RESET)
             epoch = self.epoch.get(pool, 0) + 1
             self.epoch[pool] = epoch % 256
             for slot in range(new[0], new[0] + (1 << new[1])):
@@ -222,7 +253,12 @@ class Receiver:
             self.desc[addr] = dict(
                 valid=data & 1, epoch=(data >> 1) & 0xFF, base=(data >> 9) & 0xFFF,
                 size=(data >> 21) & 0xF, lens=[(data >> (53 + 10 * j)) & 0x3FF for j in range(8)],
-                upcnt=(data >> 133) & 0x1FFF, gap=(data >> 146) & 0xFF)
+                upcnt=(data >> 133) & 0x1FFF,
+                params=dict(policy=(data >> 25) & 1, dsel=(data >> 26) & 3, weighted=(data >> 28) & 1,
+                            alpha=(data >> 29) & 0xF, hyst=(data >> 33) & 0xF,
+                            stale=(data >> 37) & 0xFFFF, gap=(data >> 146) & 0xFF),
+                key=dict(depth=(data >> 154) & 1, ecn=(data >> 155) & 1, gain=(data >> 156) & 0xF,
+                         alpha=(data >> 160) & 0xF, hyst=(data >> 164) & 0xF))
             self.epochs.append((addr, self.desc[addr]["epoch"]))
         elif kind == SLOT:
             self.admin[copy][addr] = data & 3
@@ -367,7 +403,8 @@ class Bench:
     async def reset(self):
         dut = self.dut
         for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
-                     "tick", "ftick", "scan_passes", "gcnt_flat", "ramp_time", "win_rd_done"):
+                     "tick", "ftick", "scan_passes", "gcnt_flat", "ramp_time", "win_rd_done",
+                     "tel_kind_count"):
             getattr(dut, name).value = 0
         self.drive_window(dict(count=0, limit0=0, limit1=0, stage=0, ramping=0, armed=0, ramp=0,
                                full0=0, full1=0))
@@ -397,6 +434,7 @@ class Bench:
         clear = self.model.clears(word)
         adds = len(self.rx.adds)
         dirty = len(self.rx.dirty)
+        writes = self.rx.writes
         before = await self.read(DONE_COUNT)
         errors = await self.read(ERR_COUNT)
         assert await self.push(word) == 0
@@ -412,6 +450,8 @@ class Bench:
                 self.check_add(word, adds, clear)
             if word >> 60 == 5:
                 self.check_dirty(word & 0xFF, dirty)
+            if word >> 60 == 7:
+                assert self.rx.writes == writes, f"POOL_KEY {word:#x} wrote the configuration bus"
         else:
             assert await self.read(ERR_COUNT) == errors + 1, f"command {word:#x} passed, expected {code}"
             assert len(self.rx.adds) == adds, f"failed command {word:#x} sent a MEMBER_ADD slot word"
@@ -467,7 +507,8 @@ class Bench:
         assert desc["valid"] == 1
         assert desc["epoch"] == self.model.epoch[pool], (desc["epoch"], self.model.epoch[pool])
         assert (desc["base"], desc["size"]) == self.model.active[pool]
-        assert desc["gap"] == self.model.active_gap[pool], (desc["gap"], self.model.active_gap[pool])
+        assert desc["params"] == self.model.active_params[pool], (desc["params"], self.model.active_params[pool])
+        assert desc["key"] == self.model.active_key[pool], (desc["key"], self.model.active_key[pool])
         up = {s for s, a in expect.items() if a == UP}
         copy = desc["epoch"] & 1
         assert self.rx.members(pool, copy) == up, (self.rx.members(pool, copy), up)
@@ -510,6 +551,15 @@ async def test_registers(dut):
     dut.gcnt_flat.value = sum((0x1000 + i) << (32 * i) for i in range(16))
     for i in range(16):
         assert await bench.read(0x80 + 4 * i) == 0x1000 + i
+
+    # TEL_KIND reads the output unit's live count, all 32 bits
+    assert await bench.read(TEL_KIND) == 0
+    for value in (1, 0xFEDCBA98, 0xFFFFFFFF, 0x00010000):
+        dut.tel_kind_count.value = value
+        assert await bench.read(TEL_KIND) == value, hex(value)
+    await bench.write(TEL_KIND, 0x12345678)
+    assert await bench.read(TEL_KIND) == 0x00010000, "TEL_KIND is read-only"
+    assert await bench.read(0xE4) == 0
     while not (await bench.read(STATUS)) & 1:
         pass
     dut._log.info("initialization ended at clock %d", bench.cycle)
@@ -622,7 +672,7 @@ async def test_commands(dut):
         assert bench.rx.sources.get(source, []) == sorted(slots), source
 
     # Errors in the order of the checks
-    note("failed", await bench.run_error(7 << 60, 1))
+    note("failed", await bench.run_error(8 << 60, 1))
     note("failed", await bench.run_error(commit(9), 2))
     note("failed", await bench.run_error(pool_set(2, 8, 4), 3))
     note("failed", await bench.run_error(pool_set(2, 0, 6), 4))
@@ -701,15 +751,108 @@ async def test_commands(dut):
         note("failed", await bench.run_error(pool_set(7, 0, 4, gap=0x80), 5))
         await bench.run(pool_set(7, 0, 4), 0)
 
+    note("POOL_KEY", await bench.run(pool_key(1, depth=1, ecn=1, gain=2), 0))
+    note("failed", await bench.run_error(pool_key(1, depth=0, ecn=0), 13))
     note("SNAPSHOT", await bench.run(6 << 60))
     for name, clocks in times.items():
         dut._log.info("%-22s %s", name, sorted(set(clocks)))
     limits = {"POOL_SET": 16, "MEMBER_ADD": 32, "MEMBER_DRAIN": 32, "MEMBER_DOWN": 32, "failed": 16,
               "EPOCH_COMMIT 16": 4 * 16 + 128, "EPOCH_COMMIT 32 grow": 4 * 32 + 128,
               "EPOCH_COMMIT 32 shrink": 4 * 32 + 128, "EPOCH_COMMIT 8 move": 4 * 16 + 128,
-              "EPOCH_COMMIT 128": 4 * 128 + 128, "SNAPSHOT": (1 << bench.slot_w) + 128}
+              "EPOCH_COMMIT 128": 4 * 128 + 128, "SNAPSHOT": (1 << bench.slot_w) + 128, "POOL_KEY": 16}
     for name, clocks in times.items():
         assert max(clocks) <= limits[name] + extra.get(name, 0), (name, clocks)
+
+
+@cocotb.test()
+async def test_pool_key(dut):
+    """POOL_KEY checks, shadow key settings and their commit in the descriptor."""
+    bench = Bench(dut)
+    await bench.reset()
+    while not (await bench.read(STATUS)) & 1:
+        pass
+    times = []
+    tree_or_ftab = bench.model.has_tree or bench.model.has_ftab
+
+    # A pool that no POOL_KEY has written keys on depth alone
+    await bench.run(pool_set(1, 0, 4, alpha=6, hyst=3, stale=900))
+    for slot in (2, 5, 11):
+        await bench.run(member_add(slot, 1))
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    assert bench.rx.desc[1]["key"] == dict(depth=1, ecn=0, gain=0, alpha=0, hyst=0)
+
+    # KEY when both enables are clear, OPCODE for 0 and 8 to 15
+    times.append(await bench.run_error(pool_key(1, depth=0, ecn=0), 13))
+    times.append(await bench.run_error(pool_key(1, depth=0, ecn=0, gain=15, alpha=3, hyst=2), 13))
+    times.append(await bench.run_error(pool_key(200, depth=0, ecn=0), 13))
+    for opcode in (0, 8, 9, 12, 15):
+        times.append(await bench.run_error(opcode << 60 | 1 << 8 | 1, 1))
+    if bench.pool_w < 8:
+        times.append(await bench.run_error(pool_key(1 << bench.pool_w, depth=0, ecn=0), 2))
+
+    # A POOL_KEY changes only the shadow settings
+    times.append(await bench.run(pool_key(1, depth=0, ecn=1, gain=5, alpha=3, hyst=2), 0))
+    await bench.run(member_add(7, 1))
+    await bench.run(member_drain(2))
+    assert bench.rx.desc[1]["key"] == KEY_RESET
+
+    # POOL_SET leaves the key settings unchanged, and POOL_KEY the parameters
+    await bench.run(pool_set(1, 0, 4, alpha=4, hyst=9, stale=77))
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    assert bench.rx.desc[1]["key"] == dict(depth=0, ecn=1, gain=5, alpha=3, hyst=2)
+    assert bench.rx.desc[1]["params"]["alpha"] == 4 and bench.rx.desc[1]["params"]["stale"] == 77
+    times.append(await bench.run(pool_key(1, depth=1, ecn=1, gain=15, alpha=15, hyst=15), 0))
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    assert bench.rx.desc[1]["key"] == dict(depth=1, ecn=1, gain=15, alpha=15, hyst=15)
+    assert bench.rx.desc[1]["params"]["alpha"] == 4 and bench.rx.desc[1]["params"]["stale"] == 77
+
+    # A commit that changes only the key sends a dirty word for every slot of
+    # the range, so the tree re-keys the whole pool
+    await bench.run(pool_key(1, depth=0, ecn=1, gain=1), 0)
+    dirty = len(bench.rx.dirty)
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    assert bench.rx.dirty[dirty:] == (list(range(16)) if tree_or_ftab else [])
+
+    # Bits outside the fields are ignored
+    junk = (0xFFFFFFFFF << 24) | 3 << 10
+    times.append(await bench.run(pool_key(2, depth=1, ecn=0, gain=9, alpha=1, hyst=7) | junk, 0))
+
+    # Settings written before the pool's first POOL_SET come with its first
+    # commit, and the last POOL_KEY before a commit wins
+    await bench.run(pool_set(2, 32, 3))
+    await bench.run(member_add(33, 2))
+    await bench.run(commit(2))
+    bench.check_pool(2)
+    assert bench.rx.desc[2]["key"] == dict(depth=1, ecn=0, gain=9, alpha=1, hyst=7)
+    await bench.run(pool_key(2, depth=0, ecn=1, gain=3), 0)
+    await bench.run(pool_key(2, depth=1, ecn=1, gain=4, alpha=2, hyst=8), 0)
+    await bench.run(commit(2))
+    bench.check_pool(2)
+    assert bench.rx.desc[2]["key"] == dict(depth=1, ecn=1, gain=4, alpha=2, hyst=8)
+
+    # Each pool keeps its own settings
+    await bench.run(commit(1))
+    bench.check_pool(1)
+    assert bench.rx.desc[1]["key"] == dict(depth=0, ecn=1, gain=1, alpha=0, hyst=0)
+
+    # Random settings over many pools, each checked at its commit
+    rng = random.Random(7)
+    pools = [p for p in range(3, 1 << bench.pool_w) if p != 200]
+    for pool in rng.sample(pools, 12):
+        if rng.random() < 0.7:
+            depth, ecn = rng.choice(((1, 0), (0, 1), (1, 1)))
+            times.append(await bench.run(pool_key(pool, depth, ecn, rng.getrandbits(4), rng.getrandbits(4),
+                                                  rng.getrandbits(4)), 0))
+        await bench.run(pool_set(pool, 64 + 8 * len(bench.model.shadow), 3, alpha=rng.getrandbits(4)))
+        await bench.run(commit(pool))
+        bench.check_pool(pool)
+
+    dut._log.info("POOL_KEY and its failures took %s clocks", sorted(set(times)))
+    assert max(times) <= 16, times
 
 
 @cocotb.test()

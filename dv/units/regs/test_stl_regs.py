@@ -92,8 +92,19 @@ def spec_maps():
         description = next(row[2] for row in table_after(lines, heading) if row[1] == field)
         return {name: int(value) for value, name in re.findall(r"(\d+) ([A-Z][A-Z0-9_]+)", description)}
 
+    # Telemetry record fields, and the kinds listed as "0 depth, 1 ECN, ..."
+    telemetry = {}
+    kinds = {}
+    for bits, field, description in table_after(lines, "3.3 Telemetry record"):
+        if field in ("reserved", "unused"):
+            continue
+        telemetry[field.upper()] = bits_of(bits)
+        if field == "kind":
+            kinds = {name.upper(): int(value) for value, name in re.findall(r"(\d+) ([A-Za-z]+),", description)}
+
     codes = dict(errors=errors, counters=counters, groups=groups,
-                 statuses=values("3.2 Decision", "status"), events=values("3.4 Event", "type"))
+                 statuses=values("3.2 Decision", "status"), events=values("3.4 Event", "type"),
+                 telemetry=telemetry, kinds=kinds)
     return registers, fields, bits_of(opcode_bits), opcodes, commands, codes
 
 
@@ -217,6 +228,21 @@ def compare_header():
         for name, value in table.items():
             expect(prefix + name, value)
 
+    # Telemetry record fields and kinds, both ways
+    ours = header_fields(plain, "STL_TEL")
+    for field, bits in codes["telemetry"].items():
+        if ours.get(field) != bits:
+            problems.append(f"STL_TEL_{field}: bits {ours.get(field)}, the spec gives {bits}")
+    for field in ours:
+        if field not in codes["telemetry"]:
+            problems.append(f"STL_TEL_{field} is not a field of the telemetry record")
+    for name, value in codes["kinds"].items():
+        expect(f"STL_TEL_KIND_{name}", value)
+    for name in plain:
+        if (name.startswith("STL_TEL_KIND_") and not name.endswith(("_SHIFT", "_MASK")) and
+                name[len("STL_TEL_KIND_"):] not in codes["kinds"]):
+            problems.append(f"{name} is not a record kind of the spec")
+
     # Status and event values of the header that the spec does not list
     for table, prefix in ((codes["statuses"], "STL_STS_"), (codes["events"], "STL_EVT_")):
         for name in plain:
@@ -233,6 +259,7 @@ async def test_header_against_spec(dut):
                   sum(len(rows) for rows in fields.values()))
     assert len(registers) >= 27, "register map table not found in full"
     assert len(codes["statuses"]) >= 6 and len(codes["events"]) >= 5, "status or event values not found"
+    assert len(codes["telemetry"]) >= 5 and len(codes["kinds"]) >= 2, "telemetry record table not found in full"
     assert not problems, "\n".join(problems)
 
 
@@ -248,7 +275,8 @@ async def test_reset_values(dut):
     for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
                  "tick", "ftick", "scan_passes", "gcnt_flat", "s_axil_awprot", "s_axil_arprot",
                  "s_axil_wstrb", "ramp_time", "win_rd_done", "win_count", "win_limit0", "win_limit1",
-                 "win_stage", "win_ramping", "win_armed", "win_ramp", "win_full0", "win_full1"):
+                 "win_stage", "win_ramping", "win_armed", "win_ramp", "win_full0", "win_full1",
+                 "tel_kind_count"):
         getattr(dut, name).value = 0
     axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
 
@@ -302,6 +330,6 @@ async def test_reset_values(dut):
             got = await read(offset + 4 * index)
             assert got == expected, f"{name} at {offset + 4 * index:#05x} reads {got:#x}, reset is {expected:#x}"
             checked += 1
-    for offset in (0x02C, 0x030, 0x0E0, 0xFFC):
+    for offset in (0x02C, 0x030, 0x0E4, 0xFFC):
         assert await read(offset) == 0, f"unlisted address {offset:#05x} must read zero"
     dut._log.info("%d register reads match the spec", checked)
