@@ -47,8 +47,10 @@ module stl_out #(
     input  wire                            tel_cnt_accept,
     input  wire                            tel_cnt_old,
     input  wire                            tel_cnt_unmapped,
+    input  wire                            tel_cnt_kind,
 
     output wire [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat,
+    output wire [`STL_CNT_W-1:0]           tel_kind_count,
     input  wire                            cnt_rd_valid,
     input  wire [3:0]                      cnt_rd_group,
     input  wire [11:0]                     cnt_rd_index,
@@ -172,11 +174,13 @@ module stl_out #(
         .tel_accept    (tel_cnt_accept),
         .tel_old       (tel_cnt_old),
         .tel_unmapped  (tel_cnt_unmapped),
+        .tel_kind      (tel_cnt_kind),
         .event_drop    (event_drops),
         .lookup        (lookup_accept),
         .decision      (decision_sent),
         .scan          (gcnt_scan),
-        .gcnt_flat     (gcnt_flat)
+        .gcnt_flat     (gcnt_flat),
+        .kind_count    (tel_kind_count)
     );
 
     // ------------------------------------------------------------------------

@@ -18,12 +18,14 @@ module stl_out_gcnt (
     input  wire                            tel_accept,
     input  wire                            tel_old,
     input  wire                            tel_unmapped,
+    input  wire                            tel_kind,
     input  wire [1:0]                      event_drop,
     input  wire                            lookup,
     input  wire                            decision,
     input  wire                            scan,
 
-    output wire [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat
+    output wire [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat,
+    output wire [`STL_CNT_W-1:0]           kind_count
 );
 
     localparam CNT_W = `STL_CNT_W;
@@ -35,6 +37,7 @@ module stl_out_gcnt (
     // The live step is summed here so the next stage holds a single add
     reg [`STL_GCNT*INC_W-1:0] inc_reg;
     reg signed [6:0]          live_step_reg;
+    reg                       kind_inc_reg;
 
     wire [5:0] removed = {2'b00, aged} + {2'b00, closed} + {5'b0, reset_deleted} +
                          {5'b0, evicted} + {2'b00, ecc_lost} + {2'b00, purged};
@@ -44,6 +47,7 @@ module stl_out_gcnt (
         if (rst) begin
             inc_reg       <= {(`STL_GCNT * INC_W){1'b0}};
             live_step_reg <= 7'sd0;
+            kind_inc_reg  <= 1'b0;
         end else begin
             inc_reg                                   <= {(`STL_GCNT * INC_W){1'b0}};
             inc_reg[`STL_GC_INSERTED*INC_W +: INC_W]   <= {3'b0, inserted};
@@ -62,6 +66,7 @@ module stl_out_gcnt (
             inc_reg[`STL_GC_DECISIONS*INC_W +: INC_W]  <= {3'b0, decision};
             inc_reg[`STL_GC_SCAN_OPS*INC_W +: INC_W]   <= {3'b0, scan};
             live_step_reg                             <= live_step;
+            kind_inc_reg                              <= tel_kind;
         end
     end
 
@@ -143,5 +148,34 @@ module stl_out_gcnt (
     endgenerate
 
     assign gcnt_flat = count_flat;
+
+    // ------------------------------------------------------------------------
+    // Dropped record kinds
+    // ------------------------------------------------------------------------
+    // Kept beside the indexed counters, in the same two halves
+    reg  [HALF_W-1:0] kind_low_reg;
+    reg  [HALF_W-1:0] kind_high_reg;
+    reg  [HALF_W:0]   kind_high_up_reg;
+
+    wire [HALF_W:0]   kind_total = {1'b0, kind_low_reg} + {{HALF_W{1'b0}}, kind_inc_reg};
+    wire              kind_carry = kind_total[HALF_W];
+
+    always @(posedge clk) begin
+        if (rst) begin
+            kind_low_reg     <= {HALF_W{1'b0}};
+            kind_high_reg    <= {HALF_W{1'b0}};
+            kind_high_up_reg <= {{HALF_W{1'b0}}, 1'b1};
+        end else if (kind_carry && kind_high_up_reg[HALF_W]) begin
+            kind_low_reg     <= {HALF_W{1'b1}};
+        end else begin
+            kind_low_reg     <= kind_total[HALF_W-1:0];
+            if (kind_carry) begin
+                kind_high_reg    <= kind_high_up_reg[HALF_W-1:0];
+                kind_high_up_reg <= kind_high_up_reg + 1'b1;
+            end
+        end
+    end
+
+    assign kind_count = {kind_high_reg, kind_low_reg};
 
 endmodule

@@ -35,11 +35,17 @@ module stl_tel #(
     output wire [SLOT_W-1:0]             tel_wr_slot,
     output wire                          tel_wr_load_en,
     output wire [`STL_LOAD_W-1:0]        tel_wr_load,
+    output wire                          tel_wr_ecn_en,
+    output wire [`STL_LOAD_W-1:0]        tel_wr_ecn,
+    output wire                          tel_wr_fresh,
+    output wire                          tel_wr_retire,
+    output wire                          tel_wr_pclear,
 
     // Counter pulses
     output reg                           cnt_tel_accept,
     output reg                           cnt_tel_old,
-    output reg                           cnt_tel_unmapped
+    output reg                           cnt_tel_unmapped,
+    output reg                           cnt_tel_kind
 );
 
     localparam SRC_W       = 12;
@@ -47,8 +53,8 @@ module stl_tel #(
     localparam N_POOLS     = (1 << POOL_W);
     localparam ENTRY_W     = 1 + SLOT_W;
     localparam MAP_W       = 4 * ENTRY_W;
-    localparam PARAM_W     = 24;
     localparam CFG_W       = `STL_DESC_LENS_LSB;
+    localparam LAST_W      = 2 * `STL_SEQ_W;
     localparam TSLOT_W     = SLOT_W + POOL_W + 1;
     localparam FLAG_W      = 6;
     localparam FLAG_ROWS   = N_SRC >> FLAG_W;
@@ -57,6 +63,20 @@ module stl_tel #(
     localparam [1:0] OP_RECORD = 2'd0;
     localparam [1:0] OP_SWEEP  = 2'd1;
     localparam [1:0] OP_RESET  = 2'd2;
+
+    // Pool parameter fields, the same in stl_tel_slot
+    localparam PP_ALPHA     = 0;
+    localparam PP_HYST      = 4;
+    localparam PP_LIMIT     = 8;
+    localparam PP_DEPTH_ON  = 24;
+    localparam PP_ECN_ON    = 25;
+    localparam PP_ECN_ALPHA = 26;
+    localparam PP_ECN_HYST  = 30;
+    localparam PARAM_W      = 34;
+
+    // A pool without an active descriptor keys on depth alone
+    localparam [PARAM_W-1:0] PARAM_RESET = {{(PARAM_W-PP_DEPTH_ON-1){1'b0}}, 1'b1,
+                                            {PP_DEPTH_ON{1'b0}}};
 
     // ========================================================================
     // Initialization sweep and time base
@@ -98,6 +118,10 @@ module stl_tel #(
     reg [`STL_CFG_KIND_W-1:0]  c1_kind_reg;
     reg [`STL_CFG_ADDR_W-1:0]  c1_addr_reg;
     reg [CFG_W-1:0]            c1_data_reg;
+    reg                        c1_depth_on_reg;
+    reg                        c1_ecn_on_reg;
+    reg [3:0]                  c1_ecn_alpha_reg;
+    reg [3:0]                  c1_ecn_hyst_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -109,9 +133,13 @@ module stl_tel #(
 
     always @(posedge clk) begin
         if (cfg_valid) begin
-            c1_kind_reg <= cfg_kind;
-            c1_addr_reg <= cfg_addr;
-            c1_data_reg <= cfg_data[CFG_W-1:0];
+            c1_kind_reg      <= cfg_kind;
+            c1_addr_reg      <= cfg_addr;
+            c1_data_reg      <= cfg_data[CFG_W-1:0];
+            c1_depth_on_reg  <= cfg_data[`STL_DESC_KEY_DEPTH];
+            c1_ecn_on_reg    <= cfg_data[`STL_DESC_KEY_ECN];
+            c1_ecn_alpha_reg <= cfg_data[`STL_DESC_ECN_ALPHA];
+            c1_ecn_hyst_reg  <= cfg_data[`STL_DESC_ECN_HYST];
         end
     end
 
@@ -133,11 +161,11 @@ module stl_tel #(
         end
     endgenerate
 
-    wire unused_cfg = &{1'b0, cfg_copy, cfg_data[`STL_CFG_DATA_W-1:CFG_W],
-                        c1_addr_reg, c1_data_reg};
+    wire unused_cfg = &{1'b0, cfg_copy, cfg_data[`STL_DESC_KEY_DEPTH-1:CFG_W],
+                        cfg_data[`STL_DESC_GAIN], c1_addr_reg, c1_data_reg};
 
     // ========================================================================
-    // Pool parameters {limit, hyst, alpha}
+    // Pool parameters of the active descriptors
     // ========================================================================
     reg  [N_POOLS*PARAM_W-1:0] pool_params_reg;
     reg  [N_POOLS-1:0]         limit_set_reg;
@@ -146,11 +174,16 @@ module stl_tel #(
 
     always @(posedge clk) begin
         if (rst) begin
-            pool_params_reg <= {(N_POOLS*PARAM_W){1'b0}};
+            pool_params_reg <= {N_POOLS{PARAM_RESET}};
             limit_set_reg   <= {N_POOLS{1'b0}};
         end else if (c1_is_desc) begin
-            pool_params_reg[c1_pool*PARAM_W +: PARAM_W] <=
-                {c1_limit, c1_data_reg[`STL_DESC_HYST], c1_data_reg[`STL_DESC_ALPHA]};
+            pool_params_reg[c1_pool*PARAM_W + PP_ALPHA +: 4]            <= c1_data_reg[`STL_DESC_ALPHA];
+            pool_params_reg[c1_pool*PARAM_W + PP_HYST +: 4]             <= c1_data_reg[`STL_DESC_HYST];
+            pool_params_reg[c1_pool*PARAM_W + PP_LIMIT +: `STL_STAMP_W] <= c1_limit;
+            pool_params_reg[c1_pool*PARAM_W + PP_DEPTH_ON]              <= c1_depth_on_reg;
+            pool_params_reg[c1_pool*PARAM_W + PP_ECN_ON]                <= c1_ecn_on_reg;
+            pool_params_reg[c1_pool*PARAM_W + PP_ECN_ALPHA +: 4]        <= c1_ecn_alpha_reg;
+            pool_params_reg[c1_pool*PARAM_W + PP_ECN_HYST +: 4]         <= c1_ecn_hyst_reg;
             limit_set_reg[c1_pool] <= (c1_limit != {`STL_STAMP_W{1'b0}});
         end
     end
@@ -160,20 +193,23 @@ module stl_tel #(
     // ========================================================================
     reg                      r1_valid_reg;
     reg  [SRC_W-1:0]         r1_src_reg;
+    reg  [1:0]               r1_kind_reg;
     reg  [`STL_SEQ_W-1:0]    r1_seq_reg;
     reg  [31:0]              r1_depth_reg;
 
     reg                      r2_valid_reg;
     reg  [SRC_W-1:0]         r2_src_reg;
+    reg  [1:0]               r2_kind_reg;
     reg  [`STL_SEQ_W-1:0]    r2_seq_reg;
     reg  [`STL_LOAD_W-1:0]   r2_sample_reg;
 
     reg                      r3_valid_reg;
     reg  [SRC_W-1:0]         r3_src_reg;
+    reg  [1:0]               r3_kind_reg;
     reg  [`STL_SEQ_W-1:0]    r3_seq_reg;
     reg  [`STL_LOAD_W-1:0]   r3_sample_reg;
     reg  [MAP_W-1:0]         r3_map_reg;
-    reg  [`STL_SEQ_W-1:0]    r3_last_reg;
+    reg  [LAST_W-1:0]        r3_last_reg;
     reg                      r3_seq_valid_reg;
     reg                      r3_written_reg;
 
@@ -181,10 +217,11 @@ module stl_tel #(
     reg  [FLAG_COLS-1:0]     r2_col_reg;
 
     reg  [N_SRC-1:0]         src_written_reg;
-    reg  [N_SRC-1:0]         seq_valid_reg;
+    reg  [N_SRC-1:0]         depth_valid_reg;
+    reg  [N_SRC-1:0]         ecn_valid_reg;
 
     wire [MAP_W-1:0]         map_data;
-    wire [`STL_SEQ_W-1:0]    seq_data;
+    wire [LAST_W-1:0]        last_data;
 
     reg  [1:0]               accept_gap_reg;
     wire                     intake_hold;
@@ -197,20 +234,32 @@ module stl_tel #(
 
     wire                     rec_accept = s_tel_tvalid && s_tel_tready;
 
-    // Stage 1: depth scaling
+    // Stage 1: depth scaling. An ECN record takes its rate as it comes.
     wire [31:0]              r1_scaled = r1_depth_reg >> tel_scale;
     wire [`STL_LOAD_W-1:0]   r1_sample = (|r1_scaled[31:`STL_LOAD_W]) ? {`STL_LOAD_W{1'b1}} :
                                                                          r1_scaled[`STL_LOAD_W-1:0];
+    wire                     r1_ecn    = (r1_kind_reg == `STL_KIND_ECN);
 
-    // Stage 3: mapping and serial-number check
-    wire [`STL_SEQ_W-1:0]    r3_delta  = r3_seq_reg - r3_last_reg;
-    wire                     r3_newer  = (r3_delta != {`STL_SEQ_W{1'b0}}) && !r3_delta[`STL_SEQ_W-1];
-    wire                     r3_mapped = r3_written_reg &&
-                                         (r3_map_reg[0*ENTRY_W + SLOT_W] || r3_map_reg[1*ENTRY_W + SLOT_W] ||
-                                          r3_map_reg[2*ENTRY_W + SLOT_W] || r3_map_reg[3*ENTRY_W + SLOT_W]);
-    wire                     r3_take   = r3_valid_reg && r3_mapped && (!r3_seq_valid_reg || r3_newer);
-    wire                     r3_old    = r3_valid_reg && r3_mapped && r3_seq_valid_reg && !r3_newer;
-    wire                     r3_drop   = r3_valid_reg && !r3_mapped;
+    // Stage 3: kind, mapping and serial-number check against its own kind.
+    // Kinds 2 and 3 are dropped ahead of every other check.
+    wire                     r3_ecn     = r3_kind_reg[0];
+    wire                     r3_known   = r3_valid_reg && !r3_kind_reg[1];
+    wire                     r3_unknown = r3_valid_reg && r3_kind_reg[1];
+    wire [`STL_SEQ_W-1:0]    r3_last    = r3_ecn ? r3_last_reg[`STL_SEQ_W +: `STL_SEQ_W] :
+                                                   r3_last_reg[0 +: `STL_SEQ_W];
+    wire [`STL_SEQ_W-1:0]    r3_delta   = r3_seq_reg - r3_last;
+    wire                     r3_newer   = (r3_delta != {`STL_SEQ_W{1'b0}}) && !r3_delta[`STL_SEQ_W-1];
+    wire                     r3_mapped  = r3_written_reg &&
+                                          (r3_map_reg[0*ENTRY_W + SLOT_W] || r3_map_reg[1*ENTRY_W + SLOT_W] ||
+                                           r3_map_reg[2*ENTRY_W + SLOT_W] || r3_map_reg[3*ENTRY_W + SLOT_W]);
+    wire                     r3_take    = r3_known && r3_mapped && (!r3_seq_valid_reg || r3_newer);
+    wire                     r3_old     = r3_known && r3_mapped && r3_seq_valid_reg && !r3_newer;
+    wire                     r3_drop    = r3_known && !r3_mapped;
+
+    // The last sequence numbers of both kinds share one word, so a take
+    // writes the other kind's number back as it was read
+    wire [LAST_W-1:0]        r3_last_next = r3_ecn ? {r3_seq_reg, r3_last_reg[0 +: `STL_SEQ_W]} :
+                                                     {r3_last_reg[`STL_SEQ_W +: `STL_SEQ_W], r3_seq_reg};
 
     // ========================================================================
     // Source flags
@@ -220,12 +269,14 @@ module stl_tel #(
     // every flag. A read applies the writes still on their way, oldest
     // first. A mapping written in the same clock as an accepted record
     // starts the source over, so the configuration wins.
-    reg  [FLAG_ROWS-1:0]     take_row_reg;
+    reg  [FLAG_ROWS-1:0]     take_depth_row_reg;
+    reg  [FLAG_ROWS-1:0]     take_ecn_row_reg;
     reg  [FLAG_COLS-1:0]     take_col_reg;
     reg  [FLAG_ROWS-1:0]     cfg_row_reg;
     reg  [FLAG_COLS-1:0]     cfg_col_reg;
     reg                      take_pending_reg;
     reg  [SRC_W-1:0]         take_src_reg;
+    reg                      take_ecn_reg;
     reg                      cfg_pending_reg;
     reg  [SRC_W-1:0]         cfg_src_reg;
 
@@ -243,69 +294,84 @@ module stl_tel #(
         end
     endfunction
 
+    wire [FLAG_ROWS-1:0] r3_row = row_strobe(r3_src_reg[SRC_W-1:FLAG_W]);
+
     always @(posedge clk) begin
         if (rst) begin
-            take_row_reg     <= {FLAG_ROWS{1'b0}};
-            cfg_row_reg      <= {FLAG_ROWS{1'b0}};
-            take_pending_reg <= 1'b0;
-            cfg_pending_reg  <= 1'b0;
+            take_depth_row_reg <= {FLAG_ROWS{1'b0}};
+            take_ecn_row_reg   <= {FLAG_ROWS{1'b0}};
+            cfg_row_reg        <= {FLAG_ROWS{1'b0}};
+            take_pending_reg   <= 1'b0;
+            cfg_pending_reg    <= 1'b0;
         end else begin
-            take_row_reg     <= r3_take ? row_strobe(r3_src_reg[SRC_W-1:FLAG_W]) : {FLAG_ROWS{1'b0}};
-            cfg_row_reg      <= c1_is_src ? row_strobe(c1_src[SRC_W-1:FLAG_W]) : {FLAG_ROWS{1'b0}};
-            take_pending_reg <= r3_take;
-            cfg_pending_reg  <= c1_is_src;
+            take_depth_row_reg <= (r3_take && !r3_ecn) ? r3_row : {FLAG_ROWS{1'b0}};
+            take_ecn_row_reg   <= (r3_take && r3_ecn) ? r3_row : {FLAG_ROWS{1'b0}};
+            cfg_row_reg        <= c1_is_src ? row_strobe(c1_src[SRC_W-1:FLAG_W]) : {FLAG_ROWS{1'b0}};
+            take_pending_reg   <= r3_take;
+            cfg_pending_reg    <= c1_is_src;
         end
         take_col_reg <= col_strobe(r3_src_reg[FLAG_W-1:0]);
         cfg_col_reg  <= col_strobe(c1_src[FLAG_W-1:0]);
         take_src_reg <= r3_src_reg;
+        take_ecn_reg <= r3_ecn;
         cfg_src_reg  <= c1_src;
     end
 
-    wire [N_SRC-1:0] flag_set;
+    wire [N_SRC-1:0] depth_set;
+    wire [N_SRC-1:0] ecn_set;
     wire [N_SRC-1:0] flag_clear;
 
     genvar row;
     generate
         for (row = 0; row < FLAG_ROWS; row = row + 1) begin : g_flag_row
-            assign flag_set[row * FLAG_COLS +: FLAG_COLS]   = take_row_reg[row] ? take_col_reg :
-                                                                                  {FLAG_COLS{1'b0}};
+            assign depth_set[row * FLAG_COLS +: FLAG_COLS]  = take_depth_row_reg[row] ? take_col_reg :
+                                                                                        {FLAG_COLS{1'b0}};
+            assign ecn_set[row * FLAG_COLS +: FLAG_COLS]    = take_ecn_row_reg[row] ? take_col_reg :
+                                                                                      {FLAG_COLS{1'b0}};
             assign flag_clear[row * FLAG_COLS +: FLAG_COLS] = cfg_row_reg[row] ? cfg_col_reg :
                                                                                  {FLAG_COLS{1'b0}};
         end
     endgenerate
 
+    // A mapping change clears the valid bits of both kinds
     always @(posedge clk) begin
         if (rst) begin
-            seq_valid_reg   <= {N_SRC{1'b0}};
+            depth_valid_reg <= {N_SRC{1'b0}};
+            ecn_valid_reg   <= {N_SRC{1'b0}};
             src_written_reg <= {N_SRC{1'b0}};
         end else begin
-            seq_valid_reg   <= (seq_valid_reg | flag_set) & ~flag_clear;
+            depth_valid_reg <= (depth_valid_reg | depth_set) & ~flag_clear;
+            ecn_valid_reg   <= (ecn_valid_reg | ecn_set) & ~flag_clear;
             src_written_reg <= src_written_reg | flag_clear;
         end
     end
 
     // Flag read of the record in stage 2
-    reg  [FLAG_COLS-1:0]     seq_col_bits;
+    reg  [FLAG_COLS-1:0]     depth_col_bits;
+    reg  [FLAG_COLS-1:0]     ecn_col_bits;
     reg  [FLAG_COLS-1:0]     written_col_bits;
     integer f;
 
     always @(*) begin
-        seq_col_bits     = {FLAG_COLS{1'b0}};
+        depth_col_bits   = {FLAG_COLS{1'b0}};
+        ecn_col_bits     = {FLAG_COLS{1'b0}};
         written_col_bits = {FLAG_COLS{1'b0}};
         for (f = 0; f < FLAG_ROWS; f = f + 1) begin
             if (r2_row_reg[f]) begin
-                seq_col_bits     = seq_col_bits | seq_valid_reg[f * FLAG_COLS +: FLAG_COLS];
+                depth_col_bits   = depth_col_bits | depth_valid_reg[f * FLAG_COLS +: FLAG_COLS];
+                ecn_col_bits     = ecn_col_bits | ecn_valid_reg[f * FLAG_COLS +: FLAG_COLS];
                 written_col_bits = written_col_bits | src_written_reg[f * FLAG_COLS +: FLAG_COLS];
             end
         end
     end
 
-    wire r2_seq_stored     = |(seq_col_bits & r2_col_reg);
+    wire r2_ecn            = r2_kind_reg[0];
+    wire r2_seq_stored     = r2_ecn ? |(ecn_col_bits & r2_col_reg) : |(depth_col_bits & r2_col_reg);
     wire r2_written_stored = |(written_col_bits & r2_col_reg);
 
-    wire r2_take_pending = take_pending_reg && (take_src_reg == r2_src_reg);
+    wire r2_take_pending = take_pending_reg && (take_src_reg == r2_src_reg) && (take_ecn_reg == r2_ecn);
     wire r2_cfg_pending  = cfg_pending_reg && (cfg_src_reg == r2_src_reg);
-    wire r2_take_now     = r3_take && (r3_src_reg == r2_src_reg);
+    wire r2_take_now     = r3_take && (r3_src_reg == r2_src_reg) && (r3_ecn == r2_ecn);
     wire r2_cfg_now      = c1_is_src && (c1_src == r2_src_reg);
 
     wire r2_seq_valid = (((r2_seq_stored || r2_take_pending) && !r2_cfg_pending) || r2_take_now) && !r2_cfg_now;
@@ -324,17 +390,18 @@ module stl_tel #(
         .rd_data (map_data)
     );
 
+    // Last sequence numbers {ECN, depth}
     stl_ram_1r1w #(
-        .WIDTH  (`STL_SEQ_W),
+        .WIDTH  (LAST_W),
         .ADDR_W (SRC_W)
     ) u_seq (
         .clk     (clk),
         .wr_en   (r3_take),
         .wr_addr (r3_src_reg),
-        .wr_data (r3_seq_reg),
+        .wr_data (r3_last_next),
         .rd_en   (r1_valid_reg),
         .rd_addr (r1_src_reg),
-        .rd_data (seq_data)
+        .rd_data (last_data)
     );
 
     always @(posedge clk) begin
@@ -346,6 +413,7 @@ module stl_tel #(
             cnt_tel_accept   <= 1'b0;
             cnt_tel_old      <= 1'b0;
             cnt_tel_unmapped <= 1'b0;
+            cnt_tel_kind     <= 1'b0;
         end else begin
             if (rec_accept) begin
                 accept_gap_reg <= 2'd0;
@@ -358,12 +426,14 @@ module stl_tel #(
             cnt_tel_accept   <= r3_take;
             cnt_tel_old      <= r3_old;
             cnt_tel_unmapped <= r3_drop;
+            cnt_tel_kind     <= r3_unknown;
         end
     end
 
     always @(posedge clk) begin
         if (rec_accept) begin
             r1_src_reg   <= s_tel_tdata[`STL_TEL_SRC];
+            r1_kind_reg  <= s_tel_tdata[`STL_TEL_KIND];
             r1_seq_reg   <= s_tel_tdata[`STL_TEL_SEQ];
             r1_depth_reg <= s_tel_tdata[`STL_TEL_DEPTH];
         end
@@ -372,17 +442,19 @@ module stl_tel #(
             r2_row_reg    <= row_strobe(r1_src_reg[SRC_W-1:FLAG_W]);
             r2_col_reg    <= col_strobe(r1_src_reg[FLAG_W-1:0]);
             r2_src_reg    <= r1_src_reg;
+            r2_kind_reg   <= r1_kind_reg;
             r2_seq_reg    <= r1_seq_reg;
-            r2_sample_reg <= r1_sample;
+            r2_sample_reg <= r1_ecn ? r1_depth_reg[`STL_LOAD_W-1:0] : r1_sample;
         end
 
         // The record ahead may have taken the same source in this clock
         if (r2_valid_reg) begin
             r3_src_reg       <= r2_src_reg;
+            r3_kind_reg      <= r2_kind_reg;
             r3_seq_reg       <= r2_seq_reg;
             r3_sample_reg    <= r2_sample_reg;
             r3_map_reg       <= (c1_is_src && (c1_src == r2_src_reg)) ? c1_map : map_data;
-            r3_last_reg      <= (r3_take && (r3_src_reg == r2_src_reg)) ? r3_seq_reg : seq_data;
+            r3_last_reg      <= (r3_take && (r3_src_reg == r2_src_reg)) ? r3_last_next : last_data;
             r3_seq_valid_reg <= r2_seq_valid;
             r3_written_reg   <= r2_written;
         end
@@ -394,6 +466,7 @@ module stl_tel #(
     reg                    fan_valid_reg;
     reg  [MAP_W-1:0]       fan_map_reg;
     reg  [`STL_LOAD_W-1:0] fan_sample_reg;
+    reg                    fan_ecn_reg;
     reg  [3:0]             fan_done_reg;
 
     wire [3:0]             rec_entry_valid = {fan_map_reg[3*ENTRY_W + SLOT_W], fan_map_reg[2*ENTRY_W + SLOT_W],
@@ -425,10 +498,11 @@ module stl_tel #(
         if (r3_take) begin
             fan_map_reg    <= r3_map_reg;
             fan_sample_reg <= r3_sample_reg;
+            fan_ecn_reg    <= r3_ecn;
         end
     end
 
-    wire unused_tel = &{1'b0, s_tel_tdata[15:12]};
+    wire unused_tel = &{1'b0, s_tel_tdata[15:14]};
 
     // ========================================================================
     // Slot resets from configuration
@@ -531,6 +605,7 @@ module stl_tel #(
         .op_kind        (op_kind),
         .op_slot        (op_slot),
         .op_sample      (fan_sample_reg),
+        .op_ecn         (fan_ecn_reg),
         .op_pool        (tslot_pool),
         .op_assigned    (tslot_assigned),
         .now_units      (now_reg),
@@ -543,7 +618,12 @@ module stl_tel #(
         .tel_wr_kind    (tel_wr_kind),
         .tel_wr_slot    (tel_wr_slot),
         .tel_wr_load_en (tel_wr_load_en),
-        .tel_wr_load    (tel_wr_load)
+        .tel_wr_load    (tel_wr_load),
+        .tel_wr_ecn_en  (tel_wr_ecn_en),
+        .tel_wr_ecn     (tel_wr_ecn),
+        .tel_wr_fresh   (tel_wr_fresh),
+        .tel_wr_retire  (tel_wr_retire),
+        .tel_wr_pclear  (tel_wr_pclear)
     );
 
 endmodule

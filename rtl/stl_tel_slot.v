@@ -17,6 +17,7 @@ module stl_tel_slot #(
     input  wire [1:0]                    op_kind,
     input  wire [SLOT_W-1:0]             op_slot,
     input  wire [`STL_LOAD_W-1:0]        op_sample,
+    input  wire                          op_ecn,
     input  wire [POOL_W-1:0]             op_pool,
     input  wire                          op_assigned,
     input  wire [`STL_STAMP_W-1:0]       now_units,
@@ -24,8 +25,8 @@ module stl_tel_slot #(
     output wire [SLOT_W-1:0]             hold_slot,
     output wire                          credit_ok,
 
-    // Pool parameters {limit, hyst, alpha} by pool number
-    input  wire [(1<<POOL_W)*24-1:0]     pool_params,
+    // Pool parameters by pool number, fields as in stl_tel
+    input  wire [(1<<POOL_W)*34-1:0]     pool_params,
 
     // Writes to the load banks
     output wire                          tel_wr_valid,
@@ -33,42 +34,57 @@ module stl_tel_slot #(
     output wire                          tel_wr_kind,
     output wire [SLOT_W-1:0]             tel_wr_slot,
     output wire                          tel_wr_load_en,
-    output wire [`STL_LOAD_W-1:0]        tel_wr_load
+    output wire [`STL_LOAD_W-1:0]        tel_wr_load,
+    output wire                          tel_wr_ecn_en,
+    output wire [`STL_LOAD_W-1:0]        tel_wr_ecn,
+    output wire                          tel_wr_fresh,
+    output wire                          tel_wr_retire,
+    output wire                          tel_wr_pclear
 );
 
     localparam [1:0] OP_RECORD = 2'd0;
     localparam [1:0] OP_SWEEP  = 2'd1;
     localparam [1:0] OP_RESET  = 2'd2;
 
-    // State fields, low to high: pool, assigned, stale, fresh, stamp, pub, ewma
-    localparam ST_POOL     = 0;
-    localparam ST_ASSIGNED = POOL_W;
-    localparam ST_STALE    = POOL_W + 1;
-    localparam ST_FRESH    = POOL_W + 2;
-    localparam ST_STAMP    = POOL_W + 3;
-    localparam ST_PUB      = ST_STAMP + `STL_STAMP_W;
-    localparam ST_EWMA     = ST_PUB + `STL_LOAD_W;
-    localparam STATE_W     = ST_EWMA + `STL_EWMA_W;
+    // Pool parameter fields
+    localparam PP_ALPHA     = 0;
+    localparam PP_HYST      = 4;
+    localparam PP_LIMIT     = 8;
+    localparam PP_DEPTH_ON  = 24;
+    localparam PP_ECN_ON    = 25;
+    localparam PP_ECN_ALPHA = 26;
+    localparam PP_ECN_HYST  = 30;
+    localparam PARAM_W      = 34;
+
+    // State fields, low to high
+    localparam ST_POOL       = 0;
+    localparam ST_ASSIGNED   = POOL_W;
+    localparam ST_STALE      = POOL_W + 1;
+    localparam ST_PCLR       = POOL_W + 2;
+    localparam ST_DEPTH_SEED = POOL_W + 3;
+    localparam ST_ECN_SEED   = POOL_W + 4;
+    localparam ST_STAMP      = POOL_W + 5;
+    localparam ST_DEPTH_PUB  = ST_STAMP + `STL_STAMP_W;
+    localparam ST_ECN_PUB    = ST_DEPTH_PUB + `STL_LOAD_W;
+    localparam ST_DEPTH_EWMA = ST_ECN_PUB + `STL_LOAD_W;
+    localparam ST_ECN_EWMA   = ST_DEPTH_EWMA + `STL_EWMA_W;
+    localparam STATE_W       = ST_ECN_EWMA + `STL_EWMA_W;
 
     localparam OUT_DEPTH_W = 3;
-    localparam OUT_W       = 1 + SLOT_W + 1 + `STL_LOAD_W;
+    localparam OUT_W       = SLOT_W + 2 * `STL_LOAD_W + 6;
 
-    localparam [STATE_W-1:0] STATE_INIT = {{`STL_EWMA_W{1'b0}}, {`STL_LOAD_W{1'b0}},
-                                           {`STL_STAMP_W{1'b0}}, 1'b1, 1'b0, 1'b0,
-                                           {POOL_W{1'b0}}};
-
-    function [STATE_W-1:0] pack_state;
-        input [`STL_EWMA_W-1:0]  ewma;
-        input [`STL_LOAD_W-1:0]  pub;
+    function [STATE_W-1:0] reset_state;
         input [`STL_STAMP_W-1:0] stamp;
-        input                    fresh;
-        input                    stale;
         input                    assigned;
         input [POOL_W-1:0]       pool;
         begin
-            pack_state = {ewma, pub, stamp, fresh, stale, assigned, pool};
+            reset_state = {{(2 * `STL_EWMA_W + 2 * `STL_LOAD_W){1'b0}}, stamp,
+                           2'b11, 1'b0, 1'b0, assigned, pool};
         end
     endfunction
+
+    localparam [STATE_W-1:0] STATE_INIT = {{(2 * `STL_EWMA_W + 2 * `STL_LOAD_W + `STL_STAMP_W){1'b0}},
+                                           2'b11, 1'b0, 1'b0, 1'b0, {POOL_W{1'b0}}};
 
     // ========================================================================
     // Telemetry state RAM
@@ -79,9 +95,13 @@ module stl_tel_slot #(
     reg  [STATE_W-1:0]    u5_out_reg;
     reg                   u5_push_reg;
     reg                   u5_load_en_reg;
+    reg                   u5_ecn_en_reg;
+    reg                   u5_fresh_reg;
+    reg                   u5_retire_reg;
+    reg                   u5_pclear_reg;
 
     wire [STATE_W-1:0]    ram_data;
-    wire                  ram_write = u5_valid_reg && ((u5_kind_reg != OP_SWEEP) || u5_push_reg);
+    wire                  ram_write = u5_valid_reg && u5_push_reg;
 
     stl_ram_1r1w #(
         .WIDTH  (STATE_W),
@@ -103,6 +123,7 @@ module stl_tel_slot #(
     reg  [1:0]                  u1_kind_reg;
     reg  [SLOT_W-1:0]           u1_slot_reg;
     reg  [`STL_LOAD_W-1:0]      u1_sample_reg;
+    reg                         u1_ecn_reg;
     reg  [`STL_STAMP_W-1:0]     u1_now_reg;
     reg  [STATE_W-1:0]          u1_reset_reg;
 
@@ -110,6 +131,7 @@ module stl_tel_slot #(
     reg  [1:0]                  u2_kind_reg;
     reg  [SLOT_W-1:0]           u2_slot_reg;
     reg  [`STL_LOAD_W-1:0]      u2_sample_reg;
+    reg                         u2_ecn_reg;
     reg  [`STL_STAMP_W-1:0]     u2_now_reg;
     reg  [STATE_W-1:0]          u2_state_reg;
 
@@ -119,68 +141,130 @@ module stl_tel_slot #(
     reg  [`STL_LOAD_W-1:0]      u3_sample_reg;
     reg  [`STL_STAMP_W-1:0]     u3_now_reg;
     reg  [STATE_W-1:0]          u3_state_reg;
-    reg  [`STL_EWMA_W:0]        u3_diff_reg;
+    reg  [`STL_EWMA_W:0]        u3_depth_diff_reg;
+    reg  [`STL_EWMA_W:0]        u3_ecn_diff_reg;
     reg  [`STL_STAMP_W-1:0]     u3_age_reg;
     reg  [3:0]                  u3_alpha_reg;
     reg  [3:0]                  u3_hyst_reg;
     reg  [`STL_STAMP_W-1:0]     u3_limit_reg;
+    reg                         u3_depth_rec_reg;
+    reg                         u3_ecn_rec_reg;
+    reg                         u3_in_key_reg;
+    reg                         u3_retires_reg;
 
     reg                         u4_valid_reg;
     reg  [1:0]                  u4_kind_reg;
     reg  [SLOT_W-1:0]           u4_slot_reg;
-    reg  [`STL_STAMP_W-1:0]     u4_now_reg;
     reg  [STATE_W-1:0]          u4_state_reg;
-    reg  [`STL_EWMA_W-1:0]      u4_ewma_reg;
-    reg                         u4_reseed_reg;
-    reg                         u4_expired_reg;
+    reg                         u4_depth_rec_reg;
+    reg                         u4_ecn_rec_reg;
+    reg                         u4_depth_reseed_reg;
+    reg                         u4_ecn_reseed_reg;
+    reg                         u4_mark_reg;
     reg  [3:0]                  u4_hyst_reg;
+    reg                         u4_fresh_reg;
+    reg                         u4_retire_reg;
+    reg                         u4_pclear_reg;
 
     // ========================================================================
     // Stage outputs
     // ========================================================================
 
-    // Stage 2: EWMA difference, stamp age and pool parameters
-    wire [23:0]              u2_params = pool_params[u2_state_reg[ST_POOL +: POOL_W]*24 +: 24];
-    wire [`STL_EWMA_W:0]     u2_diff   = {1'b0, u2_sample_reg, {`STL_EWMA_FRAC{1'b0}}} -
-                                         {1'b0, u2_state_reg[ST_EWMA +: `STL_EWMA_W]};
-    wire [`STL_STAMP_W-1:0]  u2_age    = u2_now_reg - u2_state_reg[ST_STAMP +: `STL_STAMP_W];
+    // Stage 2: EWMA differences, stamp age and pool parameters
+    wire [PARAM_W-1:0]       u2_params     = pool_params[u2_state_reg[ST_POOL +: POOL_W]*PARAM_W +: PARAM_W];
+    wire [`STL_EWMA_W:0]     u2_target     = {1'b0, u2_sample_reg, {`STL_EWMA_FRAC{1'b0}}};
+    wire [`STL_EWMA_W:0]     u2_depth_diff = u2_target - {1'b0, u2_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W]};
+    wire [`STL_EWMA_W:0]     u2_ecn_diff   = u2_target - {1'b0, u2_state_reg[ST_ECN_EWMA +: `STL_EWMA_W]};
+    wire [`STL_STAMP_W-1:0]  u2_age        = u2_now_reg - u2_state_reg[ST_STAMP +: `STL_STAMP_W];
 
-    // Stage 3: new EWMA and stale decision
-    wire                     u3_reseed  = u3_state_reg[ST_FRESH] || u3_state_reg[ST_STALE];
-    wire [`STL_EWMA_W:0]     u3_step    = $signed(u3_diff_reg) >>> u3_alpha_reg;
-    wire [`STL_EWMA_W:0]     u3_sum     = {1'b0, u3_state_reg[ST_EWMA +: `STL_EWMA_W]} + u3_step;
-    wire [`STL_EWMA_W-1:0]   u3_ewma    = u3_reseed ? {u3_sample_reg, {`STL_EWMA_FRAC{1'b0}}} :
-                                                      u3_sum[`STL_EWMA_W-1:0];
-    wire                     unused_sum = u3_sum[`STL_EWMA_W];
+    // Key membership of the record's kind under the active settings
+    wire                     u2_record     = (u2_kind_reg == OP_RECORD);
+    wire                     u2_depth_on   = u2_params[PP_DEPTH_ON];
+    wire                     u2_ecn_on     = u2_params[PP_ECN_ON];
+    wire                     u2_in_key     = u2_ecn_reg ? u2_ecn_on : u2_depth_on;
+    wire                     u2_retires    = u2_ecn_reg ? (u2_ecn_on && !u2_depth_on) : u2_depth_on;
+
+    // Stage 3: new EWMAs and stale decision
+    wire [`STL_EWMA_W-1:0]   u3_target      = {u3_sample_reg, {`STL_EWMA_FRAC{1'b0}}};
+    wire [`STL_EWMA_W-1:0]   u3_depth_old   = u3_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W];
+    wire [`STL_EWMA_W-1:0]   u3_ecn_old     = u3_state_reg[ST_ECN_EWMA +: `STL_EWMA_W];
+    wire [`STL_EWMA_W:0]     u3_depth_step  = $signed(u3_depth_diff_reg) >>> u3_alpha_reg;
+    wire [`STL_EWMA_W:0]     u3_ecn_step    = $signed(u3_ecn_diff_reg) >>> u3_alpha_reg;
+    wire [`STL_EWMA_W:0]     u3_depth_sum   = {1'b0, u3_depth_old} + u3_depth_step;
+    wire [`STL_EWMA_W:0]     u3_ecn_sum     = {1'b0, u3_ecn_old} + u3_ecn_step;
+    wire                     unused_sum     = &{1'b0, u3_depth_sum[`STL_EWMA_W], u3_ecn_sum[`STL_EWMA_W]};
+
+    wire [`STL_EWMA_W-1:0]   u3_depth_ewma  = !u3_depth_rec_reg           ? u3_depth_old :
+                                              u3_state_reg[ST_DEPTH_SEED] ? u3_target :
+                                                                            u3_depth_sum[`STL_EWMA_W-1:0];
+    wire [`STL_EWMA_W-1:0]   u3_ecn_ewma    = !u3_ecn_rec_reg             ? u3_ecn_old :
+                                              u3_state_reg[ST_ECN_SEED]   ? u3_target :
+                                                                            u3_ecn_sum[`STL_EWMA_W-1:0];
+
     wire                     u3_expired = u3_state_reg[ST_ASSIGNED] && !u3_state_reg[ST_STALE] &&
                                           (u3_limit_reg != {`STL_STAMP_W{1'b0}}) &&
                                           (u3_age_reg > u3_limit_reg);
+    wire                     u3_mark    = (u3_kind_reg == OP_SWEEP) && u3_expired;
 
-    // Stage 4: hysteresis on the published load
-    wire [`STL_LOAD_W-1:0]   u4_cand    = u4_ewma_reg[`STL_EWMA_W-1:`STL_EWMA_FRAC];
-    wire [`STL_LOAD_W-1:0]   u4_pub     = u4_state_reg[ST_PUB +: `STL_LOAD_W];
-    wire [`STL_LOAD_W:0]     u4_up      = {1'b0, u4_cand} - {1'b0, u4_pub};
-    wire [`STL_LOAD_W-1:0]   u4_down    = u4_pub - u4_cand;
-    wire [`STL_LOAD_W-1:0]   u4_dist    = u4_up[`STL_LOAD_W] ? u4_down : u4_up[`STL_LOAD_W-1:0];
-    wire                     u4_publish = u4_reseed_reg || ((u4_dist >> u4_hyst_reg) != {`STL_LOAD_W{1'b0}});
-    wire [`STL_LOAD_W-1:0]   u4_pub_new = u4_publish ? u4_cand : u4_pub;
+    // Stage 4: hysteresis on the published values
+    wire [`STL_LOAD_W-1:0]   u4_depth_cand = u4_state_reg[ST_DEPTH_EWMA + `STL_EWMA_FRAC +: `STL_LOAD_W];
+    wire [`STL_LOAD_W-1:0]   u4_depth_pub  = u4_state_reg[ST_DEPTH_PUB +: `STL_LOAD_W];
+    wire [`STL_LOAD_W:0]     u4_depth_up   = {1'b0, u4_depth_cand} - {1'b0, u4_depth_pub};
+    wire [`STL_LOAD_W-1:0]   u4_depth_down = u4_depth_pub - u4_depth_cand;
+    wire [`STL_LOAD_W-1:0]   u4_depth_dist = u4_depth_up[`STL_LOAD_W] ? u4_depth_down :
+                                                                         u4_depth_up[`STL_LOAD_W-1:0];
+    wire                     u4_depth_publish = u4_depth_rec_reg &&
+                                                (u4_depth_reseed_reg ||
+                                                 ((u4_depth_dist >> u4_hyst_reg) != {`STL_LOAD_W{1'b0}}));
 
-    // Output state of each stage
-    wire [STATE_W-1:0] u3_out =
-        (u3_kind_reg == OP_RECORD) ?
-            pack_state(u3_ewma, u3_state_reg[ST_PUB +: `STL_LOAD_W], u3_now_reg, 1'b0, 1'b0,
-                       u3_state_reg[ST_ASSIGNED], u3_state_reg[ST_POOL +: POOL_W]) :
-        (u3_kind_reg == OP_SWEEP) ?
-            (u3_state_reg | ({{(STATE_W-1){1'b0}}, u3_expired} << ST_STALE)) :
-            u3_state_reg;
+    wire [`STL_LOAD_W-1:0]   u4_ecn_cand   = u4_state_reg[ST_ECN_EWMA + `STL_EWMA_FRAC +: `STL_LOAD_W];
+    wire [`STL_LOAD_W-1:0]   u4_ecn_pub    = u4_state_reg[ST_ECN_PUB +: `STL_LOAD_W];
+    wire [`STL_LOAD_W:0]     u4_ecn_up     = {1'b0, u4_ecn_cand} - {1'b0, u4_ecn_pub};
+    wire [`STL_LOAD_W-1:0]   u4_ecn_down   = u4_ecn_pub - u4_ecn_cand;
+    wire [`STL_LOAD_W-1:0]   u4_ecn_dist   = u4_ecn_up[`STL_LOAD_W] ? u4_ecn_down :
+                                                                     u4_ecn_up[`STL_LOAD_W-1:0];
+    wire                     u4_ecn_publish = u4_ecn_rec_reg &&
+                                              (u4_ecn_reseed_reg ||
+                                               ((u4_ecn_dist >> u4_hyst_reg) != {`STL_LOAD_W{1'b0}}));
 
-    wire [STATE_W-1:0] u4_out =
-        (u4_kind_reg == OP_RECORD) ?
-            pack_state(u4_ewma_reg, u4_pub_new, u4_now_reg, 1'b0, 1'b0,
-                       u4_state_reg[ST_ASSIGNED], u4_state_reg[ST_POOL +: POOL_W]) :
-        (u4_kind_reg == OP_SWEEP) ?
-            (u4_state_reg | ({{(STATE_W-1){1'b0}}, u4_expired_reg} << ST_STALE)) :
-            u4_state_reg;
+    // Output state of stages 3 and 4
+    reg  [STATE_W-1:0]       u3_out;
+    reg  [STATE_W-1:0]       u4_out;
+
+    always @(*) begin
+        u3_out = u3_state_reg;
+        u3_out[ST_DEPTH_EWMA +: `STL_EWMA_W] = u3_depth_ewma;
+        u3_out[ST_ECN_EWMA +: `STL_EWMA_W]   = u3_ecn_ewma;
+        if (u3_depth_rec_reg) begin
+            u3_out[ST_DEPTH_SEED] = 1'b0;
+        end
+        if (u3_ecn_rec_reg) begin
+            u3_out[ST_ECN_SEED] = 1'b0;
+        end
+        if (u3_in_key_reg) begin
+            u3_out[ST_STAMP +: `STL_STAMP_W] = u3_now_reg;
+            u3_out[ST_STALE]                 = 1'b0;
+        end
+        if (u3_retires_reg) begin
+            u3_out[ST_PCLR] = 1'b0;
+        end
+        if (u3_mark) begin
+            u3_out[ST_STALE]      = 1'b1;
+            u3_out[ST_PCLR]       = 1'b1;
+            u3_out[ST_DEPTH_SEED] = 1'b1;
+            u3_out[ST_ECN_SEED]   = 1'b1;
+        end
+    end
+
+    always @(*) begin
+        u4_out = u4_state_reg;
+        if (u4_depth_publish) begin
+            u4_out[ST_DEPTH_PUB +: `STL_LOAD_W] = u4_depth_cand;
+        end
+        if (u4_ecn_publish) begin
+            u4_out[ST_ECN_PUB +: `STL_LOAD_W] = u4_ecn_cand;
+        end
+    end
 
     // ========================================================================
     // Forwarding
@@ -197,10 +281,12 @@ module stl_tel_slot #(
         hit4_u1 ? u4_out :
         hit5_u1 ? u5_out_reg : ram_data;
 
-    // A record that was in stage 3 when this one took its state has its
-    // published load ready now, one stage later
-    wire [`STL_LOAD_W-1:0] u2_pub_fwd =
-        hit4_u2 ? u4_out[ST_PUB +: `STL_LOAD_W] : u2_state_reg[ST_PUB +: `STL_LOAD_W];
+    // An operation that was in stage 3 when this one took its state has its
+    // published values ready now, one stage later
+    localparam PUB_W = 2 * `STL_LOAD_W;
+
+    wire [PUB_W-1:0] u2_pub_fwd = hit4_u2 ? u4_out[ST_DEPTH_PUB +: PUB_W] :
+                                            u2_state_reg[ST_DEPTH_PUB +: PUB_W];
 
     // ========================================================================
     // Pipeline
@@ -226,50 +312,64 @@ module stl_tel_slot #(
             u1_kind_reg   <= op_kind;
             u1_slot_reg   <= op_slot;
             u1_sample_reg <= op_sample;
+            u1_ecn_reg    <= op_ecn;
             u1_now_reg    <= now_units;
-            u1_reset_reg  <= pack_state({`STL_EWMA_W{1'b0}}, {`STL_LOAD_W{1'b0}}, now_units,
-                                        1'b1, 1'b0, op_assigned, op_pool);
+            u1_reset_reg  <= reset_state(now_units, op_assigned, op_pool);
         end
 
         if (u1_valid_reg) begin
             u2_kind_reg   <= u1_kind_reg;
             u2_slot_reg   <= u1_slot_reg;
             u2_sample_reg <= u1_sample_reg;
+            u2_ecn_reg    <= u1_ecn_reg;
             u2_now_reg    <= u1_now_reg;
             u2_state_reg  <= u1_state;
         end
 
         if (u2_valid_reg) begin
-            u3_kind_reg   <= u2_kind_reg;
-            u3_slot_reg   <= u2_slot_reg;
-            u3_sample_reg <= u2_sample_reg;
-            u3_now_reg    <= u2_now_reg;
-            u3_state_reg  <= {u2_state_reg[STATE_W-1:ST_PUB+`STL_LOAD_W], u2_pub_fwd,
-                              u2_state_reg[ST_PUB-1:0]};
-            u3_diff_reg   <= u2_diff;
-            u3_age_reg    <= u2_age;
-            u3_alpha_reg  <= u2_params[3:0];
-            u3_hyst_reg   <= u2_params[7:4];
-            u3_limit_reg  <= u2_params[23:8];
+            u3_kind_reg       <= u2_kind_reg;
+            u3_slot_reg       <= u2_slot_reg;
+            u3_sample_reg     <= u2_sample_reg;
+            u3_now_reg        <= u2_now_reg;
+            u3_state_reg      <= {u2_state_reg[STATE_W-1:ST_DEPTH_PUB+PUB_W], u2_pub_fwd,
+                                  u2_state_reg[ST_DEPTH_PUB-1:0]};
+            u3_depth_diff_reg <= u2_depth_diff;
+            u3_ecn_diff_reg   <= u2_ecn_diff;
+            u3_age_reg        <= u2_age;
+            u3_alpha_reg      <= u2_ecn_reg ? u2_params[PP_ECN_ALPHA +: 4] : u2_params[PP_ALPHA +: 4];
+            u3_hyst_reg       <= u2_ecn_reg ? u2_params[PP_ECN_HYST +: 4] : u2_params[PP_HYST +: 4];
+            u3_limit_reg      <= u2_params[PP_LIMIT +: `STL_STAMP_W];
+            u3_depth_rec_reg  <= u2_record && !u2_ecn_reg;
+            u3_ecn_rec_reg    <= u2_record && u2_ecn_reg;
+            u3_in_key_reg     <= u2_record && u2_in_key;
+            u3_retires_reg    <= u2_record && u2_retires;
         end
 
         if (u3_valid_reg) begin
-            u4_kind_reg    <= u3_kind_reg;
-            u4_slot_reg    <= u3_slot_reg;
-            u4_now_reg     <= u3_now_reg;
-            u4_state_reg   <= u3_state_reg;
-            u4_ewma_reg    <= u3_ewma;
-            u4_reseed_reg  <= u3_reseed;
-            u4_expired_reg <= u3_expired && (u3_kind_reg == OP_SWEEP);
-            u4_hyst_reg    <= u3_hyst_reg;
+            u4_kind_reg         <= u3_kind_reg;
+            u4_slot_reg         <= u3_slot_reg;
+            u4_state_reg        <= u3_out;
+            u4_depth_rec_reg    <= u3_depth_rec_reg;
+            u4_ecn_rec_reg      <= u3_ecn_rec_reg;
+            u4_depth_reseed_reg <= u3_state_reg[ST_DEPTH_SEED];
+            u4_ecn_reseed_reg   <= u3_state_reg[ST_ECN_SEED];
+            u4_mark_reg         <= u3_mark;
+            u4_hyst_reg         <= u3_hyst_reg;
+            u4_fresh_reg        <= u3_in_key_reg;
+            u4_retire_reg       <= u3_retires_reg;
+            u4_pclear_reg       <= u3_retires_reg && u3_state_reg[ST_PCLR];
         end
 
         if (u4_valid_reg) begin
             u5_kind_reg    <= u4_kind_reg;
             u5_slot_reg    <= u4_slot_reg;
             u5_out_reg     <= u4_out;
-            u5_push_reg    <= (u4_kind_reg != OP_SWEEP) || u4_expired_reg;
-            u5_load_en_reg <= (u4_kind_reg == OP_RECORD) ? u4_publish : (u4_kind_reg == OP_SWEEP);
+            u5_push_reg    <= (u4_kind_reg != OP_SWEEP) || u4_mark_reg;
+            u5_load_en_reg <= u4_depth_publish || u4_mark_reg;
+            u5_ecn_en_reg  <= u4_ecn_publish;
+            u5_fresh_reg   <= u4_fresh_reg;
+            u5_retire_reg  <= u4_retire_reg;
+            u5_pclear_reg  <= u4_pclear_reg;
         end
     end
 
@@ -279,7 +379,8 @@ module stl_tel_slot #(
     // The load unit keeps its stale marks from this queue alone, so a mark
     // set by a sweep step and cleared by a slot reset lands in the order of
     // this pipeline. A stale write carries the mark in its enable bit, set
-    // by a sweep step and clear for a slot reset.
+    // by a sweep step and clear for a slot reset. A record write carries
+    // the pending clear only together with its retire.
     wire [OUT_DEPTH_W:0] out_count;
     wire                 out_space;
     wire [OUT_W-1:0]     out_data;
@@ -294,7 +395,10 @@ module stl_tel_slot #(
         .rst     (rst),
         .s_valid (out_push),
         .s_ready (out_space),
-        .s_data  ({out_kind, u5_slot_reg, u5_load_en_reg, u5_out_reg[ST_PUB +: `STL_LOAD_W]}),
+        .s_data  ({out_kind, u5_slot_reg,
+                   u5_load_en_reg, u5_out_reg[ST_DEPTH_PUB +: `STL_LOAD_W],
+                   u5_ecn_en_reg, u5_out_reg[ST_ECN_PUB +: `STL_LOAD_W],
+                   u5_fresh_reg, u5_retire_reg, u5_pclear_reg}),
         .m_valid (tel_wr_valid),
         .m_ready (tel_wr_ready),
         .m_data  (out_data),
@@ -302,9 +406,14 @@ module stl_tel_slot #(
     );
 
     assign tel_wr_kind    = out_data[OUT_W-1];
-    assign tel_wr_slot    = out_data[`STL_LOAD_W + 1 +: SLOT_W];
-    assign tel_wr_load_en = out_data[`STL_LOAD_W];
-    assign tel_wr_load    = out_data[`STL_LOAD_W-1:0];
+    assign tel_wr_slot    = out_data[OUT_W-2 -: SLOT_W];
+    assign tel_wr_load_en = out_data[2 * `STL_LOAD_W + 4];
+    assign tel_wr_load    = out_data[`STL_LOAD_W + 4 +: `STL_LOAD_W];
+    assign tel_wr_ecn_en  = out_data[`STL_LOAD_W + 3];
+    assign tel_wr_ecn     = out_data[3 +: `STL_LOAD_W];
+    assign tel_wr_fresh   = out_data[2];
+    assign tel_wr_retire  = out_data[1];
+    assign tel_wr_pclear  = out_data[0];
 
     // Every operation in flight may push one write, so issue waits until
     // the queue can take all of them.

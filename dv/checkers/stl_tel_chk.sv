@@ -10,6 +10,7 @@ module stl_tel_chk #(
     input  logic                    rst,
     input  logic                    s_tel_tvalid,
     input  logic                    s_tel_tready,
+    input  logic [`STL_TEL_W-1:0]   s_tel_tdata,
     input  logic                    init_done,
     input  logic                    tel_init_done,
     input  logic                    tel_wr_valid,
@@ -18,9 +19,15 @@ module stl_tel_chk #(
     input  logic [SLOT_W-1:0]       tel_wr_slot,
     input  logic                    tel_wr_load_en,
     input  logic [`STL_LOAD_W-1:0]  tel_wr_load,
+    input  logic                    tel_wr_ecn_en,
+    input  logic [`STL_LOAD_W-1:0]  tel_wr_ecn,
+    input  logic                    tel_wr_fresh,
+    input  logic                    tel_wr_retire,
+    input  logic                    tel_wr_pclear,
     input  logic                    cnt_tel_accept,
     input  logic                    cnt_tel_old,
     input  logic                    cnt_tel_unmapped,
+    input  logic                    cnt_tel_kind,
     input  logic                    r3_take,
     input  logic [3:0]              r3_entries,
     input  logic                    fan_valid,
@@ -62,15 +69,18 @@ module stl_tel_chk #(
 
     logic record_taken;
     logic accept_write;
+    logic stale_write;
 
     assign record_taken = s_tel_tvalid && s_tel_tready;
     assign accept_write = tel_wr_valid && tel_wr_ready && (tel_wr_kind == `STL_TW_ACCEPT);
+    assign stale_write  = tel_wr_valid && tel_wr_ready && (tel_wr_kind == `STL_TW_STALE);
 
     // ------------------------------------------------------------------------
     // Reference schedule and wait counters
     // ------------------------------------------------------------------------
     logic [15:0] expected_writes;
     logic [3:0]  entry_mask;
+    logic [3:0]  unknown_kinds;
     int          tslot_wait;
     int          sweep_wait;
 
@@ -87,11 +97,13 @@ module stl_tel_chk #(
     always_ff @(posedge clk) begin
         if (rst) begin
             expected_writes <= '0;
+            unknown_kinds   <= '0;
             tslot_wait      <= 0;
             sweep_wait      <= 0;
         end else begin
             expected_writes <= (expected_writes >> 1) |
                                (r3_take ? (16'(entry_mask) << WRITE_START) : 16'd0);
+            unknown_kinds   <= {unknown_kinds[2:0], record_taken && (s_tel_tdata[`STL_TEL_KIND] >= 2'd2)};
             tslot_wait      <= (tslot_valid && !tslot_grant) ? tslot_wait + 1 : 0;
             sweep_wait      <= (sweep_req && !sweep_grant) ? sweep_wait + 1 : 0;
         end
@@ -113,10 +125,14 @@ module stl_tel_chk #(
         record_taken |=> !s_tel_tready [*3]);
 
     one_count_per_record: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        record_taken |-> ##4 (cnt_tel_accept + cnt_tel_old + cnt_tel_unmapped == 2'd1));
+        record_taken |-> ##4 $onehot({cnt_tel_accept, cnt_tel_old, cnt_tel_unmapped, cnt_tel_kind}));
 
     counts_exclusive: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        $onehot0({cnt_tel_accept, cnt_tel_old, cnt_tel_unmapped}));
+        $onehot0({cnt_tel_accept, cnt_tel_old, cnt_tel_unmapped, cnt_tel_kind}));
+
+    // Kinds 2 and 3 are counted as such and never reach another check
+    unknown_kind_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        cnt_tel_kind == unknown_kinds[3]);
 
     // ------------------------------------------------------------------------
     // Fixed write schedule of records
@@ -135,6 +151,24 @@ module stl_tel_chk #(
 
     writes_never_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tel_wr_valid |-> tel_wr_ready);
+
+    // ------------------------------------------------------------------------
+    // Write flags
+    // ------------------------------------------------------------------------
+    // A record publishes only its own kind, retires only when in the key,
+    // and clears both generations only as its retire. Stale writes carry
+    // none of the record flags.
+    one_kind_published: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        accept_write |-> !(tel_wr_load_en && tel_wr_ecn_en));
+
+    retire_in_key: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        accept_write && tel_wr_retire |-> tel_wr_fresh);
+
+    pclear_with_retire: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        accept_write && tel_wr_pclear |-> tel_wr_retire);
+
+    stale_write_plain: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stale_write |-> !tel_wr_ecn_en && !tel_wr_fresh && !tel_wr_retire && !tel_wr_pclear);
 
     // ------------------------------------------------------------------------
     // Queues and waits
@@ -170,6 +204,18 @@ module stl_tel_chk #(
         tslot_valid && rec_grant);
 
     stale_written: cover property (@(posedge clk) disable iff (rst || !reset_seen)
-        tel_wr_valid && tel_wr_ready && tel_wr_kind == `STL_TW_STALE);
+        stale_write);
+
+    unknown_kind_dropped: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        cnt_tel_kind);
+
+    ecn_published: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        accept_write && tel_wr_ecn_en);
+
+    record_out_of_key: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        accept_write && !tel_wr_fresh);
+
+    pending_cleared: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        accept_write && tel_wr_pclear);
 
 endmodule
