@@ -361,24 +361,27 @@ module stl_ingress #(
             ctx_next[`STL_CTX_BKT_A] = scan_bucket;
             ctx_next[`STL_CTX_BKT_B] = scan_bucket;
         end else begin
-            ctx_next[`STL_CTX_FIN]      = l1_fin_reg;
-            ctx_next[`STL_CTX_RST]      = l1_rst_reg;
-            ctx_next[`STL_CTX_SYN]      = l1_syn_reg;
-            ctx_next[`STL_CTX_SEQ]      = l1_seq_reg;
-            ctx_next[`STL_CTX_POOL]     = l1_pool_reg;
-            ctx_next[`STL_CTX_EPOCH]    = desc[`STL_DESC_EPOCH];
-            ctx_next[`STL_CTX_PVALID]   = l1_pool_valid;
-            ctx_next[`STL_CTX_BASE]     = desc[`STL_DESC_BASE];
-            ctx_next[`STL_CTX_SIZE_LOG] = desc[`STL_DESC_SIZE_LOG];
-            ctx_next[`STL_CTX_POLICY]   = desc[`STL_DESC_POLICY];
-            ctx_next[`STL_CTX_DSEL]     = desc[`STL_DESC_DSEL];
-            ctx_next[`STL_CTX_WEIGHTED] = desc[`STL_DESC_WEIGHTED];
-            ctx_next[`STL_CTX_UPCNT]    = desc[`STL_DESC_UPCNT];
-            ctx_next[`STL_CTX_LENS]     = desc[`STL_DESC_LENS];
-            ctx_next[`STL_CTX_FP]       = fp;
-            ctx_next[`STL_CTX_BKT_A]    = bucket_a_index;
-            ctx_next[`STL_CTX_BKT_B]    = bucket_b_index;
-            ctx_next[`STL_CTX_GAP]      = l1_gap;
+            ctx_next[`STL_CTX_FIN]       = l1_fin_reg;
+            ctx_next[`STL_CTX_RST]       = l1_rst_reg;
+            ctx_next[`STL_CTX_SYN]       = l1_syn_reg;
+            ctx_next[`STL_CTX_SEQ]       = l1_seq_reg;
+            ctx_next[`STL_CTX_POOL]      = l1_pool_reg;
+            ctx_next[`STL_CTX_EPOCH]     = desc[`STL_DESC_EPOCH];
+            ctx_next[`STL_CTX_PVALID]    = l1_pool_valid;
+            ctx_next[`STL_CTX_BASE]      = desc[`STL_DESC_BASE];
+            ctx_next[`STL_CTX_SIZE_LOG]  = desc[`STL_DESC_SIZE_LOG];
+            ctx_next[`STL_CTX_POLICY]    = desc[`STL_DESC_POLICY];
+            ctx_next[`STL_CTX_DSEL]      = desc[`STL_DESC_DSEL];
+            ctx_next[`STL_CTX_WEIGHTED]  = desc[`STL_DESC_WEIGHTED];
+            ctx_next[`STL_CTX_UPCNT]     = desc[`STL_DESC_UPCNT];
+            ctx_next[`STL_CTX_LENS]      = desc[`STL_DESC_LENS];
+            ctx_next[`STL_CTX_FP]        = fp;
+            ctx_next[`STL_CTX_BKT_A]     = bucket_a_index;
+            ctx_next[`STL_CTX_BKT_B]     = bucket_b_index;
+            ctx_next[`STL_CTX_GAP]       = l1_gap;
+            ctx_next[`STL_CTX_KEY_DEPTH] = desc[`STL_DESC_KEY_DEPTH];
+            ctx_next[`STL_CTX_KEY_ECN]   = desc[`STL_DESC_KEY_ECN];
+            ctx_next[`STL_CTX_GAIN]      = desc[`STL_DESC_GAIN];
         end
     end
 
@@ -441,6 +444,8 @@ module stl_ingress #(
                            desc[`STL_DESC_ALPHA],
                            desc[`STL_DESC_HYST],
                            desc[`STL_DESC_STALE],
+                           desc[`STL_DESC_ECN_ALPHA],
+                           desc[`STL_DESC_ECN_HYST],
                            bucket_a,
                            bucket_b,
                            scan_req_index};

@@ -14,6 +14,7 @@ rtl/stl_conn_walk.v
 rtl/stl_csr.v
 rtl/stl_csr_axil.v
 rtl/stl_csr_check.v
+rtl/stl_csr_edit.v
 rtl/stl_csr_engine.v
 rtl/stl_csr_pools.v
 rtl/stl_csr_store.v
@@ -33,6 +34,7 @@ rtl/stl_out_evq.v
 rtl/stl_out_gcnt.v
 rtl/stl_out_snap.v
 rtl/stl_p2c.v
+rtl/stl_p2c_key.v
 rtl/stl_p2c_ring.v
 rtl/stl_ram_1r1w.v
 rtl/stl_recip.v

@@ -31,6 +31,7 @@ module stl_load #(
     input  wire                                state_rd_copy,
     input  wire [`STL_BANKS*(SLOT_W-3)-1:0]    state_rd_row,
     output wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_load,
+    output wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_ecn,
     output wire [`STL_BANKS*`STL_PEND_W-1:0]   state_rd_pend,
     output wire [`STL_BANKS*`STL_WEIGHT_W-1:0] state_rd_weight,
 
@@ -56,6 +57,11 @@ module stl_load #(
     input  wire [SLOT_W-1:0]                   tel_wr_slot,
     input  wire                                tel_wr_load_en,
     input  wire [`STL_LOAD_W-1:0]              tel_wr_load,
+    input  wire                                tel_wr_ecn_en,
+    input  wire [`STL_LOAD_W-1:0]              tel_wr_ecn,
+    input  wire                                tel_wr_fresh,
+    input  wire                                tel_wr_retire,
+    input  wire                                tel_wr_pclear,
 
     // Tree updates
     output wire                                tree_upd_valid,
@@ -71,6 +77,7 @@ module stl_load #(
     localparam ROWS    = (1 << ROW_W);
     localparam INIT_W  = (SLOT_W > POOL_W) ? SLOT_W : POOL_W;
     localparam CFG_W   = `STL_DESC_WEIGHTED + 1;
+    localparam GAIN_W  = 4;
 
     // Clocks from the last telemetry write of a record to its pending clear
     localparam CLEAR_DELAY = (HAS_FTAB != 0) ? 4 : 0;
@@ -108,6 +115,9 @@ module stl_load #(
     reg                        c1_copy_reg;
     reg [`STL_CFG_ADDR_W-1:0]  c1_addr_reg;
     reg [CFG_W-1:0]            c1_data_reg;
+    reg                        c1_depth_on_reg;
+    reg                        c1_ecn_on_reg;
+    reg [GAIN_W-1:0]           c1_gain_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -123,6 +133,9 @@ module stl_load #(
             c1_copy_reg <= cfg_copy;
             c1_addr_reg <= cfg_addr;
             c1_data_reg <= cfg_data[CFG_W-1:0];
+            c1_depth_on_reg <= cfg_data[`STL_DESC_KEY_DEPTH];
+            c1_ecn_on_reg   <= cfg_data[`STL_DESC_KEY_ECN];
+            c1_gain_reg     <= cfg_data[`STL_DESC_GAIN];
         end
     end
 
@@ -140,26 +153,38 @@ module stl_load #(
     wire [ROW_W-1:0]           c1_list_row  = c1_addr_reg[ROW_W-1:0];
 
     wire unused_cfg = &{1'b0, cfg_data[`STL_CFG_DATA_W-1:CFG_W], c1_addr_reg,
-                        c1_data_reg, c1_epoch, c1_is_desc, c1_is_dirty, c1_is_tslot};
+                        c1_data_reg, c1_epoch, c1_is_desc, c1_is_dirty, c1_is_tslot,
+                        c1_depth_on_reg, c1_ecn_on_reg, c1_gain_reg};
 
     // ========================================================================
     // Telemetry writes
     // ========================================================================
 
     // Writes are never held back, because the pending retires below count
-    // on their timing. A slot reset zeroes the load through a flag instead
-    // of the load rows.
+    // on their timing. A slot reset zeroes both published values through a
+    // flag instead of their rows.
     assign tel_wr_ready = init_done_reg;
 
     wire                   tel_accept   = tel_wr_valid && tel_wr_ready;
-    wire                   tel_clear    = tel_accept && (tel_wr_kind == `STL_TW_ACCEPT);
+    wire                   tel_record   = tel_accept && (tel_wr_kind == `STL_TW_ACCEPT);
     wire                   tel_stale    = tel_accept && (tel_wr_kind == `STL_TW_STALE);
     wire                   stale_set    = tel_stale && tel_wr_load_en;
     wire                   stale_reset  = tel_stale && !tel_wr_load_en;
-    wire                   tel_load_wr  = tel_clear && tel_wr_load_en;
-    wire                   tel_reseed   = tel_clear && stale_map[tel_wr_slot];
+    wire                   tel_fresh    = tel_record && tel_wr_fresh;
+    wire                   tel_retire   = tel_record && tel_wr_retire;
+    wire                   tel_pclear   = tel_record && tel_wr_pclear;
     wire [`STL_BANK_W-1:0] tel_bank     = tel_wr_slot[`STL_BANK_W-1:0];
     wire [ROW_W-1:0]       tel_row      = tel_wr_slot[SLOT_W-1:`STL_BANK_W];
+
+    // A write of one value to a slot whose flag is still set also writes
+    // zero to the other value, so the flag can clear.
+    reg  [(1<<SLOT_W)-1:0] load_zero_reg;
+
+    wire                   tel_zeroed   = load_zero_reg[tel_wr_slot];
+    wire                   tel_load_wr  = tel_record && (tel_wr_load_en || (tel_wr_ecn_en && tel_zeroed));
+    wire                   tel_ecn_wr   = tel_record && (tel_wr_ecn_en || (tel_wr_load_en && tel_zeroed));
+    wire [`STL_LOAD_W-1:0] tel_load     = tel_wr_load_en ? tel_wr_load : {`STL_LOAD_W{1'b0}};
+    wire [`STL_LOAD_W-1:0] tel_ecn      = tel_wr_ecn_en ? tel_wr_ecn : {`STL_LOAD_W{1'b0}};
 
     // ========================================================================
     // Pending retires of records
@@ -170,104 +195,110 @@ module stl_load #(
     // together 12 clocks after acceptance (16 with the flow table), in the
     // clock in which the increments of lookups accepted with the record
     // arrive. Such an increment counts in the young generation that the
-    // retire opens, which keeps the count in acceptance order. A record of a
-    // stale slot carries a reseed bit and clears both generations.
+    // retire opens, which keeps the count in acceptance order. Every record
+    // write opens or fills the window, whatever its flags, so the release
+    // clock stays tied to the record's acceptance. A write with pclear
+    // clears both generations.
     reg                    window_active_reg;
     reg  [1:0]             window_pos_reg;
-    reg  [2:0]             gather_valid_reg;
+    reg  [2:0]             gather_retire_reg;
+    reg  [2:0]             gather_pclear_reg;
     reg  [3*SLOT_W-1:0]    gather_slot_reg;
-    reg  [2:0]             gather_reseed_reg;
 
     wire [1:0]             window_pos     = window_active_reg ? window_pos_reg : 2'd0;
     wire                   window_last    = window_active_reg && (window_pos_reg == 2'd3);
-    wire [3:0]             release_valid  = window_last ? {tel_clear, gather_valid_reg} : 4'd0;
+    wire [3:0]             release_retire = window_last ? {tel_retire, gather_retire_reg} : 4'd0;
+    wire [3:0]             release_pclear = window_last ? {tel_pclear, gather_pclear_reg} : 4'd0;
     wire [4*SLOT_W-1:0]    release_slot   = {tel_wr_slot, gather_slot_reg};
-    wire [3:0]             release_reseed = {tel_reseed, gather_reseed_reg};
 
     always @(posedge clk) begin
         if (rst) begin
             window_active_reg <= 1'b0;
             window_pos_reg    <= 2'd0;
-            gather_valid_reg  <= 3'd0;
+            gather_retire_reg <= 3'd0;
+            gather_pclear_reg <= 3'd0;
         end else if (window_active_reg) begin
             window_pos_reg <= window_pos_reg + 1'b1;
             if (window_last) begin
                 window_active_reg <= 1'b0;
-                gather_valid_reg  <= 3'd0;
-            end else if (tel_clear) begin
-                gather_valid_reg[window_pos_reg] <= 1'b1;
+                gather_retire_reg <= 3'd0;
+                gather_pclear_reg <= 3'd0;
+            end else if (tel_record) begin
+                gather_retire_reg[window_pos_reg] <= tel_wr_retire;
+                gather_pclear_reg[window_pos_reg] <= tel_wr_pclear;
             end
-        end else if (tel_clear) begin
+        end else if (tel_record) begin
             window_active_reg <= 1'b1;
             window_pos_reg    <= 2'd1;
-            gather_valid_reg  <= 3'b001;
+            gather_retire_reg <= {2'b00, tel_wr_retire};
+            gather_pclear_reg <= {2'b00, tel_wr_pclear};
         end
     end
 
     always @(posedge clk) begin
-        if (tel_clear && !window_last) begin
+        if (tel_record && !window_last) begin
             gather_slot_reg[window_pos*SLOT_W +: SLOT_W] <= tel_wr_slot;
-            gather_reseed_reg[window_pos]                <= tel_reseed;
         end
     end
 
     // Delay to the increment arrival of the build
-    wire [3:0]             clear_valid;
+    wire [3:0]             clear_retire;
+    wire [3:0]             clear_pclear;
     wire [4*SLOT_W-1:0]    clear_slot;
-    wire [3:0]             clear_reseed;
 
     generate
         if (CLEAR_DELAY != 0) begin : g_clear_delay
-            reg [3:0]          delay_valid_reg  [1:CLEAR_DELAY];
+            reg [3:0]          delay_retire_reg [1:CLEAR_DELAY];
+            reg [3:0]          delay_pclear_reg [1:CLEAR_DELAY];
             reg [4*SLOT_W-1:0] delay_slot_reg   [1:CLEAR_DELAY];
-            reg [3:0]          delay_reseed_reg [1:CLEAR_DELAY];
             integer            d;
 
             always @(posedge clk) begin
                 if (rst) begin
                     for (d = 1; d <= CLEAR_DELAY; d = d + 1) begin
-                        delay_valid_reg[d] <= 4'd0;
+                        delay_retire_reg[d] <= 4'd0;
+                        delay_pclear_reg[d] <= 4'd0;
                     end
                 end else begin
-                    delay_valid_reg[1] <= release_valid;
+                    delay_retire_reg[1] <= release_retire;
+                    delay_pclear_reg[1] <= release_pclear;
                     for (d = 2; d <= CLEAR_DELAY; d = d + 1) begin
-                        delay_valid_reg[d] <= delay_valid_reg[d-1];
+                        delay_retire_reg[d] <= delay_retire_reg[d-1];
+                        delay_pclear_reg[d] <= delay_pclear_reg[d-1];
                     end
                 end
             end
 
             always @(posedge clk) begin
-                delay_slot_reg[1]   <= release_slot;
-                delay_reseed_reg[1] <= release_reseed;
+                delay_slot_reg[1] <= release_slot;
                 for (d = 2; d <= CLEAR_DELAY; d = d + 1) begin
-                    delay_slot_reg[d]   <= delay_slot_reg[d-1];
-                    delay_reseed_reg[d] <= delay_reseed_reg[d-1];
+                    delay_slot_reg[d] <= delay_slot_reg[d-1];
                 end
             end
 
-            assign clear_valid  = delay_valid_reg[CLEAR_DELAY];
+            assign clear_retire = delay_retire_reg[CLEAR_DELAY];
+            assign clear_pclear = delay_pclear_reg[CLEAR_DELAY];
             assign clear_slot   = delay_slot_reg[CLEAR_DELAY];
-            assign clear_reseed = delay_reseed_reg[CLEAR_DELAY];
         end else begin : g_clear_now
-            assign clear_valid  = release_valid;
+            assign clear_retire = release_retire;
+            assign clear_pclear = release_pclear;
             assign clear_slot   = release_slot;
-            assign clear_reseed = release_reseed;
         end
     endgenerate
 
-    wire [3:0] reseed_valid = clear_valid & clear_reseed;
+    wire [3:0] clear_valid = clear_retire | clear_pclear;
 
     wire [N_SLOTS-1:0] clear_vec =
-        (clear_valid[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (clear_valid[1] ? (slot_one << clear_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (clear_valid[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (clear_valid[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
+        (clear_retire[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_retire[1] ? (slot_one << clear_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_retire[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_retire[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
 
-    wire [N_SLOTS-1:0] reseed_vec =
-        (reseed_valid[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (reseed_valid[1] ? (slot_one << clear_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (reseed_valid[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
-        (reseed_valid[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
+    wire [N_SLOTS-1:0] pclear_vec =
+        (clear_pclear[0] ? (slot_one << clear_slot[0*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_pclear[1] ? (slot_one << clear_slot[1*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_pclear[2] ? (slot_one << clear_slot[2*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}}) |
+        (clear_pclear[3] ? (slot_one << clear_slot[3*SLOT_W +: SLOT_W]) : {N_SLOTS{1'b0}});
 
     // ========================================================================
     // Pending generations
@@ -296,7 +327,7 @@ module stl_load #(
     wire                   inc_accept = pend_inc_valid && init_done_reg;
 
     // Flag sets and consumption
-    wire [N_SLOTS-1:0] wipe_vec = reseed_vec | (c1_reset ? (slot_one << c1_slot) : {N_SLOTS{1'b0}});
+    wire [N_SLOTS-1:0] wipe_vec = pclear_vec | (c1_reset ? (slot_one << c1_slot) : {N_SLOTS{1'b0}});
     wire [N_SLOTS-1:0] zero_use = i1_valid_reg ? (slot_one << i1_slot_reg) : {N_SLOTS{1'b0}};
 
     // A flag set in the clock of a consuming write wins, so a retire that
@@ -427,11 +458,10 @@ module stl_load #(
     // marked the slot just before the reset can still be on its way.
     wire [N_SLOTS-1:0] stale_cfg  = stale_reset ? (stale_map & ~tel_vec) : stale_map;
     wire [N_SLOTS-1:0] stale_next = stale_set ? (stale_cfg | tel_vec) :
-                                    tel_clear ? (stale_cfg & ~tel_vec) : stale_cfg;
+                                    tel_fresh ? (stale_cfg & ~tel_vec) : stale_cfg;
 
-    // Load flags: a slot reset makes the load read zero until a record
-    // writes it again. A reset in the clock of the write wins.
-    reg  [N_SLOTS-1:0] load_zero_reg;
+    // Value flags: a slot reset makes both values read zero until a record
+    // writes one of them. A reset in the clock of the write wins.
     wire [N_SLOTS-1:0] load_zero_next = (c1_reset ? c1_vec : {N_SLOTS{1'b0}}) |
                                         (load_zero_reg & ~(tel_load_wr ? tel_vec : {N_SLOTS{1'b0}}));
 
@@ -470,6 +500,7 @@ module stl_load #(
             end
 
             wire load_tel = tel_load_wr && (tel_bank == j);
+            wire ecn_tel  = tel_ecn_wr && (tel_bank == j);
             wire pend_wr  = i1_valid_reg && (i1_slot_reg[`STL_BANK_W-1:0] == j);
 
             stl_load_bank #(
@@ -485,6 +516,7 @@ module stl_load #(
                 .state_rd_copy   (state_rd_copy),
                 .state_rd_row    (state_rd_row[j*ROW_W +: ROW_W]),
                 .state_rd_load   (state_rd_load[j*`STL_LOAD_W +: `STL_LOAD_W]),
+                .state_rd_ecn    (state_rd_ecn[j*`STL_LOAD_W +: `STL_LOAD_W]),
                 .state_rd_pend   (state_rd_pend[j*`STL_PEND_W +: `STL_PEND_W]),
                 .state_rd_weight (state_rd_weight[j*`STL_WEIGHT_W +: `STL_WEIGHT_W]),
                 .pend_zero0      (bank_zero0),
@@ -495,7 +527,10 @@ module stl_load #(
                 .list_wr_data    (init_active_reg ? {ROW_W{1'b0}} : c1_data_reg[ROW_W-1:0]),
                 .load_wr_en      (init_active_reg || load_tel),
                 .load_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : tel_row),
-                .load_wr_data    (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_wr_load),
+                .load_wr_data    (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_load),
+                .ecn_wr_en       (init_active_reg || ecn_tel),
+                .ecn_wr_row      (init_active_reg ? init_row_reg[ROW_W-1:0] : tel_row),
+                .ecn_wr_data     (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_ecn),
                 .pend_wr_en      (init_active_reg || pend_wr),
                 .pend_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : i1_slot_reg[SLOT_W-1:`STL_BANK_W]),
                 .pend_wr_data    (init_active_reg ? {`STL_PEND_ROW_W{1'b0}} : i1_row_next),
@@ -511,10 +546,12 @@ module stl_load #(
     // ========================================================================
     generate
         if (HAS_TREE != 0) begin : g_feeder
-            // A record write marks its slot unless it changes nothing: no
-            // load write and the slot is not stale. Every pending retire
-            // marks its slot again when it lands.
-            wire tel_mark = tel_clear ? (tel_wr_load_en || stale_map[tel_wr_slot]) :
+            // Only a record in its pool's key marks its slot, and not when it
+            // changes nothing: no value write and the slot is not stale.
+            // Every pending retire or clear marks its slot again when it
+            // lands.
+            wire tel_mark = tel_record ? (tel_wr_fresh && (tel_wr_load_en || tel_wr_ecn_en ||
+                                                           stale_map[tel_wr_slot])) :
                             tel_stale && (tel_wr_load_en != stale_map[tel_wr_slot]);
             wire cfg_mark = c1_is_slot || c1_is_tslot || c1_is_dirty;
 
@@ -534,7 +571,10 @@ module stl_load #(
                 .mark_slot        ({clear_slot, i2_slot_reg, c1_slot, tel_wr_slot}),
                 .load_wr_en       (tel_load_wr),
                 .load_wr_slot     (tel_wr_slot),
-                .load_wr_data     (tel_wr_load),
+                .load_wr_data     (tel_load),
+                .ecn_wr_en        (tel_ecn_wr),
+                .ecn_wr_slot      (tel_wr_slot),
+                .ecn_wr_data      (tel_ecn),
                 .pend_wr_en       (i1_valid_reg),
                 .pend_wr_slot     (i1_slot_reg),
                 .pend_wr_data     (i1_row_next),
@@ -552,6 +592,9 @@ module stl_load #(
                 .desc_wr_policy   (c1_data_reg[`STL_DESC_POLICY]),
                 .desc_wr_weighted (c1_data_reg[`STL_DESC_WEIGHTED]),
                 .desc_wr_size_log (c1_data_reg[`STL_DESC_SIZE_LOG]),
+                .desc_wr_depth_on (c1_depth_on_reg),
+                .desc_wr_ecn_on   (c1_ecn_on_reg),
+                .desc_wr_gain     (c1_gain_reg),
                 .up_map0          (up_map0),
                 .up_map1          (up_map1),
                 .stale_map        (stale_map),
@@ -569,8 +612,8 @@ module stl_load #(
                 .tree_upd_value   (tree_upd_value)
             );
         end else begin : g_no_feeder
-            wire unused_feeder = &{1'b0, tree_pend_shift, tel_wr_load_en,
-                                   i2_slot_reg, c1_copy_reg, inc_mark, full_map0, full_map1};
+            wire unused_feeder = &{1'b0, tree_pend_shift, i2_slot_reg, c1_copy_reg, inc_mark,
+                                   clear_valid, full_map0, full_map1};
             assign tree_upd_valid   = 1'b0;
             assign tree_upd_slot    = {SLOT_W{1'b0}};
             assign tree_upd_pool    = {POOL_W{1'b0}};

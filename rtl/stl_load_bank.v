@@ -18,6 +18,7 @@ module stl_load_bank #(
     input  wire                        state_rd_copy,
     input  wire [ROW_W-1:0]            state_rd_row,
     output wire [`STL_LOAD_W-1:0]      state_rd_load,
+    output wire [`STL_LOAD_W-1:0]      state_rd_ecn,
     output wire [`STL_PEND_W-1:0]      state_rd_pend,
     output wire [`STL_WEIGHT_W-1:0]    state_rd_weight,
     input  wire [(1<<ROW_W)-1:0]       pend_zero0,
@@ -31,6 +32,9 @@ module stl_load_bank #(
     input  wire                        load_wr_en,
     input  wire [ROW_W-1:0]            load_wr_row,
     input  wire [`STL_LOAD_W-1:0]      load_wr_data,
+    input  wire                        ecn_wr_en,
+    input  wire [ROW_W-1:0]            ecn_wr_row,
+    input  wire [`STL_LOAD_W-1:0]      ecn_wr_data,
     input  wire                        pend_wr_en,
     input  wire [ROW_W-1:0]            pend_wr_row,
     input  wire [`STL_PEND_ROW_W-1:0]  pend_wr_data,
@@ -56,9 +60,11 @@ module stl_load_bank #(
     );
 
     // ------------------------------------------------------------------------
-    // Published load
+    // Published depth and ECN loads
     // ------------------------------------------------------------------------
+    // One zero flag covers both values of a slot reset by MEMBER_ADD
     wire [`STL_LOAD_W-1:0] load_data;
+    wire [`STL_LOAD_W-1:0] ecn_data;
     reg                    load_zero_reg;
 
     stl_ram_1r1w #(
@@ -74,6 +80,19 @@ module stl_load_bank #(
         .rd_data (load_data)
     );
 
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_LOAD_W),
+        .ADDR_W (ROW_W)
+    ) u_ecn (
+        .clk     (clk),
+        .wr_en   (ecn_wr_en),
+        .wr_addr (ecn_wr_row),
+        .wr_data (ecn_wr_data),
+        .rd_en   (state_rd_en),
+        .rd_addr (state_rd_row),
+        .rd_data (ecn_data)
+    );
+
     always @(posedge clk) begin
         if (state_rd_en) begin
             load_zero_reg <= load_zero[state_rd_row];
@@ -81,6 +100,7 @@ module stl_load_bank #(
     end
 
     assign state_rd_load = load_zero_reg ? {`STL_LOAD_W{1'b0}} : load_data;
+    assign state_rd_ecn  = load_zero_reg ? {`STL_LOAD_W{1'b0}} : ecn_data;
 
     // ------------------------------------------------------------------------
     // Pending generations

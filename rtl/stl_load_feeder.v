@@ -24,6 +24,9 @@ module stl_load_feeder #(
     input  wire                        load_wr_en,
     input  wire [SLOT_W-1:0]           load_wr_slot,
     input  wire [`STL_LOAD_W-1:0]      load_wr_data,
+    input  wire                        ecn_wr_en,
+    input  wire [SLOT_W-1:0]           ecn_wr_slot,
+    input  wire [`STL_LOAD_W-1:0]      ecn_wr_data,
     input  wire                        pend_wr_en,
     input  wire [SLOT_W-1:0]           pend_wr_slot,
     input  wire [`STL_PEND_ROW_W-1:0]  pend_wr_data,
@@ -41,6 +44,9 @@ module stl_load_feeder #(
     input  wire                        desc_wr_policy,
     input  wire                        desc_wr_weighted,
     input  wire [`STL_LEVEL_W-1:0]     desc_wr_size_log,
+    input  wire                        desc_wr_depth_on,
+    input  wire                        desc_wr_ecn_on,
+    input  wire [3:0]                  desc_wr_gain,
 
     // Flop state
     input  wire [(1<<SLOT_W)-1:0]      up_map0,
@@ -67,7 +73,11 @@ module stl_load_feeder #(
     localparam HIGH_W     = SLOT_W - LOW_W;
     localparam GROUPS     = (1 << HIGH_W);
     localparam GROUP_SIZE = (1 << LOW_W);
-    localparam DESC_W     = 3 + `STL_LEVEL_W;
+    localparam GAIN_W     = 4;
+    localparam GAIN_MAX   = (1 << GAIN_W) - 1;
+    localparam ECN_FRAC   = 8;
+    localparam ECN_WIDE_W = `STL_LOAD_W + GAIN_MAX;
+    localparam DESC_W     = 5 + `STL_LEVEL_W + GAIN_W;
     localparam SENT_W     = `STL_TVAL_W + POOL_W + 1 + `STL_LEVEL_W;
 
     // Tree nodes start as the worst value, so the sent copy starts there too
@@ -218,6 +228,7 @@ module stl_load_feeder #(
     reg  [SLOT_W-1:0]      f1_slot_reg;
 
     wire [`STL_LOAD_W-1:0]   load_data;
+    wire [`STL_LOAD_W-1:0]   ecn_data;
     wire [`STL_PEND_ROW_W-1:0] pend_data;
     wire [`STL_WEIGHT_W-1:0] weight0_data;
     wire [`STL_WEIGHT_W-1:0] weight1_data;
@@ -242,6 +253,19 @@ module stl_load_feeder #(
         .rd_en   (f1_valid_reg),
         .rd_addr (f1_slot_reg),
         .rd_data (load_data)
+    );
+
+    stl_ram_1r1w #(
+        .WIDTH  (`STL_LOAD_W),
+        .ADDR_W (SLOT_W)
+    ) u_ecn (
+        .clk     (clk),
+        .wr_en   (init_active || ecn_wr_en),
+        .wr_addr (init_active ? init_row[SLOT_W-1:0] : ecn_wr_slot),
+        .wr_data (init_active ? {`STL_LOAD_W{1'b0}} : ecn_wr_data),
+        .rd_en   (f1_valid_reg),
+        .rd_addr (f1_slot_reg),
+        .rd_data (ecn_data)
     );
 
     stl_ram_1r1w #(
@@ -327,7 +351,8 @@ module stl_load_feeder #(
         .wr_en   (init_active || desc_wr_en),
         .wr_addr (init_active ? init_row[POOL_W-1:0] : desc_wr_pool),
         .wr_data (init_active ? {DESC_W{1'b0}} :
-                  {desc_wr_size_log, desc_wr_weighted, desc_wr_policy, desc_wr_parity}),
+                  {desc_wr_gain, desc_wr_ecn_on, desc_wr_depth_on, desc_wr_size_log,
+                   desc_wr_weighted, desc_wr_policy, desc_wr_parity}),
         .rd_en   (f2_valid_reg),
         .rd_addr (pool_data[POOL_W-1:0]),
         .rd_data (desc_data)
@@ -379,6 +404,7 @@ module stl_load_feeder #(
     reg                        f3_valid_reg;
     reg  [SLOT_W-1:0]          f3_slot_reg;
     reg  [`STL_LOAD_W-1:0]     f3_load_reg;
+    reg  [`STL_LOAD_W-1:0]     f3_ecn_reg;
     reg  [`STL_PEND_ROW_W-1:0] f3_pend_reg;
     reg  [`STL_WEIGHT_W-1:0]   f3_weight0_reg;
     reg  [`STL_WEIGHT_W-1:0]   f3_weight1_reg;
@@ -393,11 +419,14 @@ module stl_load_feeder #(
     reg                        f3_zero1_reg;
     reg  [SENT_W-1:0]          f3_sent_reg;
 
-    // Class, pending term and weight of the pool's active copy
+    // Class, pending term, ECN term and weight of the pool's active copy
     wire                       f3_parity   = desc_data[0];
     wire                       f3_policy   = desc_data[1];
     wire                       f3_weighted = desc_data[2];
     wire [`STL_LEVEL_W-1:0]    f3_size_log = desc_data[3 +: `STL_LEVEL_W];
+    wire                       f3_depth_on = desc_data[3 + `STL_LEVEL_W];
+    wire                       f3_ecn_on   = desc_data[4 + `STL_LEVEL_W];
+    wire [GAIN_W-1:0]          f3_gain     = desc_data[5 + `STL_LEVEL_W +: GAIN_W];
     wire                       f3_up       = f3_parity ? f3_up1_reg : f3_up0_reg;
     wire                       f3_full     = f3_parity ? f3_full1_reg : f3_full0_reg;
     wire [`STL_PEND_W-1:0]     f3_half0    = f3_zero0_reg ? {`STL_PEND_W{1'b0}} : f3_pend_reg[0 +: `STL_PEND_W];
@@ -409,10 +438,17 @@ module stl_load_feeder #(
     wire [`STL_CLASS_W-1:0]    f3_class    = (!f3_inpool_reg || !f3_up || f3_full) ? `STL_CLASS_OUT :
                                              f3_stale_reg ? `STL_CLASS_STALE : `STL_CLASS_FRESH;
 
+    // ECN term, min(65535, (E << g) >> 8)
+    wire [ECN_WIDE_W-1:0]      f3_ecn_wide = {{GAIN_MAX{1'b0}}, f3_ecn_reg} << f3_gain;
+    wire [ECN_WIDE_W-1:0]      f3_ecn_part = f3_ecn_wide >> ECN_FRAC;
+    wire [`STL_LOAD_W-1:0]     f3_ecn_term = (|f3_ecn_part[ECN_WIDE_W-1:`STL_LOAD_W]) ? {`STL_LOAD_W{1'b1}} :
+                                                                                    f3_ecn_part[`STL_LOAD_W-1:0];
+
     reg                        f4_valid_reg;
     reg  [SLOT_W-1:0]          f4_slot_reg;
     reg  [`STL_CLASS_W-1:0]    f4_class_reg;
     reg  [`STL_LOAD_W-1:0]     f4_load_reg;
+    reg  [`STL_LOAD_W-1:0]     f4_ecn_reg;
     reg  [`STL_PEND_W-1:0]     f4_pend_reg;
     reg  [`STL_WEIGHT_W-1:0]   f4_weight_reg;
     reg                        f4_weighted_reg;
@@ -421,9 +457,12 @@ module stl_load_feeder #(
     reg  [`STL_LEVEL_W-1:0]    f4_level_reg;
     reg  [SENT_W-1:0]          f4_sent_reg;
 
-    // Key sum and reciprocal
-    wire [`STL_LOAD_W:0]       f4_sum = {1'b0, f4_load_reg} + {{(`STL_LOAD_W+1-`STL_PEND_W){1'b0}}, f4_pend_reg};
-    wire [`STL_LOAD_W-1:0]     f4_key = f4_sum[`STL_LOAD_W] ? {`STL_LOAD_W{1'b1}} : f4_sum[`STL_LOAD_W-1:0];
+    // Key sum and reciprocal. The terms are never negative, so one
+    // saturation of the three-term sum is exact.
+    wire [`STL_LOAD_W+1:0]     f4_sum = {2'b00, f4_load_reg} + {2'b00, f4_ecn_reg} +
+                                        {{(`STL_LOAD_W+2-`STL_PEND_W){1'b0}}, f4_pend_reg};
+    wire [`STL_LOAD_W-1:0]     f4_key = (|f4_sum[`STL_LOAD_W+1:`STL_LOAD_W]) ? {`STL_LOAD_W{1'b1}} :
+                                                                             f4_sum[`STL_LOAD_W-1:0];
     wire [`STL_RECIP_W-1:0]    f4_recip;
 
     stl_recip u_recip (
@@ -483,6 +522,7 @@ module stl_load_feeder #(
         if (f2_valid_reg) begin
             f3_slot_reg    <= f2_slot_reg;
             f3_load_reg    <= f2_load_zero_reg ? {`STL_LOAD_W{1'b0}} : load_data;
+            f3_ecn_reg     <= f2_load_zero_reg ? {`STL_LOAD_W{1'b0}} : ecn_data;
             f3_pend_reg    <= pend_data;
             f3_weight0_reg <= weight0_data;
             f3_weight1_reg <= weight1_data;
@@ -501,7 +541,8 @@ module stl_load_feeder #(
         if (f3_valid_reg) begin
             f4_slot_reg     <= f3_slot_reg;
             f4_class_reg    <= f3_class;
-            f4_load_reg     <= f3_load_reg;
+            f4_load_reg     <= f3_depth_on ? f3_load_reg : {`STL_LOAD_W{1'b0}};
+            f4_ecn_reg      <= f3_ecn_on ? f3_ecn_term : {`STL_LOAD_W{1'b0}};
             f4_pend_reg     <= (f3_policy == `STL_POLICY_LL) ? (f3_pend >> tree_pend_shift) :
                                                                {`STL_PEND_W{1'b0}};
             f4_weight_reg   <= f3_parity ? f3_weight1_reg : f3_weight0_reg;

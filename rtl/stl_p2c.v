@@ -25,6 +25,7 @@ module stl_p2c #(
     output wire                                state_rd_copy,
     output wire [`STL_BANKS*(SLOT_W-3)-1:0]    state_rd_row,
     input  wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_load,
+    input  wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_ecn,
     input  wire [`STL_BANKS*`STL_PEND_W-1:0]   state_rd_pend,
     input  wire [`STL_BANKS*`STL_WEIGHT_W-1:0] state_rd_weight,
 
@@ -49,21 +50,19 @@ module stl_p2c #(
     output reg  [SLOT_W-1:0]                   out_sel_slot
 );
 
-    localparam BANKS   = `STL_BANKS;
-    localparam ROW_W   = SLOT_W - `STL_BANK_W;
-    localparam CTX_W   = `STL_CTX_W;
-    localparam LOAD_W  = `STL_LOAD_W;
-    localparam PEND_W  = `STL_PEND_W;
-    localparam WEIGHT_W   = `STL_WEIGHT_W;
-    localparam LEN_W   = `STL_LEN_W;
-    localparam RECIP_W = `STL_RECIP_W;
-    localparam CLASS_W = `STL_CLASS_W;
-    localparam SLOT_F  = `STL_SLOT_MAX_W;
-    localparam SEED_W  = 16;
-    localparam FRAC_W  = 16;
-    localparam STAGES  = 8;
-    localparam VALUE_W = 1 + CLASS_W + LOAD_W + SLOT_F;
-    localparam PAIRS   = BANKS * (BANKS - 1) / 2;
+    localparam BANKS    = `STL_BANKS;
+    localparam ROW_W    = SLOT_W - `STL_BANK_W;
+    localparam CTX_W    = `STL_CTX_W;
+    localparam LOAD_W   = `STL_LOAD_W;
+    localparam PEND_W   = `STL_PEND_W;
+    localparam WEIGHT_W = `STL_WEIGHT_W;
+    localparam LEN_W    = `STL_LEN_W;
+    localparam CLASS_W  = `STL_CLASS_W;
+    localparam SLOT_F   = `STL_SLOT_MAX_W;
+    localparam SEED_W   = 16;
+    localparam STAGES   = 8;
+    localparam VALUE_W  = 1 + CLASS_W + LOAD_W + SLOT_F;
+    localparam PAIRS    = BANKS * (BANKS - 1) / 2;
 
     // ------------------------------------------------------------------------
     // Stage valid, context and enables
@@ -128,6 +127,9 @@ module stl_p2c #(
     wire                    policy0   = in_ctx[`STL_CTX_POLICY];
     wire                    policy7   = stage_ctx[7][`STL_CTX_POLICY];
     wire                    weighted4 = stage_ctx[4][`STL_CTX_WEIGHTED];
+    wire                    depth_on3 = stage_ctx[3][`STL_CTX_KEY_DEPTH];
+    wire                    ecn_on3   = stage_ctx[3][`STL_CTX_KEY_ECN];
+    wire [3:0]              gain4     = stage_ctx[4][`STL_CTX_GAIN];
     wire [12:0]             upcnt7    = stage_ctx[7][`STL_CTX_UPCNT];
     wire [`STL_POOL_MAX_W-1:0] pool4  = stage_ctx[4][`STL_CTX_POOL];
 
@@ -276,7 +278,6 @@ module stl_p2c #(
     // Stages 4 to 6 per bank: class, key, weight
     // ------------------------------------------------------------------------
     wire                     weigh4  = (HAS_WEIGHT != 0) && weighted4;
-    wire [RECIP_W-1:0]       unit    = {1'b1, {(RECIP_W-1){1'b0}}};
     reg  [BANKS-1:0]         candidate4_reg;
     reg  [BANKS-1:0]         candidate5_reg;
     reg  [BANKS-1:0]         candidate6_reg;
@@ -286,7 +287,7 @@ module stl_p2c #(
     reg  [BANKS*CLASS_W-1:0] class4_reg;
     reg  [BANKS*CLASS_W-1:0] class5_reg;
     reg  [BANKS*CLASS_W-1:0] class6_reg;
-    reg  [BANKS*LOAD_W-1:0]  key6_reg;
+    wire [BANKS*LOAD_W-1:0]  key6;
 
     always @(posedge clk) begin
         if (run[3]) begin
@@ -322,53 +323,32 @@ module stl_p2c #(
                                              stale_map[slot3]  ? `STL_CLASS_STALE :
                                                                  `STL_CLASS_FRESH;
 
-            // Key, saturated to 16 bits
-            reg  [LOAD_W-1:0]       load4_reg;
-            reg  [PEND_W-1:0]       pend4_reg;
-            reg  [WEIGHT_W-1:0]        weight4_reg;
-            wire [LOAD_W+PEND_W:0]  pend_term = {{(LOAD_W+1){1'b0}}, pend4_reg} << pend_shift;
-            wire [LOAD_W+PEND_W:0]  key_sum   = {{(PEND_W+1){1'b0}}, load4_reg} + pend_term;
-            wire [LOAD_W-1:0]       key       = |key_sum[LOAD_W+PEND_W:LOAD_W] ? {LOAD_W{1'b1}}
-                                                                               : key_sum[LOAD_W-1:0];
-            wire [RECIP_W-1:0]      recip;
-            reg  [LOAD_W-1:0]       key5_reg;
-            reg  [RECIP_W-1:0]      recip5_reg;
-
-            // Weight; an unweighted key is multiplied by 2^16
-            wire [LOAD_W+RECIP_W-1:0] scaled = key5_reg * recip5_reg;
-
             always @(posedge clk) begin
                 if (run[3]) begin
                     class4_reg[k*CLASS_W +: CLASS_W] <= class3;
-                    load4_reg                        <= state_rd_load[k*LOAD_W +: LOAD_W] &
-                                                        {LOAD_W{candidate3_reg[k]}};
-                    pend4_reg                        <= state_rd_pend[k*PEND_W +: PEND_W] &
-                                                        {PEND_W{candidate3_reg[k]}};
-                    weight4_reg                      <= state_rd_weight[k*WEIGHT_W +: WEIGHT_W] &
-                                                        {WEIGHT_W{candidate3_reg[k]}};
-                end
-                if (run[4]) begin
-                    key5_reg   <= key;
-                    recip5_reg <= weigh4 ? recip : unit;
-                end
-                if (run[5]) begin
-                    key6_reg[k*LOAD_W +: LOAD_W] <= scaled[FRAC_W +: LOAD_W];
                 end
             end
 
-            if (HAS_WEIGHT != 0) begin : g_recip
-                stl_recip u_recip (
-                    .weight (weight4_reg),
-                    .recip  (recip)
-                );
-            end else begin : g_no_recip
-                wire unused_weight = ^weight4_reg;
+            // Key and weight
+            stl_p2c_key #(
+                .HAS_WEIGHT (HAS_WEIGHT)
+            ) u_key (
+                .clk          (clk),
+                .run          (run[5:3]),
+                .candidate    (candidate3_reg[k]),
+                .state_load   (state_rd_load[k*LOAD_W +: LOAD_W]),
+                .state_ecn    (state_rd_ecn[k*LOAD_W +: LOAD_W]),
+                .state_pend   (state_rd_pend[k*PEND_W +: PEND_W]),
+                .state_weight (state_rd_weight[k*WEIGHT_W +: WEIGHT_W]),
+                .key_depth    (depth_on3),
+                .key_ecn      (ecn_on3),
+                .gain         (gain4),
+                .pend_shift   (pend_shift),
+                .weigh        (weigh4),
+                .key          (key6[k*LOAD_W +: LOAD_W])
+            );
 
-                assign recip = unit;
-            end
-
-            wire unused_bits = ^{product[SEED_W+LEN_W:SEED_W+ROW_W], product[SEED_W-1:0],
-                                 scaled[LOAD_W+RECIP_W-1], scaled[FRAC_W-1:0]};
+            wire unused_bits = ^{product[SEED_W+LEN_W:SEED_W+ROW_W], product[SEED_W-1:0]};
         end
     endgenerate
 
@@ -390,7 +370,7 @@ module stl_p2c #(
         fresh_next = 1'b0;
         for (b = 0; b < BANKS; b = b + 1) begin
             value6[b*VALUE_W +: VALUE_W] = {!candidate6_reg[b], class6_reg[b*CLASS_W +: CLASS_W],
-                                            key6_reg[b*LOAD_W +: LOAD_W],
+                                            key6[b*LOAD_W +: LOAD_W],
                                             {(SLOT_F-SLOT_W){1'b0}}, row6_reg[b*ROW_W +: ROW_W],
                                             b[2:0]};
             if (candidate6_reg[b] && class6_reg[b*CLASS_W +: CLASS_W] == `STL_CLASS_FRESH) begin

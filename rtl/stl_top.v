@@ -177,6 +177,8 @@ module stl_top #(
     wire                          tel_cnt_accept;
     wire                          tel_cnt_old;
     wire                          tel_cnt_unmapped;
+    wire                          tel_cnt_kind;
+    wire [`STL_CNT_W-1:0]         tel_kind_count;
 
     // ------------------------------------------------------------------------
     // Member state
@@ -195,6 +197,7 @@ module stl_top #(
     wire                          state_rd_copy;
     wire [`STL_BANKS*ROW_W-1:0]   state_rd_row;
     wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_load;
+    wire [`STL_BANKS*`STL_LOAD_W-1:0]   state_rd_ecn;
     wire [`STL_BANKS*`STL_PEND_W-1:0]   state_rd_pend;
     wire [`STL_BANKS*`STL_WEIGHT_W-1:0] state_rd_weight;
 
@@ -207,6 +210,11 @@ module stl_top #(
     wire [SLOT_W-1:0]             tel_wr_slot;
     wire                          tel_wr_load_en;
     wire [`STL_LOAD_W-1:0]        tel_wr_load;
+    wire                          tel_wr_ecn_en;
+    wire [`STL_LOAD_W-1:0]        tel_wr_ecn;
+    wire                          tel_wr_fresh;
+    wire                          tel_wr_retire;
+    wire                          tel_wr_pclear;
 
     wire                          tree_upd_valid;
     wire [SLOT_W-1:0]             tree_upd_slot;
@@ -351,6 +359,7 @@ module stl_top #(
         .cnt_rd_data       (cnt_rd_data),
         .snap_req          (snap_req),
         .snap_done         (snap_done),
+        .tel_kind_count    (tel_kind_count),
         .ramp_time         (ramp_time),
         .win_rd_valid      (win_rd_valid),
         .win_rd_slot       (win_rd_slot),
@@ -539,6 +548,7 @@ module stl_top #(
         .state_rd_copy   (state_rd_copy),
         .state_rd_row    (state_rd_row),
         .state_rd_load   (state_rd_load),
+        .state_rd_ecn    (state_rd_ecn),
         .state_rd_pend   (state_rd_pend),
         .state_rd_weight (state_rd_weight),
         .up_map0         (up_map0),
@@ -661,9 +671,15 @@ module stl_top #(
         .tel_wr_slot      (tel_wr_slot),
         .tel_wr_load_en   (tel_wr_load_en),
         .tel_wr_load      (tel_wr_load),
+        .tel_wr_ecn_en    (tel_wr_ecn_en),
+        .tel_wr_ecn       (tel_wr_ecn),
+        .tel_wr_fresh     (tel_wr_fresh),
+        .tel_wr_retire    (tel_wr_retire),
+        .tel_wr_pclear    (tel_wr_pclear),
         .cnt_tel_accept   (tel_cnt_accept),
         .cnt_tel_old      (tel_cnt_old),
-        .cnt_tel_unmapped (tel_cnt_unmapped)
+        .cnt_tel_unmapped (tel_cnt_unmapped),
+        .cnt_tel_kind     (tel_cnt_kind)
     );
 
     // ------------------------------------------------------------------------
@@ -693,6 +709,7 @@ module stl_top #(
         .state_rd_copy    (state_rd_copy),
         .state_rd_row     (state_rd_row),
         .state_rd_load    (state_rd_load),
+        .state_rd_ecn     (state_rd_ecn),
         .state_rd_pend    (state_rd_pend),
         .state_rd_weight  (state_rd_weight),
         .up_map0          (up_map0),
@@ -710,6 +727,11 @@ module stl_top #(
         .tel_wr_slot      (tel_wr_slot),
         .tel_wr_load_en   (tel_wr_load_en),
         .tel_wr_load      (tel_wr_load),
+        .tel_wr_ecn_en    (tel_wr_ecn_en),
+        .tel_wr_ecn       (tel_wr_ecn),
+        .tel_wr_fresh     (tel_wr_fresh),
+        .tel_wr_retire    (tel_wr_retire),
+        .tel_wr_pclear    (tel_wr_pclear),
         .tree_upd_valid   (tree_upd_valid),
         .tree_upd_slot    (tree_upd_slot),
         .tree_upd_pool    (tree_upd_pool),
@@ -857,7 +879,9 @@ module stl_top #(
         .tel_cnt_accept    (tel_cnt_accept),
         .tel_cnt_old       (tel_cnt_old),
         .tel_cnt_unmapped  (tel_cnt_unmapped),
+        .tel_cnt_kind      (tel_cnt_kind),
         .gcnt_flat         (gcnt_flat),
+        .tel_kind_count    (tel_kind_count),
         .cnt_rd_valid      (cnt_rd_valid),
         .cnt_rd_group      (cnt_rd_group),
         .cnt_rd_index      (cnt_rd_index),

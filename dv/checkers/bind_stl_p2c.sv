@@ -1,5 +1,5 @@
 // ============================================================================
-// bind_stl_p2c.sv : binds the sampler checker into every sampler
+// bind_stl_p2c.sv : binds the sampler checkers into every sampler
 // ============================================================================
 
 bind stl_p2c stl_p2c_chk #(
@@ -28,4 +28,15 @@ bind stl_p2c stl_p2c_chk #(
     .out_need_sel   (out_need_sel),
     .out_sel_status (out_sel_status),
     .out_sel_slot   (out_sel_slot)
+);
+
+bind stl_p2c_key stl_p2c_key_chk u_key_chk (
+    .clk        (clk),
+    .run        (run),
+    .load4      (load4_reg),
+    .ecn4       (ecn4_reg),
+    .pend4      (pend4_reg),
+    .gain       (gain),
+    .pend_shift (pend_shift),
+    .key_sat    (key_sat)
 );

@@ -142,6 +142,8 @@ module stl_ingress_chk #(
         out_valid && out_ctx[`STL_CTX_SCAN] |->
             !out_ctx[`STL_CTX_PVALID] &&
             out_ctx[`STL_CTX_GAP] == '0 &&
+            !out_ctx[`STL_CTX_KEY_DEPTH] && !out_ctx[`STL_CTX_KEY_ECN] &&
+            out_ctx[`STL_CTX_GAIN] == '0 &&
             out_ctx[`STL_CTX_BKT_A] == `STL_BKT_MAX_W'(index_pipe[2]) &&
             out_ctx[`STL_CTX_BKT_B] == `STL_BKT_MAX_W'(index_pipe[2]));
 

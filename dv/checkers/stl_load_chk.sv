@@ -40,6 +40,14 @@ module stl_load_chk #(
     input  logic [SLOT_W-1:0]       tel_wr_slot,
     input  logic                    tel_wr_load_en,
     input  logic [`STL_LOAD_W-1:0]  tel_wr_load,
+    input  logic                    tel_wr_ecn_en,
+    input  logic                    tel_wr_fresh,
+    input  logic                    tel_wr_retire,
+    input  logic                    tel_wr_pclear,
+    input  logic [(1<<SLOT_W)-1:0]  stale_map,
+    input  logic [(1<<SLOT_W)-1:0]  load_zero,
+    input  logic                    slot_reset,
+    input  logic [SLOT_W-1:0]       slot_reset_slot,
     input  logic                    tree_upd_valid,
     input  logic [POOL_W-1:0]       tree_upd_pool,
     input  logic                    tree_upd_root_en,
@@ -66,6 +74,7 @@ module stl_load_chk #(
     // Reference counters and open clears
     // ------------------------------------------------------------------------
     int   init_clocks;
+    logic tel_record;
     logic tel_clear;
     logic inc_cleared;
 
@@ -76,7 +85,9 @@ module stl_load_chk #(
     logic              clear_unmatched;
     logic              clear_overdue;
 
-    assign tel_clear = tel_wr_valid && tel_wr_ready && (tel_wr_kind == `STL_TW_ACCEPT);
+    // Only a write that retires or clears pending counts opens an entry
+    assign tel_record = tel_wr_valid && tel_wr_ready && (tel_wr_kind == `STL_TW_ACCEPT);
+    assign tel_clear  = tel_record && (tel_wr_retire || tel_wr_pclear);
 
     always_comb begin
         inc_cleared = 1'b0;
@@ -256,6 +267,19 @@ module stl_load_chk #(
         (retired_twice & ~(zero0 & zero1)) == '0);
 
     // ------------------------------------------------------------------------
+    // Stale marks and value flags of record writes
+    // ------------------------------------------------------------------------
+    // A record write clears the mark exactly when it is in its pool's key,
+    // and a write of either value ends the zero flag of a slot reset unless
+    // a reset of the same slot lands with it.
+    fresh_clears_stale: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        tel_record |=> stale_map[$past(tel_wr_slot)] == ($past(stale_map[tel_wr_slot]) && !$past(tel_wr_fresh)));
+
+    value_write_ends_zero: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        tel_record && (tel_wr_load_en || tel_wr_ecn_en) &&
+        !(slot_reset && slot_reset_slot == tel_wr_slot) |=> !load_zero[$past(tel_wr_slot)]);
+
+    // ------------------------------------------------------------------------
     // Maps and tree updates
     // ------------------------------------------------------------------------
     up_implies_keep: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -287,5 +311,11 @@ module stl_load_chk #(
 
     reseed_wipes_slot: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         (clear_vec & wipe_vec) != '0);
+
+    record_out_of_key: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        tel_record && !tel_wr_fresh && (tel_wr_load_en || tel_wr_ecn_en));
+
+    ecn_written: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        tel_record && tel_wr_ecn_en);
 
 endmodule

@@ -26,7 +26,15 @@ module stl_load_feeder_chk #(
     input  logic                    read_valid,
     input  logic [`STL_PEND_W-1:0]  read_half0,
     input  logic [`STL_PEND_W-1:0]  read_half1,
-    input  logic [`STL_PEND_W-1:0]  read_pend
+    input  logic [`STL_PEND_W-1:0]  read_pend,
+    input  logic [`STL_LOAD_W-1:0]  read_load,
+    input  logic [`STL_LOAD_W-1:0]  read_ecn,
+    input  logic                    read_depth_on,
+    input  logic                    read_ecn_on,
+    input  logic [3:0]              read_gain,
+    input  logic [`STL_PEND_W-1:0]  key_pend,
+    input  logic                    key_valid,
+    input  logic [`STL_LOAD_W-1:0]  key
 );
 
     // First reset
@@ -116,6 +124,40 @@ module stl_load_feeder_chk #(
     pend_sum_saturates: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         read_valid |-> (read_pend >= read_half0) && (read_pend >= read_half1) &&
                        ((read_pend == 8'hFF) || ({1'b0, read_pend} == {1'b0, read_half0} + {1'b0, read_half1})));
+
+    // The tree key is C of the pool's active settings plus the pending term,
+    // each term as the specification writes it
+    function automatic logic [`STL_LOAD_W-1:0] combined_load(
+        input logic [`STL_LOAD_W-1:0] load,
+        input logic [`STL_LOAD_W-1:0] ecn,
+        input logic                   depth_on,
+        input logic                   ecn_on,
+        input logic [3:0]             gain
+    );
+        longint ecn_term;
+        longint sum;
+
+        ecn_term = (longint'(ecn) << gain) >> 8;
+        if (ecn_term > 65535) begin
+            ecn_term = 65535;
+        end
+        sum = (depth_on ? longint'(load) : 0) + (ecn_on ? ecn_term : 0);
+        return (sum > 65535) ? 16'hFFFF : sum[15:0];
+    endfunction
+
+    logic [`STL_LOAD_W-1:0] read_combined;
+
+    always_comb begin
+        read_combined = combined_load(read_load, read_ecn, read_depth_on, read_ecn_on, read_gain);
+    end
+
+    tree_key_exact: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        read_valid |=> key_valid &&
+            key == ((longint'($past(read_combined)) + key_pend > 65535) ? 16'hFFFF :
+                    16'($past(read_combined) + key_pend)));
+
+    ecn_in_tree_key: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        read_valid && read_ecn_on && read_ecn != '0);
 
     slot_resent_in_flight: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         last_valid && (last_entry != last_sent) ##[1:4] last_valid && $stable(last_slot));

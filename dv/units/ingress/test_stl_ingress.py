@@ -40,6 +40,7 @@ def read_fields(prefix):
 
 CTX = read_fields("STL_CTX_")
 DESC = read_fields("STL_DESC_")
+DESC_W = DESC["W"][0]
 
 
 def get_field(value, fields, name):
@@ -113,6 +114,8 @@ class Bench:
         self.forced = 0
         self.forced_run = 0
         self.releasing = False
+        self.planned_writes = deque()
+        self.key_settings = set()
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
     def idle(self):
@@ -210,7 +213,8 @@ class Bench:
         ctx = put_field(ctx, CTX, "SEQ", seq)
         ctx = put_field(ctx, CTX, "POOL", pool)
         ctx = put_field(ctx, CTX, "PVALID", get_field(descriptor, DESC, "VALID"))
-        for name in ("EPOCH", "BASE", "SIZE_LOG", "POLICY", "DSEL", "WEIGHTED", "UPCNT", "LENS"):
+        for name in ("EPOCH", "BASE", "SIZE_LOG", "POLICY", "DSEL", "WEIGHTED", "UPCNT", "LENS",
+                     "KEY_DEPTH", "KEY_ECN", "GAIN"):
             ctx = put_field(ctx, CTX, name, get_field(descriptor, DESC, name))
         ctx = put_field(ctx, CTX, "FP", crc(key, KEY_W, 64, POLY_FP))
         ctx = put_field(ctx, CTX, "BKT_A", crc(key, KEY_W, 32, POLY_A) & bucket_mask)
@@ -253,7 +257,7 @@ class Bench:
         return key
 
     def random_descriptor(self, valid):
-        descriptor = self.rng.getrandbits(154)
+        descriptor = self.rng.getrandbits(DESC_W)
         return put_field(descriptor, DESC, "VALID", int(valid))
 
     async def run(self, cycles, lookup_chance, scan_chance, credit_chance, write_chance, pools):
@@ -279,13 +283,17 @@ class Bench:
             self.drive_scan_setting()
 
             write = self.rng.random() < write_chance
-            dut.cfg_valid.value = int(write)
             kind = 1 if self.rng.random() < 0.8 else self.rng.choice((2, 3, 4, 5, 6))
-            dut.cfg_kind.value = kind
             pool = self.rng.choice(pools)
             data = self.random_descriptor(self.rng.random() < 0.8)
+            if self.planned_writes:
+                write = True
+                kind = 1
+                pool, data = self.planned_writes.popleft()
+            dut.cfg_valid.value = int(write)
+            dut.cfg_kind.value = kind
             dut.cfg_addr.value = pool | (self.rng.getrandbits(8) << 8)
-            dut.cfg_data.value = data | (self.rng.getrandbits(6) << 154)
+            dut.cfg_data.value = data
             if write and kind == 1:
                 self.history[pool].append((self.cycle, data))
 
@@ -383,6 +391,7 @@ class Bench:
                 expected = choices[0]
                 wrong = [name for name in CTX if get_field(ctx, CTX, name) != get_field(expected, CTX, name)]
                 raise AssertionError(f"ctx fields differ in cycle {self.cycle}: {wrong}")
+            self.key_settings.add(tuple(get_field(ctx, CTX, name) for name in ("KEY_DEPTH", "KEY_ECN", "GAIN")))
         self.checked += 1
 
     async def drain(self):
@@ -433,6 +442,29 @@ async def test_key_bits_one_at_a_time(dut):
         bench.seq = (bench.seq + 1) & 0xFFFF
     await bench.drain()
     assert bench.checked == KEY_W
+
+
+@cocotb.test()
+async def test_key_settings(dut):
+    bench = Bench(dut, 18)
+    await bench.reset()
+    # Every key setting of a descriptor reaches the lookups of its pool, with
+    # a write to another pool between the write and the lookups
+    pools = [3, 77, 200]
+    settings = [(depth, ecn, gain) for depth in (0, 1) for ecn in (0, 1) for gain in range(16)]
+    for index, (depth, ecn, gain) in enumerate(settings):
+        pool = pools[index % len(pools)]
+        descriptor = bench.random_descriptor(bench.rng.random() < 0.9)
+        descriptor = put_field(descriptor, DESC, "KEY_DEPTH", depth)
+        descriptor = put_field(descriptor, DESC, "KEY_ECN", ecn)
+        descriptor = put_field(descriptor, DESC, "GAIN", gain)
+        bench.planned_writes.append((pool, descriptor))
+        bench.planned_writes.append((pools[(index + 1) % len(pools)], bench.random_descriptor(True)))
+        await bench.run(2, 0.0, 0.0, 1.0, 0.0, [pool])
+        await bench.run(4, 1.0, 0.0, 1.0, 0.0, [pool])
+    await bench.drain()
+    missing = set(settings) - bench.key_settings
+    assert not missing, f"{len(missing)} key settings never reached a context, first {sorted(missing)[0]}"
 
 
 @cocotb.test()

@@ -78,6 +78,25 @@ def recip(weight):
     return 65536 // weight
 
 
+def sat16(value):
+    return min(0xFFFF, value)
+
+
+def ecn_term(ecn, gain):
+    """The ECN load scaled by 2^gain / 256, clamped to 16 bits."""
+    return sat16((ecn * 2 ** gain) // 256)
+
+
+def combined_load(load, ecn, setting):
+    """C of the interface specification, with its own saturation."""
+    depth_on, ecn_on, gain = setting
+    return sat16((load if depth_on else 0) + (ecn_term(ecn, gain) if ecn_on else 0))
+
+
+def sampler_key(load, ecn, pend, setting, pend_shift):
+    return sat16(combined_load(load, ecn, setting) + pend * 2 ** pend_shift)
+
+
 def sampler_seed(fp, gap, ftick):
     """The fingerprint, mixed with the flowlet tick in a pool in flowlet mode."""
     if not gap:
@@ -123,6 +142,7 @@ class MemberState:
         self.slots = 1 << slot_w
         self.rows = self.slots // BANKS
         self.load = [0] * self.slots
+        self.ecn = [0] * self.slots
         self.pend = [0] * self.slots
         self.weight = [[1] * self.slots, [1] * self.slots]
         self.up = [set(), set()]
@@ -151,13 +171,19 @@ class MemberState:
         return sum(1 << slot for slot in self.stale)
 
 
+# Key settings (depth_on, ecn_on, gain) of a pool that never had POOL_KEY
+DEPTH_KEY = (1, 0, 0)
+
+
 class Lookup:
     """One lookup. Its writes are full-bit writes (offset, slot, full0, full1)
-    that land offset edges after the edge at which the sampler takes it."""
+    that land offset edges after the edge at which the sampler takes it. The
+    key settings are those of the lookup's epoch."""
 
     def __init__(self, pool, epoch, fp, need_sel=1, scan=0, upcnt=None, gap=0, ftick=0,
-                 writes=()):
+                 writes=(), setting=DEPTH_KEY):
         self.pool = pool
+        self.setting = setting
         self.epoch = epoch
         self.fp = fp
         self.gap = gap
@@ -170,11 +196,12 @@ class Lookup:
 
 
 class Expected:
-    def __init__(self, status, slot, reads, state_reads):
+    def __init__(self, status, slot, reads, state_reads, candidates=()):
         self.status = status
         self.slot = slot
         self.reads = reads
         self.state_reads = state_reads
+        self.candidates = list(candidates)
 
 
 def predict(state, lookup, pend_shift, has_tree, has_weight, full=(frozenset(), frozenset())):
@@ -198,7 +225,8 @@ def predict(state, lookup, pend_shift, has_tree, has_weight, full=(frozenset(), 
             slot = member_row * BANKS + bank
             reads[bank] = row
             state_reads[bank] = member_row
-            key = min(0xFFFF, state.load[slot] + (state.pend[slot] << pend_shift))
+            key = sampler_key(state.load[slot], state.ecn[slot], state.pend[slot],
+                              lookup.setting, pend_shift)
             if has_weight and pool.weighted:
                 key = (key * recip(state.weight[copy][slot])) >> 16
             if slot not in up or slot in full:
@@ -214,7 +242,7 @@ def predict(state, lookup, pend_shift, has_tree, has_weight, full=(frozenset(), 
     if candidates and pool.policy == POLICY_P2C:
         best = min(candidates)
         if best[0] == CLASS_FRESH:
-            return Expected(STS_P2C, best[2], reads, state_reads)
+            return Expected(STS_P2C, best[2], reads, state_reads, candidates)
     if has_tree:
         root = state.roots.get(pool.index, (CLASS_OUT << 28) | (0xFFFF << 12))
         root_class = root >> 28
@@ -251,6 +279,8 @@ class Bench:
         self.full_plan = {}
         self.full_hist = {}
         self.full_mattered = 0
+        self.key_events = {"ecn clamped": 0, "C saturated": 0, "key saturated": 0,
+                           "winner moved": 0}
         self.pending = []
         self.inputs = []
         self.seen = []
@@ -273,6 +303,7 @@ class Bench:
         dut.pend_shift.value = 0
         dut.list_rd_data.value = 0
         dut.state_rd_load.value = 0
+        dut.state_rd_ecn.value = 0
         dut.state_rd_pend.value = 0
         dut.state_rd_weight.value = 0
         dut.root_value.value = 0
@@ -390,19 +421,20 @@ class Bench:
                         entry = self.rng.randrange(1 << self.row_w)
                     list_data |= entry << (bank * self.row_w)
             if state_en:
-                state_data = [0, 0, 0]
+                state_data = [0, 0, 0, 0]
                 for bank in range(BANKS):
                     row = (state_rows >> (bank * self.row_w)) & mask
                     slot = row * BANKS + bank
                     if state_en >> bank & 1:
                         values = (self.state.load[slot], self.state.pend[slot],
-                                  self.state.weight[state_copy][slot])
+                                  self.state.weight[state_copy][slot], self.state.ecn[slot])
                     else:
                         values = (self.rng.randrange(1 << 16), self.rng.randrange(256),
-                                  self.rng.randrange(256))
+                                  self.rng.randrange(256), self.rng.randrange(1 << 16))
                     state_data[0] |= values[0] << (16 * bank)
                     state_data[1] |= values[1] << (8 * bank)
                     state_data[2] |= values[2] << (8 * bank)
+                    state_data[3] |= values[3] << (16 * bank)
             await RisingEdge(dut.clk)
             # A port without a read keeps its last word, like the RAMs
             if list_data is not None:
@@ -411,6 +443,7 @@ class Bench:
                 dut.state_rd_load.value = state_data[0]
                 dut.state_rd_pend.value = state_data[1]
                 dut.state_rd_weight.value = state_data[2]
+                dut.state_rd_ecn.value = state_data[3]
 
     # ---- monitor: reads and results, once a clock -----------------------
 
@@ -457,12 +490,14 @@ class Bench:
         if lookup.upcnt is None:
             lookup.upcnt = sum(1 for slot in pool.slots if slot in self.state.up[copy])
         packed_lens = sum(length << (10 * bank) for bank, length in enumerate(lens))
+        depth_on, ecn_on, gain = lookup.setting
         return pack_ctx(scan=lookup.scan, seq=self.rng.randrange(1 << 16), pool=pool.index,
                         epoch=lookup.epoch, pvalid=1, base=pool.base, size_log=pool.size_log,
                         policy=pool.policy, dsel=pool.dsel, weighted=pool.weighted,
                         upcnt=lookup.upcnt, lens=packed_lens, fp=lookup.fp,
                         bkt_a=self.rng.randrange(1 << 13), bkt_b=self.rng.randrange(1 << 13),
-                        tick=self.rng.randrange(1 << 8), ftick=lookup.ftick, gap=lookup.gap)
+                        tick=self.rng.randrange(1 << 8), ftick=lookup.ftick, gap=lookup.gap,
+                        key_depth=depth_on, key_ecn=ecn_on, gain=gain)
 
     async def run(self, lookups, gap_choices=(0,)):
         dut = self.dut
@@ -491,6 +526,29 @@ class Bench:
 
     # ---- checking -------------------------------------------------------
 
+    def note_keys(self, lookup, expected, full):
+        """Count the key events of a P2C result: ECN terms that clamp, combined
+        loads and keys that saturate, and winners that the ECN term moved."""
+        if expected.status != STS_P2C:
+            return
+        depth_on, ecn_on, gain = lookup.setting
+        for _, _, slot in expected.candidates:
+            load, ecn, pend = self.state.load[slot], self.state.ecn[slot], self.state.pend[slot]
+            term = (ecn * 2 ** gain) // 256
+            if ecn_on and term > 0xFFFF:
+                self.key_events["ecn clamped"] += 1
+            elif ecn_on and depth_on and load + term > 0xFFFF:
+                self.key_events["C saturated"] += 1
+            elif combined_load(load, ecn, lookup.setting) + pend * 2 ** self.pend_shift > 0xFFFF:
+                self.key_events["key saturated"] += 1
+        if lookup.setting != DEPTH_KEY:
+            depth_only = Lookup(lookup.pool, lookup.epoch, lookup.fp, gap=lookup.gap,
+                                ftick=lookup.ftick, upcnt=lookup.upcnt)
+            plain = predict(self.state, depth_only, self.pend_shift, self.has_tree,
+                            self.has_weight, full)
+            if plain.slot != expected.slot:
+                self.key_events["winner moved"] += 1
+
     def fail(self, message):
         self.errors.append(message)
         if len(self.errors) <= 10:
@@ -512,6 +570,8 @@ class Bench:
                                 self.has_weight)
                 if (plain.status, plain.slot) != (expected.status, expected.slot):
                     self.full_mattered += 1
+            if lookup.need_sel:
+                self.note_keys(lookup, expected, full)
             result = seen.get(cycle + STAGES)
             if result is None:
                 self.fail(f"{label}: no result {STAGES} clocks later")
@@ -557,12 +617,21 @@ class Bench:
         for slot in pool.slots:
             self.state.load[slot] = self.rng.choice([self.rng.randrange(1 << 16),
                                                      self.rng.randrange(64), 0xFFFF])
+            self.state.ecn[slot] = self.rng.choice([self.rng.randrange(1 << 16),
+                                                    self.rng.randrange(1 << 8), 0, 0xFFFF])
             self.state.pend[slot] = self.rng.choice([0, 0, self.rng.randrange(256), 255])
             self.state.weight[copy][slot] = self.rng.randrange(1, 256)
         self.apply_maps()
 
     def random_fp(self):
         return self.rng.randrange(1 << 64)
+
+    def random_setting(self):
+        """Key settings as POOL_KEY allows them, depth alone now and then."""
+        if self.rng.random() < 0.25:
+            return DEPTH_KEY
+        depth_on, ecn_on = self.rng.choice([(1, 0), (0, 1), (1, 1)])
+        return (depth_on, ecn_on, self.rng.randrange(16))
 
 
 # ----------------------------------------------------------------------------
@@ -611,11 +680,46 @@ async def test_random_pools(dut):
             lookups.append(Lookup(pool, bench.rng.randrange(1, 256), bench.random_fp(),
                                   need_sel=int(bench.rng.random() < 0.8),
                                   gap=bench.rng.randrange(1, 256) if flowlet else 0,
-                                  ftick=bench.rng.randrange(1 << 16)))
+                                  ftick=bench.rng.randrange(1 << 16),
+                                  setting=bench.random_setting()))
         await bench.run(lookups, gap_choices=(0, 0, 0, 1, 3))
     dut._log.info("checked %d selections, statuses %s", bench.checked,
                   {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())})
     assert bench.statuses.get(STS_P2C, 0) > 100, "too few P2C results to mean anything"
+
+
+@cocotb.test()
+async def test_ecn_key(dut):
+    """Keys on depth, on the ECN load and on both, with settings changing from one
+    lookup to the next, and the ECN term, the combined load and the key saturating."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = bench.rng
+    pool = bench.random_pool(90, min(8, bench.slot_w - 1), dsel=2,
+                             weighted=int(bench.has_weight))
+    for phase in range(4):
+        bench.set_pend_shift(rng.choice([0, 2, 5, 15]))
+        bench.fill(pool, phase & 1, [slot for slot in pool.slots if rng.random() < 0.7])
+        for slot in pool.slots:
+            bench.state.load[slot] = rng.choice([0, rng.randrange(1 << 12), rng.randrange(1 << 16),
+                                                 0xFFFF - rng.randrange(256)])
+            bench.state.ecn[slot] = rng.choice([0, rng.randrange(1 << 10), rng.randrange(1 << 16),
+                                                1 << rng.randrange(16), 0xFFFF])
+            bench.state.pend[slot] = rng.choice([0, 0, 0, rng.randrange(4), rng.randrange(256)])
+        bench.state.stale -= set(pool.slots)
+        bench.apply_maps()
+        lookups = []
+        for _ in range(250):
+            setting = rng.choice([DEPTH_KEY, (0, 1, rng.randrange(16)), (1, 1, rng.randrange(16)),
+                                  (1, 1, rng.choice([9, 12, 15])), (0, 1, 15), (1, 0, 15)])
+            lookups.append(Lookup(pool, phase & 1, bench.random_fp(), setting=setting))
+        await bench.run(lookups, gap_choices=(0, 0, 1))
+    dut._log.info("statuses %s, key events %s",
+                  {STATUS_NAMES[key]: value for key, value in sorted(bench.statuses.items())},
+                  bench.key_events)
+    assert bench.statuses.get(STS_P2C, 0) > 900, f"statuses {bench.statuses}"
+    for event, count in bench.key_events.items():
+        assert count > 50, f"only {count} candidates or results with {event}"
 
 
 @cocotb.test()
@@ -921,7 +1025,8 @@ async def test_full_churn(dut):
         for _ in range(count):
             pool = bench.rng.choice(pools)
             lookups.append(Lookup(pool, bench.rng.randrange(256), bench.random_fp(),
-                                  need_sel=int(bench.rng.random() < 0.9)))
+                                  need_sel=int(bench.rng.random() < 0.9),
+                                  setting=bench.random_setting()))
         await bench.run(lookups, gap_choices=(0, 0, 0, 1, 2))
     dut._log.info("checked %d selections, statuses %s, %d results changed by full bits",
                   bench.checked,
