@@ -27,10 +27,12 @@ UNIT_TEST = {
     "stl_csr_axil.v":    "default  dv/units/csr/test_stl_csr.py  stl_csr  timeout=300",
     "stl_csr_check.v":   "default  dv/units/csr/test_stl_csr.py  stl_csr  timeout=300",
     "stl_csr_engine.v":  "default  dv/units/csr/test_stl_csr.py  stl_csr  timeout=300",
+    "stl_csr_edit.v":    "default  dv/units/csr/test_stl_csr.py  stl_csr  timeout=300",
     "stl_csr_pools.v":   "default  dv/units/csr/test_stl_csr.py  stl_csr  timeout=300",
     "stl_ttree.v":       "default  dv/units/ttree/test_stl_ttree.py  stl_ttree  SLOT_W=5  POOL_W=3",
     "stl_p2c.v":         "default  dv/units/p2c/test_stl_p2c.py  stl_p2c",
     "stl_p2c_ring.v":    "default  dv/units/p2c/test_stl_p2c.py  stl_p2c",
+    "stl_p2c_key.v":     "default  dv/units/p2c/test_stl_p2c.py  stl_p2c",
     "stl_recip.v":       "default  dv/units/p2c/test_stl_p2c.py  stl_p2c",
     "stl_ftab.v":        "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
     "stl_ftab_merge.v":  "default  dv/units/ftab/test_stl_ftab.py  stl_ftab  BKT_W=5  SLOT_W=6  timeout=300",
@@ -41,8 +43,10 @@ UNIT_TEST = {
     "stl_conn_cfg.v":    "default  dv/units/conn/test_stl_conn.py  stl_conn",
     "stl_conn_lane.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
     "stl_conn_maps.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_conn_pair.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
     "stl_conn_store.v":  "default  dv/units/conn/test_stl_conn.py  stl_conn",
     "stl_conn_walk.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_tick.v":        "default  dv/units/conn/test_stl_conn.py  stl_conn",
 }
 TOP_TEST = "default  dv/tests/test_smoke.py  stl_top"
 

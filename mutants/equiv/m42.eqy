@@ -5,14 +5,14 @@
 # copy. The proof is made at SLOT_W 3 with 3-bit counts and limits.
 
 [gold]
-read_verilog -sv -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn.v
+read_verilog -sv -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn_pair.v {gold}/rtl/stl_tick.v {gold}/rtl/stl_conn.v
 chparam -set SLOT_W 3 -set CNT_W 3 -set LIM_W 3 stl_conn
 prep -top stl_conn
 memory_map
 rename -top stl_conn
 
 [gate]
-read_verilog -sv -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gate}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn.v
+read_verilog -sv -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gate}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn_pair.v {gold}/rtl/stl_tick.v {gold}/rtl/stl_conn.v
 chparam -set SLOT_W 3 -set CNT_W 3 -set LIM_W 3 stl_conn
 prep -top stl_conn
 memory_map
