@@ -39,6 +39,7 @@ OP_MEMBER_DRAIN = 3
 OP_MEMBER_DOWN = 4
 OP_EPOCH_COMMIT = 5
 OP_SNAPSHOT = 6
+OP_POOL_KEY = 7
 
 # Error codes
 ERR_NONE = 0
@@ -54,6 +55,11 @@ ERR_NOT_MEMBER = 9
 ERR_RETIRING = 10
 ERR_EXISTS = 11
 ERR_RAMP = 12
+ERR_KEY = 13
+
+# Telemetry record kinds
+KIND_DEPTH = 0
+KIND_ECN = 1
 
 # Global counters
 GC_INSERTED = 0
@@ -127,6 +133,7 @@ REG_TICK = 0x0D0
 REG_FTICK = 0x0D4
 REG_CONN_STATE = 0x0D8
 REG_RAMP_TIME = 0x0DC
+REG_TEL_KIND = 0x0E0
 
 ID_VALUE = 0x53544C42
 
@@ -232,8 +239,25 @@ def cmd_snapshot():
     return OP_SNAPSHOT << 60
 
 
-def pack_telemetry(source, seq, depth):
-    return (source & 0xFFF) | (seq & 0xFFFF) << 16 | (depth & 0xFFFFFFFF) << 32
+def cmd_pool_key(pool, depth=1, ecn=0, gain=0, ecn_alpha=0, ecn_hyst=0):
+    return (
+        OP_POOL_KEY << 60
+        | (pool & 0xFF)
+        | (depth & 1) << 8
+        | (ecn & 1) << 9
+        | (gain & 0xF) << 12
+        | (ecn_alpha & 0xF) << 16
+        | (ecn_hyst & 0xF) << 20
+    )
+
+
+def pack_telemetry(source, seq, depth, kind=KIND_DEPTH):
+    return (source & 0xFFF) | (kind & 3) << 12 | (seq & 0xFFFF) << 16 | (depth & 0xFFFFFFFF) << 32
+
+
+def pack_ecn(source, seq, rate, upper=0):
+    """ECN record, upper fills the ignored bits 63:48."""
+    return pack_telemetry(source, seq, (rate & 0xFFFF) | (upper & 0xFFFF) << 16, KIND_ECN)
 
 
 # ----------------------------------------------------------------------------

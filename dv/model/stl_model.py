@@ -4,6 +4,7 @@
 
 import bisect
 import copy
+from collections import namedtuple
 
 from . import fields as F
 from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
@@ -101,6 +102,53 @@ def weigh(key, weighted, weight):
     return (key * (65536 // weight)) >> 16
 
 
+# ----------------------------------------------------------------------------
+# Load key
+# ----------------------------------------------------------------------------
+
+# depth_on, ecn_on, gain, ecn_alpha, ecn_hyst
+KEY_RESET = (1, 0, 0, 0, 0)
+
+
+def key_fields(command):
+    """Key settings of a POOL_KEY command."""
+    return ((command >> 8) & 1, (command >> 9) & 1, (command >> 12) & 0xF, (command >> 16) & 0xF,
+            (command >> 20) & 0xF)
+
+
+def ecn_term(ecn, gain):
+    """ECN load times 2^gain, shifted down by eight and clamped to 16 bits."""
+    return min(0xFFFF, (ecn << gain) >> 8)
+
+
+def combined_load(load, ecn, desc):
+    """Load C that takes the place of the depth load in every key."""
+    total = load if desc.depth_on else 0
+    if desc.ecn_on:
+        total += ecn_term(ecn, desc.gain)
+    return sat16(total)
+
+
+def ewma_step(ewma, published, sample, alpha, hyst):
+    """(ewma, published value) after one sample into an average that needs no seed."""
+    ewma += ((sample << 8) - ewma) >> alpha
+    if abs((ewma >> 8) - published) >= 1 << hyst:
+        published = ewma >> 8
+    return ewma, published
+
+
+def in_key(kind, desc):
+    """A record of this kind clears the stale mark, stamps and queues a tree update."""
+    return bool(desc.depth_on if kind == F.KIND_DEPTH else desc.ecn_on)
+
+
+def retires(kind, desc):
+    """A record of this kind changes the pending generations."""
+    if kind == F.KIND_DEPTH:
+        return bool(desc.depth_on)
+    return bool(desc.ecn_on and not desc.depth_on)
+
+
 def effective_limit(limit, stage):
     """Effective limit of a copy at a ramp stage, 0 when the copy has no limit."""
     if not limit:
@@ -161,6 +209,14 @@ class PoolDesc:
         self.hyst = (command >> 32) & 0xF
         self.stale = (command >> 36) & 0xFFFF
         self.gap = (command >> 52) & 0xFF
+        self.set_key(KEY_RESET)
+
+    def set_key(self, key):
+        self.depth_on, self.ecn_on, self.gain, self.ecn_alpha, self.ecn_hyst = key
+
+    @property
+    def key(self):
+        return self.depth_on, self.ecn_on, self.gain, self.ecn_alpha, self.ecn_hyst
 
     @property
     def size(self):
@@ -217,22 +273,88 @@ class SlotShadow:
 # Load, pending and stale state of one slot
 # ----------------------------------------------------------------------------
 
+# A seed bit or the pending-clear bit as far as the model knows it: the cycle
+# of the last write, its value then (0 clear, 1 open, 2 set), and whether the
+# slot surely held no stale mark just after that write. A stale mark sets the
+# bit, so the bit is also set when the sweep marked the slot since the write.
+BIT_SET = (-INFINITY, 2, True)
+BIT_CLEAR = (-INFINITY, 0, True)
+
+# Effect of a record not yet applied on one slot
+FutureEffect = namedtuple("FutureEffect", "load ecn retire pclear fresh")
+
+
+class TelState:
+    """Telemetry state of one slot that a record changes, indexed by kind."""
+    __slots__ = ("averages", "known", "published", "seeds", "pclr")
+
+    def __init__(self, averages, known, published, seeds, pclr):
+        self.averages = list(averages)
+        self.known = list(known)
+        self.published = list(published)
+        self.seeds = list(seeds)
+        self.pclr = pclr
+
+    def copy(self):
+        return TelState(self.averages, self.known, self.published, self.seeds, self.pclr)
+
+
+class RecordEffect:
+    """Outcomes of one record over every key setting it may be applied with."""
+    __slots__ = ("fresh", "retire", "pclear")
+
+    def __init__(self, fresh, retire, pclear):
+        self.fresh = fresh
+        self.retire = retire
+        self.pclear = pclear
+
+
 class SlotDynamics:
     def __init__(self):
         self.load_cycles = [-INFINITY]
         self.load_values = [(0, 0)]
+        self.ecn_cycles = [-INFINITY]
+        self.ecn_values = [(0, 0)]
         self.select_cycles = []
         self.clear_cycles = [-INFINITY, -INFINITY]
         self.low_clear_cycles = [-INFINITY, -INFINITY]
         self.stamps = []
+        self.vague_stamps = set()
         self.add_starts = set()
-        self.ewma = 0
-        self.seeded = False
-        self.ewma_known = True
+        self.averages = [0, 0]
+        self.known = [True, True]
+        self.seeds = [BIT_SET, BIT_SET]
+        self.pclr = BIT_CLEAR
 
     @property
     def load(self):
         return self.load_values[-1]
+
+    @property
+    def ecn(self):
+        return self.ecn_values[-1]
+
+    @property
+    def ewma(self):
+        return self.averages[F.KIND_DEPTH]
+
+    @property
+    def ecn_ewma(self):
+        return self.averages[F.KIND_ECN]
+
+    def tel_state(self):
+        return TelState(self.averages, self.known, (self.load, self.ecn), self.seeds, self.pclr)
+
+    def take_state(self, state, cycle):
+        """Make a state that tel_step gave the slot's own, publishing at this cycle."""
+        if state.published[F.KIND_DEPTH] != self.load:
+            self.set_load(cycle, *state.published[F.KIND_DEPTH])
+        if state.published[F.KIND_ECN] != self.ecn:
+            self.set_ecn(cycle, *state.published[F.KIND_ECN])
+        self.averages = list(state.averages)
+        self.known = list(state.known)
+        self.seeds = list(state.seeds)
+        self.pclr = state.pclr
 
     @property
     def pend(self):
@@ -242,6 +364,10 @@ class SlotDynamics:
     def set_load(self, cycle, low, high):
         self.load_cycles.append(cycle)
         self.load_values.append((low, high))
+
+    def set_ecn(self, cycle, low, high):
+        self.ecn_cycles.append(cycle)
+        self.ecn_values.append((low, high))
 
     # A record retires one generation. A slot reset clears both, so it is
     # entered as two records and the sum restarts at its cycle. Where the
@@ -259,11 +385,22 @@ class SlotDynamics:
         self.clear_cycles.append(cycle)
         self.low_clear_cycles.extend((cycle, cycle))
 
-    def load_range(self, cycle, window, future=()):
-        first = bisect.bisect_right(self.load_cycles, cycle - window) - 1
-        last = bisect.bisect_right(self.load_cycles, cycle)
-        values = self.load_values[first:max(last, first + 1)] + list(future)
+    # A record applied with either of two key settings may retire nothing
+    def maybe_retire_pend(self, cycle, clears):
+        self.low_clear_cycles.extend([cycle] * clears)
+
+    @staticmethod
+    def value_range(cycles, values, cycle, window, future):
+        first = bisect.bisect_right(cycles, cycle - window) - 1
+        last = bisect.bisect_right(cycles, cycle)
+        values = values[first:max(last, first + 1)] + list(future)
         return min(low for low, _ in values), max(high for _, high in values)
+
+    def load_range(self, cycle, window, future=()):
+        return self.value_range(self.load_cycles, self.load_values, cycle, window, future)
+
+    def ecn_range(self, cycle, window, future=()):
+        return self.value_range(self.ecn_cycles, self.ecn_values, cycle, window, future)
 
     def pend_range(self, cycle, select_window, clear_window, future_clears=0):
         """Lowest and highest pending sum a reader at this cycle may see.
@@ -388,6 +525,7 @@ class StlModel:
         self.flowlet_writes = []
         self.scan_passes = 0
         self.shadow_desc = {}
+        self.shadow_key = {}
         self.slots = [SlotShadow() for _ in range(build.slots)]
         self.dynamics = {}
         self.sources = {}
@@ -398,6 +536,7 @@ class StlModel:
         self.commands = []
         self.table = FlowTable(build.bkt_w) if build.has_ftab else None
         self.gcnt = [0] * 16
+        self.tel_kind = 0
         self.active_bank = {}
         self.frozen_bank = {}
         self.snap_count = 0
@@ -515,6 +654,8 @@ class StlModel:
             return self.ramp_time(cycle) if self.build.has_ftab else 0
         if address == F.REG_TICK:
             return self.tick
+        if address == F.REG_TEL_KIND:
+            return self.tel_kind
         if address in FTAB_REG_MASK and not self.build.has_ftab:
             return 0
         return self.regs.get(address, 0)
@@ -532,8 +673,15 @@ class StlModel:
     def check_command(self, command):
         build = self.build
         opcode = command >> 60
-        if opcode == 0 or opcode >= 7:
+        if opcode == 0 or opcode >= 8:
             return F.ERR_OPCODE
+
+        if opcode == F.OP_POOL_KEY:
+            if (command & 0xFF) >= (1 << build.pool_w):
+                return F.ERR_POOL
+            if not (command >> 8) & 3:
+                return F.ERR_KEY
+            return F.ERR_NONE
 
         if opcode == F.OP_POOL_SET:
             pool = command & 0xFF
@@ -633,6 +781,8 @@ class StlModel:
         opcode = command >> 60
         if opcode == F.OP_POOL_SET:
             self.shadow_desc[command & 0xFF] = PoolDesc(command)
+        elif opcode == F.OP_POOL_KEY:
+            self.shadow_key[command & 0xFF] = key_fields(command)
         elif opcode == F.OP_MEMBER_ADD:
             self.member_add(command, cycle)
         elif opcode == F.OP_MEMBER_DRAIN:
@@ -686,27 +836,36 @@ class StlModel:
         shadow.retiring = False
         shadow.retire_passes = None
         dynamics = self.slot_dynamics(slot)
-        dynamics.seeded = False
-        dynamics.ewma_known = True
+        dynamics.averages = [0, 0]
+        dynamics.known = [True, True]
+        dynamics.seeds = [(cycle, 2, True), (cycle, 2, True)]
+        dynamics.pclr = (cycle, 0, True)
         dynamics.stamps.append((cycle, None))
         dynamics.add_starts.add(cycle)
         if dynamics.load != (0, 0):
             dynamics.set_load(cycle, 0, 0)
+        if dynamics.ecn != (0, 0):
+            dynamics.set_ecn(cycle, 0, 0)
         dynamics.reset_pend(cycle)
         self.tel_version += 1
         if (command >> 40) & 1:
             source = (command >> 28) & 0xFFF
             self.sources.setdefault(source, []).append(slot)
-            self.source_last.pop(source, None)
+            self.forget_sequences(source)
+
+    def forget_sequences(self, source):
+        for kind in (F.KIND_DEPTH, F.KIND_ECN):
+            self.source_last.pop((source, kind), None)
 
     def unmap_slot(self, slot):
         for source, mapped in self.sources.items():
             if slot in mapped:
                 mapped.remove(slot)
-                self.source_last.pop(source, None)
+                self.forget_sequences(source)
 
     def commit(self, pool, cycle):
         desc = copy.copy(self.shadow_desc[pool])
+        desc.set_key(self.shadow_key.get(pool, KEY_RESET))
         history = self.epochs.setdefault(pool, [])
         previous = history[-1] if history else None
         if previous is not None:
@@ -1032,11 +1191,32 @@ class StlModel:
             result.append(epoch)
         return result
 
-    def pool_desc_now(self, pool):
-        history = self.epochs.get(pool)
-        if history:
-            return history[-1].desc
-        return self.shadow_desc.get(pool)
+    def record_descs(self, slot, cycle):
+        """Descriptors whose settings a record of the slot accepted at this cycle may use.
+
+        A record accepted while a commit runs takes the active settings from
+        before or after it. Before the pool's first commit the slot keys on
+        depth alone, and its alpha and hysteresis may be zero or those of
+        the shadow descriptor.
+        """
+        pool = self.slots[slot].pool
+        history = self.epochs.get(pool, []) if pool is not None else []
+        descs = []
+        if not history or history[0].done >= cycle:
+            descs.append(PoolDesc(0))
+            shadow = self.shadow_desc.get(pool)
+            if shadow is not None and (shadow.alpha, shadow.hyst) != (0, 0):
+                inactive = copy.copy(shadow)
+                inactive.set_key(KEY_RESET)
+                descs.append(inactive)
+        for index, epoch in enumerate(history):
+            if epoch.issue > cycle:
+                break
+            following = history[index + 1] if index + 1 < len(history) else None
+            if following is not None and following.done < cycle:
+                continue
+            descs.append(epoch.desc)
+        return descs
 
     # ------------------------------------------------------------------
     # Stale marks
@@ -1071,12 +1251,14 @@ class StlModel:
     def may_mark(limits, stamp):
         return any(limit and last >= stamp + limit * 64 - 64 for limit, last in limits)
 
-    def stale_range(self, slot, cycle, window=0, epoch_desc=None):
+    def stale_range(self, slot, cycle, window=0, epoch_desc=None, unit=False):
         """Return (surely stale, possibly stale) for the sampler at this cycle.
 
         A mark set under one stale limit may outlive a commit to another, so
         the slot may be stale under any limit in effect since its stamp, and
-        it is surely stale only while one limit has held all along.
+        it is surely stale only while one limit has held all along. With unit
+        set the answer is the telemetry unit's own, which applies records and
+        sweep steps in turn, so a record's stamp holds from its cycle on.
         """
         dynamics = self.slot_dynamics(slot)
         stamps = [stamp for stamp in dynamics.stamps if stamp[0] <= cycle]
@@ -1091,6 +1273,12 @@ class StlModel:
         sweep = self.build.slots * rate if rate else INFINITY
 
         possible = self.may_mark(limits, start)
+
+        # The stamp of a record with open key settings may not have been made
+        if start in dynamics.vague_stamps:
+            earlier = [stamp[0] for stamp in stamps if stamp[0] not in dynamics.vague_stamps]
+            if not earlier or self.may_mark(self.stale_limits(slot, earlier[-1], cycle, epoch_desc), earlier[-1]):
+                possible = True
         values = {limit for limit, _ in limits}
         sure = False
         if len(values) == 1:
@@ -1100,7 +1288,7 @@ class StlModel:
         # A MEMBER_ADD clears the mark in the order of the telemetry unit,
         # so a record after it never finds a mark from the previous stamp
         settled = window == 0 and start in dynamics.add_starts
-        if start > cycle - window - TEL_VISIBLE and len(stamps) > 1 and not settled:
+        if not unit and start > cycle - window - TEL_VISIBLE and len(stamps) > 1 and not settled:
             previous_start = stamps[-2][0]
             if self.may_mark(self.stale_limits(slot, previous_start, start, epoch_desc), previous_start):
                 possible = True
@@ -1126,67 +1314,145 @@ class StlModel:
         self.operation += 1
         self.last_cycle = max(self.last_cycle, cycle)
         self.tel_version += 1
+        kind = (record >> 12) & 3
+        if kind > F.KIND_ECN:
+            self.tel_kind = min(self.tel_kind + 1, 0xFFFFFFFF)
+            return "kind"
         source = record & 0xFFF
         seq = (record >> 16) & 0xFFFF
-        depth = (record >> 32) & 0xFFFFFFFF
         mapped = self.sources.get(source, [])
         if not mapped:
             self.count(F.GC_TEL_UNMAPPED)
             return "unmapped"
-        last = self.source_last.get(source)
+        last = self.source_last.get((source, kind))
         if last is not None and not 1 <= (seq - last) % 65536 <= 32767:
             self.count(F.GC_TEL_OLD)
             return "old"
-        self.source_last[source] = seq
+        self.source_last[(source, kind)] = seq
         self.count(F.GC_TEL_ACCEPT)
 
-        sample = min(65535, depth >> self.regs[F.REG_TEL_SCALE])
+        sample = self.record_sample(record, kind)
         for slot in mapped:
             dynamics = self.slot_dynamics(slot)
-            state = (dynamics.ewma, dynamics.seeded, dynamics.ewma_known, dynamics.load)
-            stale_sure, stale_possible = self.stale_range(slot, cycle)
-            dynamics.ewma, dynamics.seeded, dynamics.ewma_known, load = self.tel_step(slot, state, sample, cycle)
-            if load != dynamics.load:
-                dynamics.set_load(cycle, *load)
-            # A record of a stale slot re-seeds it and clears both generations
-            if stale_sure:
-                dynamics.reset_pend(cycle)
-            elif stale_possible:
-                dynamics.retire_or_reset_pend(cycle)
-            else:
-                dynamics.retire_pend(cycle)
-            dynamics.stamps.append((cycle, cycle))
+            state, effect = self.tel_step(slot, dynamics.tel_state(), kind, sample, cycle)
+            dynamics.take_state(state, cycle)
+
+            # Pending generations, both cleared when the pending-clear bit is set
+            if effect.retire == {True}:
+                clear_sure, clear_possible = effect.pclear
+                if clear_sure:
+                    dynamics.reset_pend(cycle)
+                elif clear_possible:
+                    dynamics.retire_or_reset_pend(cycle)
+                else:
+                    dynamics.retire_pend(cycle)
+            elif True in effect.retire:
+                dynamics.maybe_retire_pend(cycle, 1 + effect.pclear[1])
+
+            # Stale mark and report time
+            if True in effect.fresh:
+                dynamics.stamps.append((cycle, cycle))
+                if False in effect.fresh:
+                    dynamics.vague_stamps.add(cycle)
         return "accepted"
 
-    def tel_step(self, slot, state, sample, cycle):
-        """One record applied to (ewma, seeded, ewma_known, (low, high)) of a slot."""
-        ewma, seeded, known, (low, high) = state
-        shadow = self.slots[slot]
-        desc = self.pool_desc_now(shadow.pool)
-        alpha = desc.alpha if desc else 0
-        hyst = desc.hyst if desc else 0
-        sure, possible = self.stale_range(slot, cycle)
-        if not seeded or sure:
+    def record_sample(self, record, kind):
+        if kind == F.KIND_ECN:
+            return (record >> 32) & 0xFFFF
+        return min(0xFFFF, ((record >> 32) & 0xFFFFFFFF) >> self.regs[F.REG_TEL_SCALE])
+
+    def tel_stale(self, slot, cycle):
+        return self.stale_range(slot, cycle, unit=True)
+
+    def bit_state(self, slot, bit, cycle):
+        """(sure, possible) that a seed or pending-clear bit is set for a record at this cycle.
+
+        Besides its own value the bit is set by every stale mark since its
+        last write. The slot's stamps split that time into spans, and a span
+        is checked at its end. In the first span a mark is sure only when the
+        slot held none after the write, because a visit to a slot that is
+        already stale may or may not mark it again.
+        """
+        since, prior, clean = bit
+        if prior == 2:
+            return 1, 1
+        stamps = self.slot_dynamics(slot).stamps
+        points = [cycle]
+        for start, _ in reversed(stamps):
+            if start <= since:
+                break
+            if start <= cycle:
+                points.append(start - 1)
+        points.reverse()
+        sure = False
+        possible = prior == 1
+        for number, point in enumerate(points):
+            stale_sure, stale_possible = self.tel_stale(slot, point)
+            possible = possible or stale_possible
+            sure = sure or (stale_sure and (number > 0 or clean))
+        return int(sure), int(possible or sure)
+
+    def tel_step(self, slot, state, kind, sample, cycle):
+        """One record of a kind applied to a copy of a slot's telemetry state.
+
+        Returns the new state and a RecordEffect, whose fresh and retire hold
+        the values that every key setting the record may use gives, and
+        whose pclear is the (sure, possible) pending-clear bit a retire finds.
+        """
+        descs = self.record_descs(slot, cycle)
+        state = state.copy()
+        fresh = {in_key(kind, desc) for desc in descs}
+        retire = {retires(kind, desc) for desc in descs}
+
+        # Average and published value
+        seed_sure, seed_possible = self.bit_state(slot, state.seeds[kind], cycle)
+        ewma = state.averages[kind]
+        low, high = state.published[kind]
+        known = state.known[kind]
+        if seed_sure:
             ewma = sample << 8
             known = True
-            low = high = ewma >> 8
-        elif possible or not known:
-            # The stale mark may or may not be set, so the load is unknown
+            low = high = sample
+        elif seed_possible or not known:
             known = False
             low, high = 0, 0xFFFF
         else:
-            ewma += ((sample << 8) - ewma) >> alpha
+            averages = set()
+            published = []
+            for desc in descs:
+                alpha, hyst = (desc.alpha, desc.hyst) if kind == F.KIND_DEPTH else (desc.ecn_alpha, desc.ecn_hyst)
+                for value in {low, high}:
+                    average, result = ewma_step(ewma, value, sample, alpha, hyst)
+                    averages.add(average)
+                    published.append(result)
             if low != high:
-                low = high = ewma >> 8
-            elif abs((ewma >> 8) - low) >= (1 << hyst):
-                low = high = ewma >> 8
-        return ewma, True, known, (low, high)
+                published += [low, high]
+            known = len(averages) == 1
+            ewma = averages.pop()
+            low, high = min(published), max(published)
+        state.averages[kind] = ewma
+        state.known[kind] = known
+        state.published[kind] = (low, high)
+
+        # The record clears its own seed bit, and an in-key record the stale mark
+        clean = fresh == {True} or not self.tel_stale(slot, cycle)[1]
+        state.seeds[kind] = (cycle, 0, clean)
+
+        # A retire clears the pending-clear bit
+        pclear = (0, 0)
+        if True in retire:
+            pclear = self.bit_state(slot, state.pclr, cycle)
+            if retire == {True}:
+                state.pclr = (cycle, 0, True)
+            else:
+                state.pclr = (cycle, pclear[1], clean)
+        return state, RecordEffect(fresh, retire, pclear)
 
     def future_effects(self):
-        """Loads and clears of records accepted after the lookup but before its decision.
+        """Effects of records accepted after the lookup but before its decision.
 
         The records are not applied yet, so they are run on copies of the
-        slot state. Returns slot -> [list of (low, high) loads].
+        slot state. Returns slot -> [FutureEffect of each record in turn].
         """
         key = (tuple(cycle for cycle, _ in self.future_records), self.tel_version)
         if self.future_cache is not None and self.future_cache[0] == key:
@@ -1194,31 +1460,38 @@ class StlModel:
         effects = {}
         states = {}
         last_seq = {}
-        scale = self.regs[F.REG_TEL_SCALE]
         for cycle, record in self.future_records:
+            kind = (record >> 12) & 3
+            if kind > F.KIND_ECN:
+                continue
             source = record & 0xFFF
             seq = (record >> 16) & 0xFFFF
             mapped = self.sources.get(source, [])
             if not mapped:
                 continue
-            last = last_seq.get(source, self.source_last.get(source))
+            last = last_seq.get((source, kind), self.source_last.get((source, kind)))
             if last is not None and not 1 <= (seq - last) % 65536 <= 32767:
                 continue
-            last_seq[source] = seq
-            sample = min(65535, ((record >> 32) & 0xFFFFFFFF) >> scale)
+            last_seq[(source, kind)] = seq
+            sample = self.record_sample(record, kind)
             for slot in mapped:
-                dynamics = self.slot_dynamics(slot)
-                state = states.get(slot, (dynamics.ewma, dynamics.seeded, dynamics.ewma_known, dynamics.load))
-                states[slot] = self.tel_step(slot, state, sample, cycle)
-                effects.setdefault(slot, []).append(states[slot][3])
+                state = states.get(slot)
+                if state is None:
+                    state = self.slot_dynamics(slot).tel_state()
+                state, effect = self.tel_step(slot, state, kind, sample, cycle)
+                states[slot] = state
+                effects.setdefault(slot, []).append(FutureEffect(
+                    state.published[F.KIND_DEPTH], state.published[F.KIND_ECN], True in effect.retire,
+                    bool(effect.pclear[1]), True in effect.fresh))
         self.future_cache = (key, effects)
         return effects
 
     def future_clears(self, slot, cycle, future):
-        """Generations that records not yet applied may retire, two if one may be a reset."""
-        if future and self.stale_range(slot, cycle + TEL_VISIBLE)[1]:
+        """Generations that records not yet applied may retire, two if one may clear both."""
+        retiring = [effect for effect in future if effect.retire]
+        if any(effect.pclear for effect in retiring):
             return 2
-        return len(future)
+        return len(retiring)
 
     def raise_pending(self, slot, cycle):
         self.slot_dynamics(slot).select_cycles.append(cycle)
@@ -1230,15 +1503,26 @@ class StlModel:
         if epoch.state(slot) != F.UP:
             return 2, 2
         sure, possible = self.stale_range(slot, cycle, window, epoch.desc)
-        if sure and slot in self.future_effects():
+        if sure and any(effect.fresh for effect in self.future_effects().get(slot, ())):
             sure = 0
         full_sure, full_possible = self.lookup_full(epoch, slot, cycle, window)
         return (2 if full_sure else sure), (2 if full_possible else possible)
 
+    @staticmethod
+    def combined_range(dynamics, descs, cycle, window, future):
+        """Lowest and highest load C under any of the descriptors' key settings."""
+        load = ecn = (0, 0)
+        if any(desc.depth_on for desc in descs):
+            load = dynamics.load_range(cycle, window, [effect.load for effect in future])
+        if any(desc.ecn_on for desc in descs):
+            ecn = dynamics.ecn_range(cycle, window, [effect.ecn for effect in future])
+        return (min(combined_load(load[0], ecn[0], desc) for desc in descs),
+                max(combined_load(load[1], ecn[1], desc) for desc in descs))
+
     def sampler_key(self, epoch, slot, cycle):
         dynamics = self.slot_dynamics(slot)
         future = self.future_effects().get(slot, [])
-        load_low, load_high = dynamics.load_range(cycle, TEL_VISIBLE, future)
+        load_low, load_high = self.combined_range(dynamics, [epoch.desc], cycle, TEL_VISIBLE, future)
         pend_low, pend_high = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE,
                                                   self.future_clears(slot, cycle, future))
         shift = self.regs[F.REG_PEND_SHIFT]
@@ -1278,12 +1562,12 @@ class StlModel:
         dynamics = self.slot_dynamics(slot)
         window = self.tree_window
         future = self.future_effects().get(slot, [])
-        load_low, load_high = dynamics.load_range(cycle, window, future)
         pend_low, pend_high = dynamics.pend_range(cycle, window, window, self.future_clears(slot, cycle, future))
         shifts = self.tree_shift_range(epochs, slot, cycle)
         lows = []
         highs = []
         for epoch in epochs:
+            load_low, load_high = self.combined_range(dynamics, [epoch.desc], cycle, window, future)
             weighted = epoch.desc.weighted and self.build.has_weight
             weight = epoch.weight.get(slot, 1)
             if epoch.desc.policy == 1:
@@ -1710,11 +1994,13 @@ class StlModel:
         slots.update(candidates)
         for slot in sorted(slots):
             dynamics = self.slot_dynamics(slot)
-            load = dynamics.load_range(cycle, TEL_VISIBLE, future.get(slot, []))
-            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE,
-                                       self.future_clears(slot, cycle, future.get(slot, [])))
+            coming = future.get(slot, [])
+            load = dynamics.load_range(cycle, TEL_VISIBLE, [effect.load for effect in coming])
+            ecn = dynamics.ecn_range(cycle, TEL_VISIBLE, [effect.ecn for effect in coming])
+            pend = dynamics.pend_range(cycle, SELECT_VISIBLE, TEL_VISIBLE, self.future_clears(slot, cycle, coming))
             recent = [number - cycle for number in dynamics.select_cycles[-40:] if number > cycle - 64]
-            parts.append(f"slot {slot} w{epoch.weight.get(slot, 1)} load {load} pend {pend} "
+            parts.append(f"slot {slot} w{epoch.weight.get(slot, 1)} load {load} ecn {ecn} key {epoch.desc.key} "
+                         f"pend {pend} "
                          f"clears {[number - cycle for number in dynamics.clear_cycles[-2:]]} "
                          f"selections {recent}")
             if epoch.limit.get(slot):

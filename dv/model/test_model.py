@@ -9,7 +9,8 @@ from model.ftab import (CODE_BITS, DATA_POSITIONS, LOST, Location, decode_syndro
                         syndrome)
 from model.hashes import (crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, flow_key, keys_for_buckets,
                           pack_lookup, with_flags)
-from model.stl_model import Build, StlModel, effective_limit, flowlet_boundary, flowlet_seed
+from model.stl_model import (Build, StlModel, combined_load, ecn_term, effective_limit, flowlet_boundary,
+                             flowlet_seed)
 
 CHECK_STRING = int.from_bytes(b"123456789", "big")
 
@@ -111,7 +112,7 @@ def configured(build=None, members=(256, 257, 258, 259), policy=0, d_code=0):
 def test_command_errors():
     model = StlModel(Build())
     assert model.command(0, 0) == F.ERR_OPCODE
-    assert model.command(7 << 60, 0) == F.ERR_OPCODE
+    assert model.command(8 << 60, 0) == F.ERR_OPCODE
     assert model.command(F.cmd_epoch_commit(5), 0) == F.ERR_POOL
     assert model.command(F.cmd_pool_set(1, 8, 4), 0) == F.ERR_ALIGN
     assert model.command(F.cmd_pool_set(1, 0, 13), 0) == F.ERR_ALIGN
@@ -212,6 +213,8 @@ def test_ewma_and_hysteresis():
     model.command(F.cmd_pool_set(1, 0, 3, alpha=2, hyst=3), 0)
     model.command(F.cmd_member_add(2, 1, source=7), 0)
     model.command(F.cmd_epoch_commit(1), 0)
+    for cycle in (10, 20, 30):
+        model.command_done(cycle)
     model.telemetry(F.pack_telemetry(7, 1, 1000), 100)
     assert model.slot_dynamics(2).load == (1000, 1000)
     model.telemetry(F.pack_telemetry(7, 2, 1020), 200)
@@ -905,3 +908,275 @@ def test_limit_copies_follow_commits():
     assert model.copy_limits(260) == (7, 7, 3, 3)
     assert model.epochs[LIMIT_POOL][-1].limit == {}
     assert model.copy_limits(256) == (4, 4, 0, 0)
+
+
+# ----------------------------------------------------------------------------
+# ECN-mark rate key
+# ----------------------------------------------------------------------------
+
+KEY_POOL = 9
+
+
+def keyed_pool(key, members=(2,), sources=(7,), alpha=0, hyst=0, stale=0, policy=0, build=None):
+    """One pool with its key settings, every command done five clocks after its issue."""
+    model = StlModel(build or Build())
+    commands = [F.cmd_pool_key(KEY_POOL, *key), F.cmd_pool_set(KEY_POOL, 0, 3, policy=policy, alpha=alpha,
+                                                                hyst=hyst, stale=stale)]
+    commands += [F.cmd_member_add(slot, KEY_POOL, source=source) for slot, source in zip(members, sources)]
+    commands.append(F.cmd_epoch_commit(KEY_POOL))
+    run_commands(model, commands, 0)
+    return model
+
+
+def test_pool_key_and_record_encoding():
+    assert F.cmd_pool_key(5, 1, 1, 3, 2, 4) == 0x7000_0000_0042_3305
+    assert F.cmd_pool_key(0x1FF, 0, 1, 0x1F) == 0x7000_0000_0000_F2FF
+    assert F.pack_ecn(0x0A1, 100, 0x1234) == 0x0000_1234_0064_10A1
+    assert F.pack_ecn(0x0A1, 100, 0x1234, upper=0xBEEF) == 0xBEEF_1234_0064_10A1
+    assert F.pack_telemetry(0x0A1, 5512, 18432) == 0x0000_4800_1588_00A1
+    assert F.pack_telemetry(0x0A1, 5512, 18432, kind=3) == 0x0000_4800_1588_30A1
+
+
+def test_pool_key_errors():
+    model = StlModel(Build())
+    assert model.command(F.cmd_pool_key(3, 0, 0, 5, 5, 5), 0) == F.ERR_KEY
+    assert model.err_info == 1 << 31 | 7 << 8 | 13
+    assert model.command(8 << 60 | 1 << 8, 0) == F.ERR_OPCODE
+    assert model.command(15 << 60, 0) == F.ERR_OPCODE
+    assert 3 not in model.shadow_key
+
+    # No shadow descriptor needed, and POOL_SET leaves the settings
+    assert model.command(F.cmd_pool_key(3, 0, 1, 2, 3, 4), 0) == F.ERR_NONE
+    assert model.shadow_key[3] == (0, 1, 2, 3, 4)
+    assert model.command(F.cmd_pool_set(3, 0, 3, alpha=5), 0) == F.ERR_NONE
+    assert model.command(F.cmd_pool_key(3, 1, 0), 0) == F.ERR_NONE
+    assert model.command(F.cmd_pool_set(3, 0, 3, alpha=6), 0) == F.ERR_NONE
+    assert model.command(F.cmd_epoch_commit(3), 0) == F.ERR_NONE
+    assert model.epochs[3][-1].desc.key == (1, 0, 0, 0, 0)
+    assert model.command(F.cmd_pool_key(3, 1, 1, 8), 0) == F.ERR_NONE
+    assert model.epochs[3][-1].desc.key == (1, 0, 0, 0, 0)
+    assert model.command(F.cmd_epoch_commit(3), 0) == F.ERR_NONE
+    assert model.epochs[3][-1].desc.key == (1, 1, 8, 0, 0)
+    assert model.epochs[3][-1].desc.alpha == 6
+
+    # A pool never keyed uses depth alone
+    assert model.command(F.cmd_pool_set(4, 8, 3), 0) == F.ERR_NONE
+    assert model.command(F.cmd_epoch_commit(4), 0) == F.ERR_NONE
+    assert model.epochs[4][-1].desc.key == (1, 0, 0, 0, 0)
+
+    # POOL before KEY where the pool field can exceed the pools
+    small = StlModel(Build(pool_w=4))
+    assert small.command(F.cmd_pool_key(16, 0, 0), 0) == F.ERR_POOL
+    assert small.command(F.cmd_pool_key(15, 0, 0), 0) == F.ERR_KEY
+    assert small.command(F.cmd_pool_key(15, 1, 0), 0) == F.ERR_NONE
+    small.reset()
+    assert small.shadow_key == {}
+
+
+def test_ecn_term_and_combined_load():
+    assert ecn_term(1000, 0) == 3
+    assert ecn_term(1000, 4) == 62
+    assert ecn_term(1000, 7) == 500
+    assert ecn_term(1000, 8) == 1000
+    assert ecn_term(511, 15) == 65408
+    assert ecn_term(512, 15) == 65535
+    assert ecn_term(65535, 15) == 65535
+    model = keyed_pool((1, 1, 4, 0, 0))
+    desc = model.epochs[KEY_POOL][-1].desc
+    assert combined_load(100, 1000, desc) == 162
+    assert combined_load(60000, 80000 >> 3, desc) == 60625
+    assert combined_load(65000, 9000, desc) == 65535
+    desc.set_key((1, 0, 4, 0, 0))
+    assert combined_load(100, 1000, desc) == 100
+    desc.set_key((0, 1, 4, 0, 0))
+    assert combined_load(100, 1000, desc) == 62
+
+
+def test_ecn_average_and_hysteresis():
+    model = keyed_pool((1, 1, 8, 3, 2))
+    dynamics = model.slot_dynamics(2)
+    steps = [(1000, 256000, 1000), (1003, 256096, 1000), (0, 224084, 875), (0, 196073, 765),
+             (780, 196523, 765), (800, 197557, 771)]
+    for seq, (rate, average, published) in enumerate(steps, 1):
+        assert model.telemetry(F.pack_ecn(7, seq, rate), 100 * seq) == "accepted"
+        assert dynamics.ecn_ewma == average, (rate, dynamics.ecn_ewma)
+        assert dynamics.ecn == (published, published), (rate, dynamics.ecn)
+    assert dynamics.load == (0, 0)
+
+    # ecn_alpha 0 follows every sample, hysteresis 15 holds below 32,768
+    model = keyed_pool((0, 1, 8, 0, 15))
+    dynamics = model.slot_dynamics(2)
+    for seq, (rate, published) in enumerate([(40000, 40000), (10000, 40000), (7231, 7231), (40000, 40000)], 1):
+        model.telemetry(F.pack_ecn(7, seq, rate), 100 * seq)
+        assert dynamics.ecn == (published, published), rate
+
+    # Rate from bits 47:32 only, and no TEL_SCALE
+    model = keyed_pool((1, 1, 8, 0, 0))
+    model.write_register(F.REG_TEL_SCALE, 4)
+    model.telemetry(F.pack_ecn(7, 1, 0x1234, upper=0xFFFF), 100)
+    model.telemetry(F.pack_telemetry(7, 1, 1600), 200)
+    assert model.slot_dynamics(2).ecn == (0x1234, 0x1234)
+    assert model.slot_dynamics(2).load == (100, 100)
+
+    # A depth record with bit 12 set reads as an ECN record of its low bits
+    model.telemetry(F.pack_telemetry(7, 2, 18432, kind=F.KIND_ECN), 300)
+    assert model.slot_dynamics(2).ecn == (18432, 18432)
+    assert model.slot_dynamics(2).load == (100, 100)
+
+
+def test_record_kinds_and_sequences():
+    model = keyed_pool((1, 1, 0, 0, 0))
+    assert model.telemetry(F.pack_telemetry(7, 5512, 100), 10) == "accepted"
+    assert model.telemetry(F.pack_ecn(7, 100, 50), 20) == "accepted"
+    assert model.telemetry(F.pack_telemetry(7, 5511, 100), 30) == "old"
+    assert model.telemetry(F.pack_ecn(7, 99, 50), 40) == "old"
+    assert model.telemetry(F.pack_ecn(7, 101, 50), 50) == "accepted"
+    assert model.telemetry(F.pack_telemetry(7, 5513, 100), 60) == "accepted"
+
+    # Kinds 2 and 3 are dropped ahead of every check and move no sequence
+    assert model.telemetry(F.pack_telemetry(7, 9000, 100, kind=2), 70) == "kind"
+    assert model.telemetry(F.pack_telemetry(0x123, 1, 100, kind=3), 80) == "kind"
+    assert model.telemetry(F.pack_telemetry(7, 5513, 100, kind=3), 90) == "kind"
+    assert model.telemetry(F.pack_telemetry(7, 5514, 100), 100) == "accepted"
+    assert model.telemetry(F.pack_telemetry(0x123, 1, 100), 110) == "unmapped"
+    assert model.tel_kind == 3
+    assert model.register_value(F.REG_TEL_KIND) == 3
+    assert (model.gcnt[F.GC_TEL_ACCEPT], model.gcnt[F.GC_TEL_OLD], model.gcnt[F.GC_TEL_UNMAPPED]) == (5, 2, 1)
+
+    # A new mapping of the source opens both kinds
+    run_commands(model, [F.cmd_member_add(3, KEY_POOL, source=7)], 200)
+    assert model.telemetry(F.pack_telemetry(7, 1, 100), 300) == "accepted"
+    assert model.telemetry(F.pack_ecn(7, 1, 100), 310) == "accepted"
+    model.reset()
+    assert model.register_value(F.REG_TEL_KIND) == 0
+
+
+def test_pending_and_stamps_by_key():
+    # Depth retires in pools keyed on depth or both, ECN only in a pool keyed on ECN alone
+    for key, retiring in (((1, 0, 0, 0, 0), F.KIND_DEPTH), ((1, 1, 0, 0, 0), F.KIND_DEPTH),
+                          ((0, 1, 0, 0, 0), F.KIND_ECN)):
+        model = keyed_pool(key)
+        dynamics = model.slot_dynamics(2)
+        for cycle in (100, 101, 102):
+            model.raise_pending(2, cycle)
+        pends = []
+        stamps = []
+        seq = {F.KIND_DEPTH: 0, F.KIND_ECN: 0}
+        for cycle, kind in ((200, 1 - retiring), (300, retiring), (400, 1 - retiring), (500, retiring)):
+            seq[kind] += 1
+            model.telemetry(F.pack_telemetry(7, seq[kind], 100, kind), cycle)
+            pends.append(dynamics.pend)
+            stamps.append(dynamics.stamps[-1][0])
+        assert pends == [3, 3, 3, 0], (key, pends)
+        fresh = [200, 300, 400, 500] if key[0] and key[1] else [20, 300, 300, 500]
+        assert stamps == fresh, (key, stamps)
+
+
+def test_stale_slot_returns_with_each_kind():
+    model = keyed_pool((1, 1, 8, 4, 0), members=(2, 3), sources=(7, 8), alpha=4, stale=20)
+    for slot, source in ((2, 7), (3, 8)):
+        dynamics = model.slot_dynamics(slot)
+        model.telemetry(F.pack_telemetry(source, 1, 1000), 100)
+        model.telemetry(F.pack_ecn(source, 1, 2000), 110)
+        for cycle in range(120, 130):
+            model.raise_pending(slot, cycle)
+        model.telemetry(F.pack_telemetry(source, 2, 500), 200)
+        assert dynamics.load == (968, 968)
+        for cycle in (210, 211):
+            model.raise_pending(slot, cycle)
+        assert dynamics.pend == 12
+    quiet = 200000
+    assert model.stale_range(2, quiet) == (1, 1)
+    assert model.stale_range(3, quiet) == (1, 1)
+
+    # ECN first: both averages re-seed, and only the depth record clears both generations
+    dynamics = model.slot_dynamics(2)
+    model.telemetry(F.pack_ecn(7, 2, 0), quiet)
+    assert dynamics.ecn == (0, 0)
+    assert dynamics.pend == 12
+    assert model.stale_range(2, quiet + 100) == (0, 0)
+    model.telemetry(F.pack_telemetry(7, 3, 100), quiet + 100)
+    assert dynamics.load == (100, 100)
+    assert dynamics.pend == 0
+
+    # Depth first
+    dynamics = model.slot_dynamics(3)
+    model.telemetry(F.pack_telemetry(8, 3, 100), quiet)
+    assert dynamics.load == (100, 100)
+    assert dynamics.pend == 0
+    model.raise_pending(3, quiet + 1)
+    model.telemetry(F.pack_ecn(8, 2, 0), quiet + 100)
+    assert dynamics.ecn == (0, 0)
+    assert dynamics.pend == 1
+
+    # Without a mark the ECN average moves by a sixteenth
+    model.telemetry(F.pack_ecn(8, 3, 1600), quiet + 200)
+    assert dynamics.ecn == (100, 100)
+
+
+def test_member_add_seeds_both_kinds():
+    model = keyed_pool((1, 1, 8, 4, 0), alpha=4)
+    model.telemetry(F.pack_telemetry(7, 1, 1000), 100)
+    model.telemetry(F.pack_ecn(7, 1, 2000), 110)
+    model.telemetry(F.pack_ecn(7, 2, 0), 120)
+    dynamics = model.slot_dynamics(2)
+    assert (dynamics.load, dynamics.ecn) == ((1000, 1000), (1875, 1875))
+    run_commands(model, [F.cmd_member_down(2), F.cmd_epoch_commit(KEY_POOL)], 200)
+    model.scan_passes += 2
+    run_commands(model, [F.cmd_member_add(2, KEY_POOL, source=7)], 300)
+    assert (dynamics.load, dynamics.ecn) == ((0, 0), (0, 0))
+    model.telemetry(F.pack_ecn(7, 7, 300), 400)
+    assert (dynamics.load, dynamics.ecn) == ((0, 0), (300, 300))
+    model.telemetry(F.pack_telemetry(7, 9, 500), 500)
+    assert (dynamics.load, dynamics.ecn) == ((500, 500), (300, 300))
+
+
+def test_sampler_and_tree_keys_with_ecn():
+    model = keyed_pool((1, 1, 4, 0, 0), policy=1)
+    model.write_register(F.REG_PEND_SHIFT, 3)
+    model.write_register(F.REG_TPEND_SHIFT, 1)
+    model.telemetry(F.pack_telemetry(7, 1, 100), 100)
+    model.telemetry(F.pack_ecn(7, 1, 1000), 110)
+    for cycle in (120, 121, 122):
+        model.raise_pending(2, cycle)
+    epochs = model.epochs[KEY_POOL]
+    late = 100 + model.tree_window + 100
+    assert model.sampler_key(epochs[-1], 2, 200) == (162 + 24, 162 + 24)
+    assert model.tree_key(epochs, 2, late) == (162 + 1, 162 + 1)
+
+    # The lookup's epoch gives the settings, the tree spans both while the commit settles
+    run_commands(model, [F.cmd_pool_key(KEY_POOL, 0, 1, 15), F.cmd_epoch_commit(KEY_POOL)], late)
+    assert model.sampler_key(epochs[0], 2, late + 100) == (186, 186)
+    assert model.sampler_key(epochs[1], 2, late + 100) == (65535, 65535)
+    for cycle, key in ((late + 100, (163, 65535)), (late + 16 + model.tree_window, (65535, 65535))):
+        assert model.tree_key(model.epochs_in_window(KEY_POOL, cycle, model.tree_window), 2, cycle) == key
+
+
+def test_record_during_key_commit():
+    model = keyed_pool((1, 0, 0, 0, 0), stale=100)
+    model.telemetry(F.pack_ecn(7, 1, 500), 100)
+    model.telemetry(F.pack_telemetry(7, 1, 10), 110)
+    dynamics = model.slot_dynamics(2)
+    for cycle in range(120, 124):
+        model.raise_pending(2, cycle)
+    assert dynamics.stamps[-1] == (110, 110)
+
+    # An ECN record while the commit to ECN alone runs may retire and stamp
+    assert model.command(F.cmd_pool_key(KEY_POOL, 0, 1), 200) == F.ERR_NONE
+    assert model.command(F.cmd_pool_set(KEY_POOL, 0, 3, stale=100), 200) == F.ERR_NONE
+    assert model.command(F.cmd_epoch_commit(KEY_POOL), 210) == F.ERR_NONE
+    model.telemetry(F.pack_ecn(7, 2, 500), 220)
+    assert dynamics.stamps[-1] == (220, 220) and 220 in dynamics.vague_stamps
+    assert dynamics.pend_range(400, 12, 40) == (4, 4)
+    model.telemetry(F.pack_ecn(7, 3, 500), 230)
+    assert dynamics.pend_range(400, 12, 40) == (0, 4)
+    for record in model.commands:
+        if record["done"] is None:
+            model.command_done(240)
+
+    # After the commit each record retires for sure
+    model.raise_pending(2, 250)
+    model.telemetry(F.pack_ecn(7, 4, 500), 300)
+    model.telemetry(F.pack_ecn(7, 5, 500), 310)
+    assert dynamics.pend_range(400, 12, 40) == (0, 0)
+    assert 310 not in dynamics.vague_stamps
