@@ -26,7 +26,7 @@ module stl_csr_edit #(
     input  wire [63:0]                 command,
     input  wire [POOL_W-1:0]           pool,
     input  wire [POOL_W+76:0]          slot_record,
-    input  wire [49:0]                 pool_params,
+    input  wire [`STL_PREC_W-1:0]    pool_params,
     input  wire [32*`STL_CFGR_ENTRY_W-1:0] source_row,
     input  wire [32*`STL_CFGR_ENTRY_W-1:0] unmap_row,
     input  wire [SLOT_W-1:0]           commit_unmap_slot,
@@ -52,7 +52,7 @@ module stl_csr_edit #(
     output reg                         state_wr_en,
     output reg  [SLOT_W+44:0]          state_wr_data,
     output reg                         param_wr_en,
-    output reg  [49:0]                 param_wr_data,
+    output reg  [`STL_PREC_W-1:0]    param_wr_data,
     output reg                         src_wr_en,
     output reg  [8:0]                  src_wr_addr,
     output reg  [32*`STL_CFGR_ENTRY_W-1:0] src_wr_data,
@@ -86,8 +86,8 @@ module stl_csr_edit #(
     localparam SR_W      = SR_RAMP + 3;
 
     // Pool parameters (command bits 59:24) with the key settings above them
-    localparam PP_W      = 36;
-    localparam PK_W      = 14;
+    localparam PP_W      = `STL_PSET_W;
+    localparam PK_W      = `STL_PKEY_W;
 
     // ------------------------------------------------------------------------
     // Helpers

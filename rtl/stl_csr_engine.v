@@ -75,8 +75,8 @@ module stl_csr_engine #(
 
     // Pool parameters, kept as command bits 59:24, and the key settings of
     // POOL_KEY above them in the same row
-    localparam PP_W      = 36;
-    localparam PK_W      = 14;
+    localparam PP_W      = `STL_PSET_W;
+    localparam PK_W      = `STL_PKEY_W;
     localparam PR_W      = PP_W + PK_W;
 
     // ------------------------------------------------------------------------

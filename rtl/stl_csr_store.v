@@ -27,13 +27,13 @@ module stl_csr_store #(
     input  wire                     state_rd_en,
     input  wire [POOL_W-1:0]        state_rd_addr,
     output wire [SLOT_W+44:0]       state_rd_data,
-    output wire [49:0]              param_rd_data,
+    output wire [`STL_PREC_W-1:0]  param_rd_data,
     input  wire                     state_wr_en,
     input  wire [POOL_W-1:0]        state_wr_addr,
     input  wire [SLOT_W+44:0]       state_wr_data,
     input  wire                     param_wr_en,
     input  wire [POOL_W-1:0]        param_wr_addr,
-    input  wire [49:0]              param_wr_data,
+    input  wire [`STL_PREC_W-1:0]  param_wr_data,
 
     // Source rows, eight sources of four entries each
     input  wire                     src_rd_en,

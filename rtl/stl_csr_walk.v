@@ -32,7 +32,7 @@ module stl_csr_walk #(
     input  wire [7:0]                  setup_epoch,
     input  wire [31:0]                 old_stamp,
     input  wire [35:0]                 params,
-    input  wire [13:0]                 key_settings,
+    input  wire [`STL_PKEY_W-1:0]      key_settings,
     input  wire [31:0]                 scan_passes,
 
     // Slot store
@@ -83,11 +83,11 @@ module stl_csr_walk #(
     localparam PP_GAP      = PP_STALE + 16;
 
     // Key settings, in descriptor order
-    localparam PK_DEPTH     = 0;
-    localparam PK_ECN       = 1;
-    localparam PK_GAIN      = 2;
-    localparam PK_ECN_ALPHA = 6;
-    localparam PK_ECN_HYST  = 10;
+    localparam PK_DEPTH     = `STL_PKEY_DEPTH;
+    localparam PK_ECN       = `STL_PKEY_ECN;
+    localparam PK_GAIN      = `STL_PKEY_GAIN;
+    localparam PK_ECN_ALPHA = `STL_PKEY_ECN_ALPHA;
+    localparam PK_ECN_HYST  = `STL_PKEY_ECN_HYST;
 
     // ------------------------------------------------------------------------
     // Helpers
@@ -369,7 +369,7 @@ module stl_csr_walk #(
                 bus_kind  = `STL_CFG_LIST;
                 bus_addr[`STL_CFGL_BANK] = p2_bank;
                 bus_addr[ROW_W-1:0]      = list_row;
-                bus_data[ROW_W-1:0]       = p2_row;
+                bus_data[ROW_W-1:0]      = p2_row;
             end else if (p2_new_reg && (!p2_old_reg || !p2_owned)) begin
                 bus_valid = p2_valid_reg;
                 bus_addr  = slot_addr(p2_slot_reg);

@@ -183,6 +183,28 @@
 `define STL_PK_ECN_ALPHA    19:16
 `define STL_PK_ECN_HYST     23:20
 
+// Pool parameter record of the command engine: POOL_SET fields, then the key
+// settings with the depth enable inverted, so the sweep's zeros read as the
+// reset key
+`define STL_PSET_W          36
+`define STL_PKEY_W          14
+`define STL_PREC_W          50
+`define STL_PKEY_DEPTH      0
+`define STL_PKEY_ECN        1
+`define STL_PKEY_GAIN       2
+`define STL_PKEY_ECN_ALPHA  6
+`define STL_PKEY_ECN_HYST   10
+
+// Per-pool telemetry parameters
+`define STL_TPAR_W          34
+`define STL_TPAR_ALPHA      0
+`define STL_TPAR_HYST       4
+`define STL_TPAR_LIMIT      8
+`define STL_TPAR_DEPTH_ON   24
+`define STL_TPAR_ECN_ON     25
+`define STL_TPAR_ECN_ALPHA  26
+`define STL_TPAR_ECN_HYST   30
+
 `define STL_MS_SLOT         11:0
 `define STL_EC_POOL         7:0
 

@@ -64,15 +64,15 @@ module stl_tel #(
     localparam [1:0] OP_SWEEP  = 2'd1;
     localparam [1:0] OP_RESET  = 2'd2;
 
-    // Pool parameter fields, the same in stl_tel_slot
-    localparam PP_ALPHA     = 0;
-    localparam PP_HYST      = 4;
-    localparam PP_LIMIT     = 8;
-    localparam PP_DEPTH_ON  = 24;
-    localparam PP_ECN_ON    = 25;
-    localparam PP_ECN_ALPHA = 26;
-    localparam PP_ECN_HYST  = 30;
-    localparam PARAM_W      = 34;
+    // Pool parameter fields
+    localparam PP_ALPHA     = `STL_TPAR_ALPHA;
+    localparam PP_HYST      = `STL_TPAR_HYST;
+    localparam PP_LIMIT     = `STL_TPAR_LIMIT;
+    localparam PP_DEPTH_ON  = `STL_TPAR_DEPTH_ON;
+    localparam PP_ECN_ON    = `STL_TPAR_ECN_ON;
+    localparam PP_ECN_ALPHA = `STL_TPAR_ECN_ALPHA;
+    localparam PP_ECN_HYST  = `STL_TPAR_ECN_HYST;
+    localparam PARAM_W      = `STL_TPAR_W;
 
     // A pool without an active descriptor keys on depth alone
     localparam [PARAM_W-1:0] PARAM_RESET = {{(PARAM_W-PP_DEPTH_ON-1){1'b0}}, 1'b1,

@@ -26,7 +26,7 @@ module stl_tel_slot #(
     output wire                          credit_ok,
 
     // Pool parameters by pool number, fields as in stl_tel
-    input  wire [(1<<POOL_W)*34-1:0]     pool_params,
+    input  wire [(1<<POOL_W)*`STL_TPAR_W-1:0]     pool_params,
 
     // Writes to the load banks
     output wire                          tel_wr_valid,
@@ -47,14 +47,14 @@ module stl_tel_slot #(
     localparam [1:0] OP_RESET  = 2'd2;
 
     // Pool parameter fields
-    localparam PP_ALPHA     = 0;
-    localparam PP_HYST      = 4;
-    localparam PP_LIMIT     = 8;
-    localparam PP_DEPTH_ON  = 24;
-    localparam PP_ECN_ON    = 25;
-    localparam PP_ECN_ALPHA = 26;
-    localparam PP_ECN_HYST  = 30;
-    localparam PARAM_W      = 34;
+    localparam PP_ALPHA     = `STL_TPAR_ALPHA;
+    localparam PP_HYST      = `STL_TPAR_HYST;
+    localparam PP_LIMIT     = `STL_TPAR_LIMIT;
+    localparam PP_DEPTH_ON  = `STL_TPAR_DEPTH_ON;
+    localparam PP_ECN_ON    = `STL_TPAR_ECN_ON;
+    localparam PP_ECN_ALPHA = `STL_TPAR_ECN_ALPHA;
+    localparam PP_ECN_HYST  = `STL_TPAR_ECN_HYST;
+    localparam PARAM_W      = `STL_TPAR_W;
 
     // State fields, low to high
     localparam ST_POOL       = 0;
