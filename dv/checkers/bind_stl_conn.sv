@@ -17,6 +17,8 @@ bind stl_conn stl_conn_chk #(
     .cfg_copy         (cfg_copy),
     .cfg_addr         (cfg_addr),
     .cfg_data         (cfg_data),
+    .ramp_period      (ramp_period),
+    .ramp_time        (ramp_time),
     .act_e            (act_e),
     .visit_e_slot     (visit_e_slot),
     .act_o            (act_o),
@@ -47,5 +49,13 @@ bind stl_conn stl_conn_chk #(
     .rq_take          (rq_take),
     .win_rd_valid     (win_rd_valid),
     .win_rd_done      (win_rd_done),
+    .win_limit0       (win_limit0),
+    .win_limit1       (win_limit1),
+    .win_stage        (win_stage),
+    .win_ramping      (win_ramping),
+    .win_armed        (win_armed),
+    .win_ramp         (win_ramp),
+    .win_full0        (win_full0),
+    .win_full1        (win_full1),
     .win_count        (win_count)
 );

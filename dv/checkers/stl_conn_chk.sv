@@ -21,6 +21,10 @@ module stl_conn_chk #(
     input  logic [`STL_CFG_ADDR_W-1:0]        cfg_addr,
     input  logic [`STL_CFG_DATA_W-1:0]        cfg_data,
 
+    // Ramp period and time
+    input  logic [31:0]                       ramp_period,
+    input  logic [15:0]                       ramp_time,
+
     // Lane operations and results
     input  logic                              act_e,
     input  logic [SLOT_W-1:0]                 visit_e_slot,
@@ -54,6 +58,14 @@ module stl_conn_chk #(
     input  logic                              rq_take,
     input  logic                              win_rd_valid,
     input  logic                              win_rd_done,
+    input  logic [LIM_W-1:0]                  win_limit0,
+    input  logic [LIM_W-1:0]                  win_limit1,
+    input  logic [2:0]                        win_stage,
+    input  logic                              win_ramping,
+    input  logic                              win_armed,
+    input  logic [2:0]                        win_ramp,
+    input  logic                              win_full0,
+    input  logic                              win_full1,
     input  logic [CNT_W-1:0]                  win_count
 );
 
@@ -347,6 +359,175 @@ module stl_conn_chk #(
         conn_init_done |=> conn_init_done);
 
     // ------------------------------------------------------------------------
+    // Reference ramps
+    // ------------------------------------------------------------------------
+    // The ramp state of time t is worked out in the clock after that time,
+    // because a visit takes the ramp time of its own clock and the period of
+    // the next. A visit acts on the state before the word of its own time,
+    // and an add of that time overrides it. The walker reads a pair two
+    // clocks ahead of its visits, so a visit one or two clocks after the
+    // start of a ramp may wait for the next round, which 6.11 allows, and
+    // the reference takes the unit's choice there. The ramp time is the
+    // unit's own.
+    logic [SLOT_W-1:0] walk_index;
+    logic              cf_dirty;
+    logic              cf_up_reg;
+    logic [2:0]        cf_ramp_reg;
+
+    always_ff @(posedge clk) begin
+        walk_index  <= rst ? '0 : walk_index + 1'b1;
+        cf_dirty    <= !rst && conn_init_done && cfg_valid && (cfg_kind == `STL_CFG_DIRTY);
+        cf_up_reg   <= (cfg_data[`STL_CFGS_ADMIN] == `STL_ADMIN_UP);
+        cf_ramp_reg <= cfg_data[`STL_CFGS_RAMP];
+    end
+
+    // Inputs of the last time
+    logic              rp_slot_word;
+    logic              rp_add;
+    logic              rp_dirty;
+    logic              rp_up;
+    logic [2:0]        rp_ramp;
+    logic              rp_period_on;
+    logic [SLOT_W-1:0] rp_slot;
+    logic [SLOT_W-1:0] rp_visit;
+    logic              rp_acted;
+    logic [15:0]       rp_time;
+
+    always_ff @(posedge clk) begin
+        rp_slot_word <= !rst && cf_slot_word;
+        rp_add       <= !rst && cf_add;
+        rp_dirty     <= !rst && cf_dirty;
+        rp_up        <= cf_up_reg;
+        rp_ramp      <= cf_ramp_reg;
+        rp_period_on <= (ramp_period != 32'd0);
+        rp_slot      <= cf_slot_reg;
+        rp_visit     <= walk_index;
+        rp_acted     <= act_e && (visit_e_slot == walk_index) || act_o && (wk1_odd_slot == walk_index);
+        rp_time      <= ramp_time;
+    end
+
+    logic [2:0]        ramp_code [N_SLOTS];
+    logic              ramp_armed [N_SLOTS];
+    logic              ramp_hold [N_SLOTS];
+    logic [15:0]       ramp_stamp [N_SLOTS];
+    logic              ramping [N_SLOTS];
+    logic [2:0]        ramp_stage [N_SLOTS];
+    logic [1:2]        start_valid;
+    logic [SLOT_W-1:0] start_slot [1:2];
+
+    function automatic logic [2:0] due_stage(input logic [15:0] diff, input logic [2:0] ramp,
+                                             input logic stopped);
+        logic [15:0] steps;
+        steps = diff >> (ramp - 3'd1);
+        return (stopped || ramp == 3'd0 || steps >= 16'd4) ? 3'd4 : steps[2:0];
+    endfunction
+
+    logic       start_now;
+    logic       visit_young;
+    logic       visit_now;
+    logic [2:0] visit_due;
+
+    always_comb begin
+        start_now   = rp_dirty && ramp_armed[rp_slot] && !ramp_hold[rp_slot];
+        visit_young = start_valid[1] && start_slot[1] == rp_visit ||
+                      start_valid[2] && start_slot[2] == rp_visit;
+        visit_now   = ramping[rp_visit] && (!visit_young || rp_acted);
+        visit_due   = due_stage(rp_time - ramp_stamp[rp_visit], ramp_code[rp_visit], ramp_period == 32'd0);
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            for (int s = 0; s < N_SLOTS; s++) begin
+                ramp_code[s]  <= '0;
+                ramp_armed[s] <= 1'b0;
+                ramp_hold[s]  <= 1'b0;
+                ramp_stamp[s] <= '0;
+                ramping[s]    <= 1'b0;
+                ramp_stage[s] <= 3'd4;
+            end
+            start_valid <= '0;
+        end else begin
+            // Visit
+            if (visit_now) begin
+                ramp_stage[rp_visit] <= visit_due;
+                ramping[rp_visit]    <= (visit_due != 3'd4);
+            end
+
+            // Word
+            if (rp_add) begin
+                ramp_code[rp_slot]  <= rp_ramp;
+                ramp_armed[rp_slot] <= (rp_ramp != 3'd0) && rp_period_on;
+                ramp_hold[rp_slot]  <= 1'b0;
+                ramping[rp_slot]    <= 1'b0;
+                ramp_stage[rp_slot] <= ((rp_ramp != 3'd0) && rp_period_on) ? 3'd0 : 3'd4;
+            end else if (rp_slot_word && !rp_up) begin
+                ramp_hold[rp_slot] <= 1'b1;
+            end
+            if (start_now) begin
+                ramp_armed[rp_slot] <= 1'b0;
+                ramp_stamp[rp_slot] <= rp_time;
+                ramping[rp_slot]    <= 1'b1;
+            end
+            start_valid <= {start_now, start_valid[1]};
+        end
+        start_slot[1] <= rp_slot;
+        start_slot[2] <= start_slot[1];
+    end
+
+    // Stage map, one slot per clock in turn: the reference of time t stands
+    // after edge t + 2 and the map after edge t + 4
+    logic [SLOT_W-1:0] stage_turn;
+    logic [SLOT_W-1:0] stage_turn_d [1:2];
+    logic [2:0]        stage_ref_d [1:2];
+    logic [1:2]        stage_valid;
+
+    always_ff @(posedge clk) begin
+        stage_turn      <= rst ? '0 : stage_turn + 1'b1;
+        stage_valid     <= rst ? '0 : {1'b1, stage_valid[1]};
+        stage_turn_d[1] <= stage_turn;
+        stage_turn_d[2] <= stage_turn_d[1];
+        stage_ref_d[1]  <= ramp_stage[stage_turn];
+        stage_ref_d[2]  <= stage_ref_d[1];
+    end
+
+    stage_follows_ramp: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stage_valid[2] |-> stage_map[stage_turn_d[2]] == stage_ref_d[2]);
+
+    // State of each window read, of the time of its lane
+    logic [SLOT_W-1:0]  window_slot_d [1:2];
+    logic [CNT_W-1:0]   window_count_d [1:2];
+    logic [LIM_W-1:0]   window_limit_d [1:2][2];
+    logic [4:0]         window_flags_d [3:4];
+    logic [2*LIM_W+4:0] window_state_d [3:4];
+    logic [2:0]         window_stage;
+
+    assign window_stage = ramp_stage[window_slot_d[2]];
+
+    always_ff @(posedge clk) begin
+        window_slot_d[1]     <= so_slot;
+        window_slot_d[2]     <= window_slot_d[1];
+        window_count_d[1]    <= count_now(so_slot);
+        window_count_d[2]    <= window_count_d[1];
+        window_limit_d[1][0] <= limit_now(so_slot, 1'b0);
+        window_limit_d[1][1] <= limit_now(so_slot, 1'b1);
+        window_limit_d[2]    <= window_limit_d[1];
+        window_flags_d[3]    <= {ramping[window_slot_d[2]], ramp_armed[window_slot_d[2]],
+                                 ramp_code[window_slot_d[2]]};
+        window_flags_d[4]    <= window_flags_d[3];
+        window_state_d[3]    <= {effective(window_limit_d[2][0], window_stage),
+                                 effective(window_limit_d[2][1], window_stage), window_stage,
+                                 full_of(window_count_d[2], window_limit_d[2][0], window_stage),
+                                 full_of(window_count_d[2], window_limit_d[2][1], window_stage)};
+        window_state_d[4]    <= window_state_d[3];
+    end
+
+    window_ramp_is_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_done |-> {win_ramping, win_armed, win_ramp} == window_flags_d[4]);
+
+    window_state_is_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        win_rd_done |-> {win_limit0, win_limit1, win_stage, win_full0, win_full1} == window_state_d[4]);
+
+    // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
     three_ports_one_slot: cover property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -358,5 +539,8 @@ module stl_conn_chk #(
 
     walker_writes: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         walk_e_done || walk_o_done);
+
+    middle_stage: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        stage_valid[2] && stage_ref_d[2] != 3'd0 && stage_ref_d[2] != 3'd4);
 
 endmodule

@@ -4,28 +4,36 @@
 
 # The harness runs the unit with 3-bit counts and limits, watches one slot
 # chosen in reset, and checks the count of every lane operation on it, every
-# window read of it, and its full bits at every edge. Depth 20 spans reset,
-# the 2-row sweep, four clocks of settling and twelve clocks of updates on
-# the three ports, configuration words and window reads, so the watched slot
-# can take updates on several ports in one clock and in each of the four
-# clocks before them, and the last of them is checked after its four-clock
-# pipeline. The cover task shows three ports and nearby clocks on one slot.
+# window read of it, and its stage and full bits at every edge. Depth 20
+# spans reset, the 2-row sweep, four clocks of settling and twelve clocks of
+# updates on the three ports, configuration words and window reads, so the
+# watched slot can take updates on several ports in one clock and in each of
+# the four clocks before them, and the last of them is checked after its
+# four-clock pipeline. The ramp task adds dirty words, so ramps start at a
+# commit and the walker steps them, at a depth of 16. The cover task shows
+# three ports and nearby clocks on one slot, and a ramp that the walker
+# steps and ends.
 [tasks]
 bmc
+ramp
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 20
+ramp: mode bmc
+ramp: depth 16
 cover: mode cover
 cover: depth 20
 
 [engines]
 bmc: smtbmc bitwuzla
+ramp: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_conn_lane.v stl_conn_pair.v stl_conn_store.v stl_conn_cfg.v stl_conn_walk.v stl_conn_maps.v stl_tick.v stl_conn.v stl_conn_formal.sv --top stl_conn_formal
+bmc: read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_conn_lane.v stl_conn_pair.v stl_conn_store.v stl_conn_cfg.v stl_conn_walk.v stl_conn_maps.v stl_tick.v stl_conn.v stl_conn_formal.sv --top stl_conn_formal
+~bmc: read_slang -D FORMAL -D STL_CONN_RAMP -I . stl_defs.vh stl_ram_1r1w.v stl_conn_lane.v stl_conn_pair.v stl_conn_store.v stl_conn_cfg.v stl_conn_walk.v stl_conn_maps.v stl_tick.v stl_conn.v stl_conn_formal.sv --top stl_conn_formal
 prep -top stl_conn_formal
 memory_map
 opt -fast
