@@ -197,6 +197,7 @@ class Bench:
         self.window_slot = None
         self.windows_read = 0
         self.walks = 0
+        self.walk_log = []
         self.checked_writes = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
@@ -283,6 +284,8 @@ class Bench:
         self.records = records
         if "walk" in records:
             self.walks += 1
+            slot, before = records["walk"]
+            self.walk_log.append((time, slot, before, self.model.map_bits(slot)))
 
     # ------------------------------------------------------------------
     # Checks of one edge
@@ -589,3 +592,76 @@ async def test_ramp(dut):
     dut._log.info("%d walker writes, %d middle stages, %d windows read", bench.walks,
                   bench.model.middle_stages, bench.windows_read)
     assert bench.walks > 8 and bench.model.middle_stages > 3
+
+
+@cocotb.test()
+async def test_walker_pair(dut):
+    """Walker visits: the even visit's copy-1 full bit and a limit write of another row at the odd visit."""
+    slot_w = int(dut.SLOT_W.value)
+    bench = Bench(dut, ramp_period=max(2, (1 << slot_w) // 4))
+    await bench.reset()
+    n = bench.n
+    even = n // 2 + 10
+    odd = even - 1
+    watched = n // 4 + 1
+    other = 3 * n // 4 + 4
+
+    # The even slot ramps in copy 1 beside an odd slot that stays full in
+    # copy 1, and each ramping odd slot has a full plain slot as its mate
+    for slot in (even - 2, watched - 1):
+        await bench.member_add(slot, 1, 1)
+    await bench.member_add(odd, 1, 4, ramp=7)
+    await bench.member_add(even, 1, 32, ramp=1)
+    await bench.member_add(watched, 0, 64, ramp=7)
+    await bench.cycle(word=Word(KIND_SLOT, watched, 1, slot_data(UP, 64)))
+    await bench.member_add(other, 0, 10)
+    await bench.cycle(word=Word(KIND_SLOT, other, 1, slot_data(UP, 20)))
+
+    # Full at stage 0: the even slot at 3 of 32, the watched slot at 5 of 64
+    counts = {even - 2: 2, watched - 1: 2, odd: 5, even: 3, watched: 5}
+    for slot, count in counts.items():
+        for _ in range(count):
+            await bench.cycle(updates=[(INC, slot)])
+    await bench.settle()
+    for slot in (even, watched, other, odd):
+        await bench.read_window(slot)
+    assert bench.model.full_bits(even) == (0, 1) and bench.model.full_bits(watched) == (1, 1)
+
+    # Starts just ahead of the pair's visits, so the even slot's ramp ends
+    # within two rounds
+    while bench.index(bench.edge + 1) != (even - 20) % n:
+        await bench.cycle()
+    await bench.cycle(word=Word(KIND_DIRTY, odd))
+    await bench.cycle(word=Word(KIND_DIRTY, even))
+    await bench.dirty(watched)
+
+    # Limit writes of another row in the clock of the watched slot's visit:
+    # a fold of copy 1, then a MEMBER_ADD of copy 0
+    words = [Word(KIND_SLOT, other, 1, slot_data(UP, 10)),
+             Word(KIND_SLOT, other, 0, slot_data(UP, 7, reset=1))]
+    word_times = []
+    for word in words:
+        while bench.index(bench.edge + 1) != watched:
+            await bench.cycle()
+        assert bench.edge - bench.last_add >= 8
+        word_times.append(bench.edge + 1)
+        await bench.cycle(word=word)
+    limit = 2 * n
+    while bench.model.slots[even].ramping and limit:
+        await bench.cycle()
+        limit -= 1
+    await bench.settle()
+    for slot in (even, odd, watched, other):
+        await bench.read_window(slot)
+
+    # The walker wrote what these checks depend on
+    changes = [entry for entry in bench.walk_log
+               if entry[1] == even and entry[2] == (0, 1) and entry[3] == (0, 0)]
+    assert changes, f"no walker visit cleared the copy-1 full bit of slot {even}"
+    assert bench.model.slots[odd].ramping, f"slot {odd} must ramp at the change"
+    visits = {entry[0]: entry for entry in bench.walk_log if entry[1] == watched}
+    for time in word_times:
+        assert time in visits, f"slot {watched} not visited at time {time}"
+        assert visits[time][3] == (1, 1), f"slot {watched} left not full at time {time}"
+    assert bench.model.slots[other].limit == [7, 10]
+    dut._log.info("copy-1 change at time %d, limit writes at %s", changes[0][0], word_times)
