@@ -6,6 +6,8 @@ import heapq
 import random
 from collections import deque
 
+from cocotbext.axi import AxiStreamFrame
+
 from model import fields as F
 from model.hashes import pack_lookup
 from model.stl_model import BANK_ORDERS
@@ -170,6 +172,195 @@ def connect_connections(bench, plant, slots, sources, traffic, observe=None):
 
 
 # ----------------------------------------------------------------------------
+# Records of every kind
+# ----------------------------------------------------------------------------
+
+ALL_MARKED = 0xFFFF
+
+
+def mark_rate(marked, joined):
+    """Marks per 65,536 packets, 0xFFFF when all were marked and 0 when none joined."""
+    return min(ALL_MARKED, marked * 65536 // joined) if joined else 0
+
+
+class Records:
+    """Sends records of every kind, numbered per source and kind.
+
+    Depth records go through the bench, which numbers them itself. The other
+    kinds start from their own base, by default spread over the sources, so
+    the numbers of two kinds of one source are unrelated, as when a server
+    and the switch in front of it both report.
+    """
+
+    def __init__(self, bench, first=0x8000, spread=97):
+        self.bench = bench
+        self.first = first
+        self.spread = spread
+        self.last = {}
+        self.sent = [0] * 4
+
+    def send(self, source, value, kind=F.KIND_ECN, seq=None):
+        self.sent[kind & 3] += 1
+        if kind == F.KIND_DEPTH:
+            self.bench.send_telemetry(source, value, seq)
+            return self.bench.tel_seq[source]
+        if seq is None:
+            seq = self.last.get((source, kind), self.first + self.spread * source) + 1
+        seq &= 0xFFFF
+        self.last[(source, kind)] = seq
+        record = F.pack_telemetry(source, seq, value, kind)
+        self.bench.tel.send_nowait(AxiStreamFrame(record.to_bytes(8, "little")))
+        return seq
+
+
+def dropped_kinds(bench, since=0):
+    """Records of kinds 2 and 3 that the port took from the given cycle on."""
+    return sum(1 for cycle, record in bench.monitor.tel_accepted if cycle >= since and (record >> 12) & 3 >= 2)
+
+
+# ----------------------------------------------------------------------------
+# Members behind shared links
+# ----------------------------------------------------------------------------
+
+class LinkPlant(Plant):
+    """Backend queues behind shared links, with late depth and ECN reports.
+
+    A flow first joins its member's link as one packet. A link with a rate
+    forwards up to that many bytes per clock, in arrival order, into the
+    member queues, and marks a flow that finds its queue above the
+    threshold. A link without a rate forwards every byte in the clock it
+    arrives and marks nothing. Each member reports the marked share of the
+    flows that joined its link since its previous ECN report, half a report
+    stride after its depth.
+    """
+
+    def __init__(self, rates, links, link_rates, threshold, job, delay, period, warmup):
+        super().__init__(rates, job, delay, period, warmup)
+        self.links = list(links)
+        self.link_rates = list(link_rates)
+        self.threshold = threshold
+        count = len(self.link_rates)
+        self.queue = [deque() for _ in range(count)]
+        self.link_depth = [0.0] * count
+
+        # Marks, counted from reset and differenced at each report
+        self.joined = [0] * count
+        self.marked = [0] * count
+        self.marked_since = [(0, 0)] * self.members
+
+        # Delay statistics and new flows per link
+        self.sum_worst_delay = 0.0
+        self.link_flows = [0] * count
+
+    def arrive(self, index, size=None, new=True):
+        size = self.job if size is None else size
+        link = self.links[index]
+        if self.link_rates[link] is not None:
+            self.joined[link] += 1
+            self.marked[link] += self.link_depth[link] > self.threshold
+        self.queue[link].append([index, size])
+        self.link_depth[link] += size
+        if new and self.clock >= self.warmup:
+            self.window[index] += 1
+            self.link_flows[link] += 1
+
+    def ecn_rate(self, index):
+        link = self.links[index]
+        joined, marked = self.marked_since[index]
+        self.marked_since[index] = (self.joined[link], self.marked[link])
+        return mark_rate(self.marked[link] - marked, self.joined[link] - joined)
+
+    def step(self):
+        """Advance one clock and return the (member, value, kind) reports due now."""
+        clock = self.clock
+        self.clock += 1
+
+        # Links forward in arrival order, then members drain
+        for link, queue in enumerate(self.queue):
+            budget = self.link_rates[link]
+            while queue and (budget is None or budget > 0):
+                head = queue[0]
+                moved = head[1] if budget is None else min(budget, head[1])
+                head[1] -= moved
+                if budget is not None:
+                    budget -= moved
+                self.depth[head[0]] += moved
+                self.link_depth[link] = max(0.0, self.link_depth[link] - moved)
+                if head[1] <= 0:
+                    queue.popleft()
+        for index, rate in enumerate(self.rates):
+            self.depth[index] = max(0.0, self.depth[index] - rate)
+
+        # Depth samples open each stride and ECN samples fall half a stride later
+        phase = clock % self.stride
+        index = (clock // self.stride) % self.members
+        if phase == 0:
+            self.reports.append((clock + self.delay, index, int(self.depth[index]), F.KIND_DEPTH))
+        elif phase == self.stride // 2:
+            self.reports.append((clock + self.delay, index, self.ecn_rate(index), F.KIND_ECN))
+        due = []
+        while self.reports and self.reports[0][0] <= clock:
+            _, index, value, kind = self.reports.popleft()
+            due.append((index, value, kind))
+
+        if clock < self.warmup:
+            return due
+
+        # Statistics
+        delays = []
+        times = []
+        for link, depth, rate in zip(self.links, self.depth, self.rates):
+            times.append(depth / rate)
+            link_rate = self.link_rates[link]
+            delays.append(times[-1] + (self.link_depth[link] / link_rate if link_rate else 0.0))
+        self.samples += 1
+        self.sum_max += max(self.depth)
+        self.sum_mean += sum(self.depth) / self.members
+        self.sum_max_time += max(times)
+        self.sum_mean_time += sum(times) / self.members
+        self.sum_worst_delay += max(delays)
+        if (clock + 1) % self.stride == 0:
+            flows = sum(self.window)
+            if flows:
+                self.top_share += max(self.window) / flows
+                self.windows += 1
+            self.window = [0] * self.members
+        return due
+
+    @property
+    def worst_delay(self):
+        return self.sum_worst_delay / self.samples if self.samples else float("inf")
+
+    @property
+    def marks(self):
+        return sum(self.marked)
+
+    def link_share(self, link):
+        flows = sum(self.link_flows)
+        return self.link_flows[link] / flows if flows else 0.0
+
+
+def connect_links(bench, plant, slots, sources, records):
+    """Feed a link plant with the decisions of the slots and send both kinds of its reports."""
+    index = {slot: number for number, slot in enumerate(slots)}
+    outcomes = bench.scoreboard.outcomes
+    seen = len(outcomes)
+
+    def on_cycle(cycle):
+        nonlocal seen
+        while seen < len(outcomes):
+            decision = outcomes[seen][2]
+            seen += 1
+            if decision.status in (F.P2C, F.ROOT, F.FALLBACK) and decision.member in index:
+                plant.arrive(index[decision.member])
+        for number, value, kind in plant.step():
+            records.send(sources[number], value, kind)
+
+    bench.monitor.on_cycle.append(on_cycle)
+    return on_cycle
+
+
+# ----------------------------------------------------------------------------
 # Connection traffic
 # ----------------------------------------------------------------------------
 
@@ -309,9 +500,17 @@ def random_connections(plant, traffic, seed):
 # ----------------------------------------------------------------------------
 
 class Fabric:
-    """Paths that each queue packets in a FIFO server and then hold them for a fixed delay."""
+    """Paths that each queue packets in a FIFO server and then hold them for a fixed delay.
 
-    def __init__(self, delays, service, packet_bytes, period, delay, warmup, window):
+    A spine, when given as (paths, clocks per packet, threshold), is a FIFO
+    server shared by those paths after their own servers, and the fixed delay
+    of such a path is counted from the spine. The spine marks a packet that
+    finds at least the threshold of packets in it, and each path reports the
+    marked share of its packets that joined the spine since its previous ECN
+    report, half a report period after its depth.
+    """
+
+    def __init__(self, delays, service, packet_bytes, period, delay, warmup, window, spine=None):
         self.delays = list(delays)
         self.paths = len(self.delays)
         self.service = service
@@ -325,6 +524,19 @@ class Fabric:
         self.leaving = [deque() for _ in range(self.paths)]
         self.reports = deque()
 
+        # Spine and its marks since each path's previous ECN report
+        self.spine_paths, self.spine_service, self.spine_threshold = spine or ((), 0, 0)
+        self.ecn_offset = period // 2
+        self.joining = []
+        self.joins = 0
+        self.spine = deque()
+        self.spine_free = 0
+        self.joined = [0] * self.paths
+        self.marked = [0] * self.paths
+        self.marks = 0
+        self.ecn_reports = deque()
+        self.ecn_due = []
+
         # Delivery order per flow
         self.delivered = {}
         self.reorders = []
@@ -334,34 +546,57 @@ class Fabric:
 
         # Path statistics
         self.sent = [0] * self.paths
+        self.measured = [0] * self.paths
         self.windows = 0
         self.sum_busiest = 0.0
         self.sum_sent = 0.0
         self.samples = 0
         self.sum_deepest = 0.0
         self.sum_depth = 0.0
+        self.sum_worst_wait = 0.0
 
     def send(self, path, flow, number):
         """Queue packet number of a flow on a path at the current clock."""
         start = max(self.clock, self.free[path])
         self.free[path] = start + self.service
         self.leaving[path].append(start + self.service)
-        arrival = start + self.service + self.delays[path]
-        sojourn = arrival - self.clock
+        self.packets += 1
+        if self.clock >= self.warmup:
+            self.sent[path] += 1
+            self.measured[path] += 1
+        if path in self.spine_paths:
+            heapq.heappush(self.joining, (start + self.service, self.joins, path, flow, number, self.clock))
+            self.joins += 1
+        else:
+            self.deliver(path, flow, number, self.clock, start + self.service + self.delays[path])
+
+    def deliver(self, path, flow, number, sent, arrival):
+        sojourn = arrival - sent
         self.sojourn_low = min(self.sojourn_low, sojourn)
         self.sojourn_high = max(self.sojourn_high, sojourn)
-        self.packets += 1
 
         # Packets on one path stay in order, so only a change of path can overtake
         last = self.delivered.get(flow)
         if last is not None and arrival <= last[0]:
             self.reorders.append((flow, number, last[2], last[1], path, last[0], arrival))
         self.delivered[flow] = (arrival, path, number)
-        if self.clock >= self.warmup:
-            self.sent[path] += 1
 
     def depth(self, path):
         return len(self.leaving[path])
+
+    def join_spine(self, clock):
+        """Packets that left their servers by this clock join the spine in that order."""
+        while self.joining and self.joining[0][0] <= clock:
+            leave, _, path, flow, number, sent = heapq.heappop(self.joining)
+            while self.spine and self.spine[0] <= leave:
+                self.spine.popleft()
+            marked = len(self.spine) >= self.spine_threshold
+            self.joined[path] += 1
+            self.marked[path] += marked
+            self.marks += marked
+            self.spine_free = max(leave, self.spine_free) + self.spine_service
+            self.spine.append(self.spine_free)
+            self.deliver(path, flow, number, sent, self.spine_free + self.delays[path])
 
     def step(self):
         """Advance one clock and return the (path, depth in bytes) reports due now."""
@@ -372,6 +607,7 @@ class Fabric:
         for queue in self.leaving:
             while queue and queue[0] <= clock:
                 queue.popleft()
+        self.join_spine(clock)
 
         # Sample one path per stride, deliver after the delay
         if clock % self.stride == 0:
@@ -382,14 +618,31 @@ class Fabric:
             _, path, depth = self.reports.popleft()
             due.append((path, depth))
 
+        # ECN samples follow each depth sample after half a report period
+        if self.spine_paths:
+            late = clock - self.ecn_offset
+            if late >= 0 and late % self.stride == 0:
+                path = (late // self.stride) % self.paths
+                self.ecn_reports.append((clock + self.delay, path, mark_rate(self.marked[path], self.joined[path])))
+                self.marked[path] = 0
+                self.joined[path] = 0
+            self.ecn_due = []
+            while self.ecn_reports and self.ecn_reports[0][0] <= clock:
+                _, path, rate = self.ecn_reports.popleft()
+                self.ecn_due.append((path, rate))
+
         if clock < self.warmup:
             return due
 
         # Statistics
         depths = [self.depth(path) for path in range(self.paths)]
+        waits = [max(0, self.free[path] - clock) for path in range(self.paths)]
+        for path in self.spine_paths:
+            waits[path] += max(0, self.spine_free - clock)
         self.samples += 1
         self.sum_deepest += max(depths)
         self.sum_depth += sum(depths) / self.paths
+        self.sum_worst_wait += max(waits)
         if (clock + 1 - self.warmup) % self.window == 0:
             self.windows += 1
             self.sum_busiest += max(self.sent)
@@ -408,6 +661,15 @@ class Fabric:
     @property
     def mean_depth(self):
         return self.sum_depth / self.samples if self.samples else 0.0
+
+    @property
+    def worst_wait(self):
+        return self.sum_worst_wait / self.samples if self.samples else 0.0
+
+    def share(self, paths):
+        """Share of the measured packets sent on the given paths."""
+        total = sum(self.measured)
+        return sum(self.measured[path] for path in paths) / total if total else 0.0
 
     @property
     def spread(self):
@@ -485,8 +747,11 @@ class Bursts:
         return len(self.packets) / (self.packets[-1][0] + 1)
 
 
-def connect_fabric(bench, fabric, slots, sources, traffic):
-    """Send the packets of each decision down the path its member names."""
+def connect_fabric(bench, fabric, slots, sources, traffic, records=None):
+    """Send the packets of each decision down the path its member names.
+
+    With records given, the ECN reports of a fabric with a spine are sent as well.
+    """
     index = {slot: number for number, slot in enumerate(slots)}
     flow_of = {traffic.lookup(flow): flow for flow in range(traffic.flows)}
     outcomes = bench.scoreboard.outcomes
@@ -514,6 +779,9 @@ def connect_fabric(bench, fabric, slots, sources, traffic):
             state["matched"] += 1
         for path, depth in fabric.step():
             bench.send_telemetry(sources[path], depth)
+        if records is not None:
+            for path, rate in fabric.ecn_due:
+                records.send(sources[path], rate, F.KIND_ECN)
 
     bench.monitor.on_cycle.append(on_cycle)
     return on_cycle, state

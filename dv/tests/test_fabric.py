@@ -5,7 +5,7 @@
 import cocotb
 
 from env import Bench
-from env.plant import Bursts, Fabric, connect_fabric
+from env.plant import Bursts, Fabric, Records, connect_fabric
 from model import fields as F
 
 # ----------------------------------------------------------------------------
@@ -40,10 +40,15 @@ WINDOW        = 256
 MIN_MOVES     = 100
 SOURCE_BASE   = 0x300
 TRAFFIC_SEED  = 71
+SPINE_PATHS   = (0, 1)
+SPINE_SERVICE = 10
+SPINE_MARK    = 4
+ECN_GAIN      = 2
+ECN_KEYS      = (("depth", (1, 0, 0)), ("depth and ECN", (1, 1, ECN_GAIN)))
 
 
-def new_fabric():
-    return Fabric(DELAYS, SERVICE, PACKET_BYTES, REPORT_PERIOD, REPORT_DELAY, WARMUP, WINDOW)
+def new_fabric(spine=None):
+    return Fabric(DELAYS, SERVICE, PACKET_BYTES, REPORT_PERIOD, REPORT_DELAY, WARMUP, WINDOW, spine)
 
 
 # ----------------------------------------------------------------------------
@@ -59,15 +64,21 @@ def long_bursts(pool):
     return Bursts(pool, shapes, LONG_IDLE, WARMUP + MEASURE, TRAFFIC_SEED)
 
 
-async def fabric_run(bench, pool, base, gap, make_traffic):
+async def fabric_run(bench, pool, base, gap, make_traffic, key=None):
     slots = list(range(base, base + PATHS))
     sources = [SOURCE_BASE + slot for slot in slots]
-    await bench.pool(pool, base, SIZE_LOG, slots, sources=sources, gap=gap)
+    await bench.pool(pool, base, SIZE_LOG, slots, sources=sources, gap=gap, commit=key is None)
+    records = None
+    fabric = new_fabric()
+    if key is not None:
+        await bench.command(F.cmd_pool_key(pool, *key))
+        await bench.command(F.cmd_epoch_commit(pool))
+        records = Records(bench)
+        fabric = new_fabric((SPINE_PATHS, SPINE_SERVICE, SPINE_MARK))
 
     traffic = make_traffic(pool)
-    fabric = new_fabric()
     await bench.settle(extra=0)
-    hook, state = connect_fabric(bench, fabric, slots, sources, traffic)
+    hook, state = connect_fabric(bench, fabric, slots, sources, traffic, records)
     bench.lookups.set_pause_generator(traffic.pauses())
     for lookup in traffic.lookups():
         bench.send_lookup(lookup)
@@ -79,6 +90,10 @@ async def fabric_run(bench, pool, base, gap, make_traffic):
     problems = state["problems"]
     if state["matched"] != len(traffic.packets):
         problems.append(f"{state['matched']} of {len(traffic.packets)} packets reached the fabric")
+
+    # Without the flow table every packet is placed on its own, so order is not kept
+    if not bench.build.has_ftab:
+        return fabric, traffic, state
     for flow, number, last_number, last_path, path, last_arrival, arrival in fabric.reorders[:8]:
         problems.append(f"flow {flow}: packet {number} on path {path} arrived at {arrival}, "
                         f"before or with packet {last_number} on path {last_path} at {last_arrival}")
@@ -112,16 +127,51 @@ def check_pair(label, flowlet, flowlet_state, normal_state):
 # Flowlet mode beside normal mode, on even flows and on a few long flows
 # ----------------------------------------------------------------------------
 
+# ----------------------------------------------------------------------------
+# Paths that mark ECN, without the flow table
+# ----------------------------------------------------------------------------
+
+async def ecn_paths(bench, log):
+    """Every packet placed on its own, with a spine behind two paths that marks ECN."""
+    await bench.command(F.cmd_pool_set(1, 0, SIZE_LOG, gap=GAP), expect=F.ERR_UNSUPPORTED)
+    runs = []
+    for number, (name, key) in enumerate(ECN_KEYS):
+        fabric, traffic, state = await fabric_run(bench, 2 + number, 64 * number, 0, even_bursts, key)
+        runs.append((name, fabric, state))
+
+    log.info("even flows: %d packets of %d flows, %.2f lookups per clock, paths %s behind a spine of one "
+             "packet per %d clocks that marks from %d packets", len(traffic.packets), FLOWS, traffic.load,
+             list(SPINE_PATHS), SPINE_SERVICE, SPINE_MARK)
+    log.info("%-16s %8s %8s %8s %11s %12s %8s", "time-averaged", "busiest", "deepest", "depth", "worst wait",
+             "spine share", "marked")
+    problems = []
+    for name, fabric, state in runs:
+        log.info("%-16s %8.2f %8.2f %8.2f %11.1f %11.1f%% %8d", name, fabric.busiest, fabric.deepest,
+                 fabric.mean_depth, fabric.worst_wait, 100 * fabric.share(SPINE_PATHS), fabric.marks)
+        problems += [f"{name}: {problem}" for problem in state["problems"]]
+
+    # The comparison shows something only if the spine was congested without the ECN key
+    if not runs[0][1].marks:
+        problems.append("the spine marked no packet in the run keyed on depth alone")
+    return problems
+
+
 @cocotb.test()
 async def test_fabric(dut):
     bench = Bench(dut, seed=71)
     build = await bench.start()
     log = dut._log
-    if not build.has_ftab:
-        raise AssertionError("flowlet mode needs the flow table, run the fabric test in the default build")
-
     await bench.write(F.REG_TEL_SCALE, TEL_SCALE)
     await bench.write(F.REG_PEND_SHIFT, PEND_SHIFT)
+    if not build.has_ftab:
+        problems = await ecn_paths(bench, log)
+        try:
+            await bench.finish()
+        except AssertionError as error:
+            problems.append(str(error))
+        assert not problems, "; ".join(problems[:8])
+        return
+
     await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
 
     flowlet, traffic, flowlet_state = await fabric_run(bench, 1, 0, GAP, even_bursts)

@@ -4,10 +4,12 @@
 
 import itertools
 import os
+import random
 
 import cocotb
 
 from env import Bench
+from env.plant import Records
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -16,6 +18,10 @@ GAP = 4
 
 # Enables held to 10%. Those of the live counts are printed only.
 LIMITED = ("sampler", "tree", "table")
+
+# Each source also reports an ECN rate, which a pool keyed on depth leaves out
+ECN_SEED = 87
+ECN_GAIN = 4
 
 
 def flow(pool, number, flags=0):
@@ -31,10 +37,13 @@ def every(period):
 # Power: enables of the sampler, tree, table write port and live counts
 # ----------------------------------------------------------------------------
 
-async def power_run(bench, pool, policy, base, clocks=6000, gap=0):
+async def power_run(bench, pool, policy, base, clocks=6000, gap=0, key=None):
     members = list(range(base, base + 16))
     sources = [0x300 + pool * 4 + slot % 4 for slot in members]
-    await bench.pool(pool, base, 4, members, policy=policy, sources=sources, gap=gap)
+    await bench.pool(pool, base, 4, members, policy=policy, sources=sources, gap=gap, commit=key is None)
+    if key is not None:
+        await bench.command(F.cmd_pool_key(pool, *key))
+        await bench.command(F.cmd_epoch_commit(pool))
     known = [flow(pool, number) for number in range(400)]
     await bench.run_lookups(known)
     await bench.clocks(bench.model.tree_window)
@@ -53,9 +62,16 @@ async def power_run(bench, pool, policy, base, clocks=6000, gap=0):
         }
     for name, handle in names.items():
         bench.monitor.watch_signal(name, handle)
-    bench.tel.set_pause_generator(every(64))
+
+    # An ECN record follows each depth record after 32 clocks, drawn from a
+    # generator of its own so that the depth records and lookups stay as before
+    records = Records(bench)
+    ecn_rates = random.Random(ECN_SEED + pool)
+    bench.tel.set_pause_generator(every(32))
     for number in range(clocks // 64):
-        bench.send_telemetry(0x300 + pool * 4 + number % 4, bench.rng.randrange(1 << 14))
+        source = 0x300 + pool * 4 + number % 4
+        bench.send_telemetry(source, bench.rng.randrange(1 << 14))
+        records.send(source, ecn_rates.randrange(1 << 16), F.KIND_ECN)
     stream = [bench.rng.choice(known) if bench.rng.random() < 0.95 else flow(pool, 50000 + number)
               for number in range(clocks)]
     start = bench.cycle
@@ -86,5 +102,12 @@ async def test_power(dut):
     rates = await power_run(bench, 3, 0, 128, gap=GAP)
     if rates:
         dut._log.info("flowlet P2C pool: %s", ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
+
+    # A least-loaded pool keyed on depth and ECN takes a tree update for both
+    # kinds of record, so its rates are printed only
+    rates = await power_run(bench, 4, 1, 192, key=(1, 1, ECN_GAIN))
+    if rates:
+        dut._log.info("least-loaded pool keyed on depth and ECN: %s",
+                      ", ".join(f"{name} {100 * rates[name]:.1f}%" for name in LIMITED))
     assert not failures, "enables above 10%: " + ", ".join(failures)
     await bench.finish()

@@ -8,6 +8,7 @@ import random
 import cocotb
 
 from env import Bench, random_pause
+from env.plant import Records, dropped_kinds
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -27,6 +28,8 @@ RAMP_LIMIT = 48
 RAMP_CODE = 2
 RAMP_PERIOD = 128
 LIMITED_SHARE = 0.06
+ECN_SHARE = 0.4
+DROPPED_SHARE = 0.02
 
 
 def source_of(slot):
@@ -41,6 +44,7 @@ class Pool:
     def __init__(self, number, base, size_log, members, policy=0, d_code=0, weighted=0, alpha=0, hyst=0,
                  weights=None, gap=0, limits=None):
         self.number = number
+        self.key = None
         self.gap = gap
         self.limits = limits
         self.ramping = None
@@ -130,7 +134,40 @@ def make_stream(build):
         pools.append(flowlet)
         phases[1].commands += [F.cmd_member_drain(flowlet.members[2]), F.cmd_epoch_commit(flowlet.number)]
         pools.append(add_limited_pool(phases))
+    add_ecn(pools, phases)
     return pools, phases
+
+
+def add_ecn(pools, phases):
+    """ECN records, records of dropped kinds and key switches, drawn apart like the other additions.
+
+    Two pools are keyed from the start, two switch between phases and one
+    switches with its commit under traffic.
+    """
+    rng = random.Random(SEED + 3)
+    by_number = {pool.number: pool for pool in pools}
+    by_number[1].key = (0, 1, 6, 1, 0)
+    by_number[3].key = (1, 1, 3, 0, 1)
+    phases[1].commands += [F.cmd_pool_key(1, 1, 1, 2, 2, 1), F.cmd_epoch_commit(1),
+                           F.cmd_pool_key(small_pool(pools), 0, 1, 9), F.cmd_epoch_commit(small_pool(pools))]
+    if 4 in by_number:
+        phases[1].commands += [F.cmd_pool_key(4, 1, 1, 5), F.cmd_epoch_commit(4)]
+    phases[2].commands.insert(0, F.cmd_pool_key(2, 0, 1, 12, 1, 1))
+
+    sources = [source_of(slot) for pool in pools for slot in pool.members]
+    for phase in phases:
+        records = []
+        for source, depth in phase.records:
+            records.append((source, depth, F.KIND_DEPTH))
+            if rng.random() < ECN_SHARE:
+                records.append((rng.choice(sources), rng.choice((0, 0xFFFF, rng.getrandbits(16))), F.KIND_ECN))
+            if rng.random() < DROPPED_SHARE:
+                records.append((rng.choice(sources), rng.getrandbits(32), rng.choice((2, 3))))
+        phase.records = records
+
+
+def small_pool(pools):
+    return next(pool.number for pool in pools if len(pool.members) == 2)
 
 
 def add_flowlet_pool(phases):
@@ -276,6 +313,7 @@ async def play(bench, stream_of_build, run):
     pools, phases = stream_of_build(build)
 
     # Configuration
+    records = Records(bench)
     await bench.write(F.REG_TEL_SCALE, 1)
     if build.has_ftab:
         await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
@@ -289,7 +327,11 @@ async def play(bench, stream_of_build, run):
             continue
         await bench.pool(pool.number, pool.base, pool.size_log, pool.members, policy=pool.policy,
                          d_code=pool.d_code, weighted=pool.weighted, alpha=pool.alpha, hyst=pool.hyst,
-                         weights=pool.weights, sources=[source_of(slot) for slot in pool.members], gap=pool.gap)
+                         weights=pool.weights, sources=[source_of(slot) for slot in pool.members], gap=pool.gap,
+                         commit=pool.key is None)
+        if pool.key is not None:
+            await bench.command(F.cmd_pool_key(pool.number, *pool.key))
+            await bench.command(F.cmd_epoch_commit(pool.number))
 
     # Phases of lookups and records, with commands between and during them
     for phase in phases:
@@ -297,8 +339,8 @@ async def play(bench, stream_of_build, run):
             await bench.command(command)
         bench.lookups.set_pause_generator(itertools.chain([False], phase.gaps, itertools.repeat(False)))
         bench.tel.set_pause_generator(itertools.cycle([False] + [True] * (RECORD_PERIOD - 1)))
-        for source, depth in phase.records:
-            bench.send_telemetry(source, depth)
+        for source, value, kind in phase.records:
+            records.send(source, value, kind)
         for lookup in phase.lookups:
             bench.send_lookup(lookup)
         await bench.clocks(PHASE_LOOKUPS // 4)
@@ -311,6 +353,9 @@ async def play(bench, stream_of_build, run):
     error = None
     try:
         await bench.finish()
+        dropped = dropped_kinds(bench, recorder.origin)
+        if await bench.read(F.REG_TEL_KIND) != dropped:
+            raise AssertionError(f"TEL_KIND differs from the {dropped} records of kinds 2 and 3")
     except AssertionError as failure:
         error = f"run {run}: {failure}"
     bench.monitor.on_cycle.remove(recorder.sample)

@@ -9,6 +9,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from env import Bench, BenchError, burst_pause, random_pause
+from env.plant import Records, dropped_kinds
 from model import fields as F
 from model.hashes import keys_for_buckets, pack_lookup
 from model.stl_model import COUNT_DELAY, SCAN_SPACING
@@ -29,6 +30,9 @@ SMALL_LIMITS = (1, 12)
 LARGE_LIMIT = 400
 RAMP_PERIODS = (0, 16, 64, 256)
 RAMP_PERIOD_WEIGHTS = (1, 3, 3, 3)
+KEY_ENABLES = ((1, 0), (0, 1), (1, 1))
+KEY_SWITCHES = (1, 3)
+OTHER_KIND_SHARE = 0.5
 
 # Positions of the code word that an injection may use
 CODE_BITS = list(range(111))
@@ -78,6 +82,14 @@ class Soak:
             self.limited = {pool for pool in ids[:POOL_COUNT] if self.limit_rng.random() < LIMITED_SHARE}
             self.limited = self.limited or {ids[POOL_COUNT - 1]}
         self.limit_tally = {"LIMIT": 0, "ramping": 0}
+
+        # ECN records, dropped kinds and key switches draw from a generator of
+        # their own as well
+        self.ecn_rng = random.Random(seed * 7919 + 53)
+        self.records = Records(bench)
+        self.ecn_sent = {}
+        self.reset_at = 0
+        self.ecn_tally = {"ECN records": 0, "dropped kinds": 0, "key switches": 0, "commits at once": 0}
 
     @property
     def model(self):
@@ -150,8 +162,11 @@ class Soak:
         return self.flowlet_gap
 
     def free_slots(self, pool):
+        # Without the flow table a slot is never retiring, so a slot taken down
+        # is free only once a commit has taken it out of the active state too
         return [slot for slot in self.slots_in(pool, (F.ABSENT, F.DOWN))
-                if not (self.model.slots[slot].admin == F.DOWN and self.model.retiring(slot))]
+                if not (self.model.slots[slot].admin == F.DOWN and self.model.retiring(slot))
+                and self.model.active_state(slot) not in (F.UP, F.DRAIN)]
 
     def member_add(self, pool):
         rng = self.rng
@@ -184,6 +199,12 @@ class Soak:
         ramp = rng.randint(1, 4) if rng.random() < 0.5 else 0
         return limit, ramp
 
+    def pool_key(self, pool):
+        rng = self.ecn_rng
+        depth_on, ecn_on = rng.choice(KEY_ENABLES)
+        self.ecn_tally["key switches"] += 1
+        return F.cmd_pool_key(pool, depth_on, ecn_on, rng.randrange(16), rng.randrange(4), rng.randrange(4))
+
     def member_drain(self, pool):
         slots = self.slots_in(pool, (F.UP,))
         return F.cmd_member_drain(self.rng.choice(slots)) if slots else None
@@ -208,7 +229,7 @@ class Soak:
         spare = next((spare for spare in self.spare_pools if spare not in model.shadow_desc), None)
 
         if code == F.ERR_OPCODE:
-            return rng.choice([0, 7, 8, 11, 15]) << 60 | rng.getrandbits(48)
+            return rng.choice([0, 9, 8, 11, 15]) << 60 | rng.getrandbits(48)
         if code == F.ERR_POOL:
             return F.cmd_epoch_commit(spare) if spare is not None else None
         if code == F.ERR_ALIGN:
@@ -263,6 +284,9 @@ class Soak:
         if code == F.ERR_RAMP:
             slot = self.limit_rng.choice(list(desc.slots()))
             return F.cmd_member_add(slot, pool, 1, None, 0, self.limit_rng.randint(1, 7))
+        if code == F.ERR_KEY:
+            rng = self.ecn_rng
+            return F.cmd_pool_key(pool, 0, 0, rng.randrange(16), rng.randrange(16), rng.randrange(16))
         return None
 
     def base_codes(self):
@@ -273,7 +297,7 @@ class Soak:
 
     def error_codes(self):
         """Every code the build can give. RAMP is planned apart from the others to keep their random sequence."""
-        return self.base_codes() + ([F.ERR_RAMP] if self.build.has_ftab else [])
+        return self.base_codes() + ([F.ERR_RAMP] if self.build.has_ftab else []) + [F.ERR_KEY]
 
     # ------------------------------------------------------------------
     # Command batch of one round
@@ -292,6 +316,13 @@ class Soak:
             plan.insert(rng.randrange(len(plan) + 1), ("refuse", rng.choice(list(self.regions))))
         if F.ERR_RAMP in set(self.error_codes()) - self.provoked:
             plan.insert(self.limit_rng.randrange(len(plan) + 1), ("ramp", None))
+
+        # Key switches, made active by a commit at once or by the closing commits
+        rng = self.ecn_rng
+        for _ in range(rng.randint(*KEY_SWITCHES)):
+            plan.insert(rng.randrange(len(plan) + 1), ("key", rng.choice(list(self.regions))))
+        if F.ERR_KEY not in self.provoked:
+            plan.insert(rng.randrange(len(plan) + 1), ("key refuse", None))
         plan += [("commit", pool) for pool in self.regions]
         return plan
 
@@ -302,6 +333,13 @@ class Soak:
             if not pools:
                 return None, F.ERR_NONE
             return self.refused(F.ERR_RAMP, self.limit_rng.choice(pools)), F.ERR_RAMP
+        if kind == "key refuse":
+            pools = [pool for pool in self.regions if pool in self.model.shadow_desc]
+            if not pools:
+                return None, F.ERR_NONE
+            return self.refused(F.ERR_KEY, self.ecn_rng.choice(pools)), F.ERR_KEY
+        if kind == "key":
+            return self.pool_key(pool), F.ERR_NONE
         if kind == "refuse":
             codes = self.base_codes()
             self.rng.shuffle(codes)
@@ -340,6 +378,32 @@ class Soak:
             slots = set(self.shadow_range(pool)) | (set(history[-1].desc.slots()) if history else set())
             touched.update(source for source, mapped in self.model.sources.items() if slots & set(mapped))
         return touched
+
+    # ------------------------------------------------------------------
+    # Records of the other kinds
+    # ------------------------------------------------------------------
+    def other_kind_record(self):
+        """Now and then an ECN record of a mapped source, or one of a dropped kind."""
+        rng = self.ecn_rng
+        if rng.random() >= OTHER_KIND_SHARE:
+            return
+        usable = [source for source in self.usable_sources() if source not in self.locked_sources]
+        if rng.random() < 0.1 or not usable:
+            source = rng.choice(usable) if usable and rng.random() < 0.5 else UNMAPPED_SOURCE + rng.randrange(256)
+            self.records.send(source, rng.getrandbits(32), rng.choice((2, 3)), rng.getrandbits(16))
+            self.ecn_tally["dropped kinds"] += 1
+            return
+
+        # Numbers of the ECN kind run apart from the depth numbers of the source
+        source = rng.choice(usable)
+        last = self.ecn_sent.get(source, rng.getrandbits(16))
+        seq = rng.choices(((last + 1), last, last - rng.randrange(1, 3000), last + rng.randrange(100, 30000)),
+                          (80, 8, 8, 4))[0] & 0xFFFF
+        if (seq - last) % 65536 in range(1, 32768):
+            self.ecn_sent[source] = seq
+        rate = rng.choice((0, 0xFFFF, rng.getrandbits(16), rng.getrandbits(8)))
+        self.records.send(source, rate, F.KIND_ECN, seq)
+        self.ecn_tally["ECN records"] += 1
 
     # ------------------------------------------------------------------
     # Lookup stream of one round
@@ -445,6 +509,15 @@ async def run_command(soak, command, expect):
 
 async def command_task(soak):
     for kind, pool in soak.batch():
+        if kind in ("key", "key refuse"):
+            command, expect = soak.make(kind, pool)
+            if command is not None:
+                await run_command(soak, command, expect)
+            if kind == "key" and pool in soak.model.shadow_desc and soak.ecn_rng.random() < 0.5:
+                await run_command(soak, F.cmd_epoch_commit(pool), F.ERR_NONE)
+                soak.ecn_tally["commits at once"] += 1
+            await soak.bench.clocks(soak.ecn_rng.randrange(0, 100))
+            continue
         if kind == "move" and pool in soak.model.shadow_desc:
             # A new range is committed at once, so no slot is added to a range
             # that a later POOL_SET takes away again before any commit
@@ -486,6 +559,7 @@ async def telemetry_task(soak):
             soak.tel_sent[source] = seq
         bench.send_telemetry(source, rng.getrandbits(rng.choice((8, 12, 16, 20))), seq)
         soak.seen["records"] += 1
+        soak.other_kind_record()
         await bench.tel.wait()
 
 
@@ -641,6 +715,7 @@ async def checkpoint(soak):
     bench.release_sinks()
     await bench.check_counters()
     await bench.check_errors()
+    bench.scoreboard.expect_equal("TEL_KIND", await bench.read(F.REG_TEL_KIND), dropped_kinds(bench, soak.reset_at))
     await check_conn(soak)
     await bench.clocks(200)
     bench.scoreboard.check_events()
@@ -662,7 +737,7 @@ async def reset_in_traffic(soak):
     for source in list(soak.usable_sources())[:6]:
         bench.send_telemetry(source, rng.getrandbits(16), (soak.tel_sent.get(source, 0) + 1) & 0xFFFF)
     for kind, pool in soak.batch()[:4]:
-        if kind == "ramp":
+        if kind in ("ramp", "key refuse"):
             continue
         command, _ = soak.make("commit" if kind == "refuse" else kind, pool)
         if command is not None:
@@ -683,6 +758,7 @@ async def reset_in_traffic(soak):
     bench.pushed = 0
     bench.tel_seq = {}
     soak.tel_sent = {}
+    soak.ecn_sent = {}
     soak.stale_limits = {}
     soak.retired_sources |= set(range(FIRST_SOURCE, soak.next_source))
     for pool in soak.flows:
@@ -715,6 +791,7 @@ async def reset_in_traffic(soak):
 
     bench.monitor.on_cycle.append(watch)
     release = bench.cycle
+    soak.reset_at = release
     data, taken = await bench.raw_bus_handshakes()
     dut._log.info("handshake clocks after reset: %s", taken)
     if data != F.ID_VALUE:
@@ -836,7 +913,9 @@ async def test_soak(dut):
     if soak.flowlet_pool is not None:
         dut._log.info("flowlet pool %d: %s", soak.flowlet_pool, soak.flowlet_tally)
     dut._log.info("limited pools %s: %s", sorted(soak.limited), soak.limit_tally)
+    dut._log.info("other kinds and keys: %s", soak.ecn_tally)
     await bench.finish()
+    assert all(soak.ecn_tally.values()), f"ECN records, dropped kinds or key switches missing: {soak.ecn_tally}"
     assert not missing, f"error codes never provoked: {missing}"
     assert not build.has_ftab or soak.limit_tally["LIMIT"], "no lookup of the run was decided LIMIT"
     assert soak.flowlet_pool is None or all(soak.flowlet_tally.values()), \

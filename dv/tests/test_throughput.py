@@ -7,6 +7,7 @@ import itertools
 import cocotb
 
 from env import Bench
+from env.plant import Records, dropped_kinds
 from model import fields as F
 from model.hashes import pack_lookup
 
@@ -17,6 +18,10 @@ LIMIT_LOW = 24
 LIMIT_STEP = 8
 LIMITED_SIZE_LOG = 4
 LIMITED_KNOWN = 600
+KEY_GAIN = 4
+KEY_ECN_ALPHA = 1
+KEY_ECN_HYST = 1
+DROPPED_EVERY = 61
 
 
 def flow(pool, number, flags=0):
@@ -39,18 +44,26 @@ async def test_throughput(dut):
     pool = 1
     members = list(range(0, 64))
     sources = [0x100 + slot // 4 for slot in members]
-    await bench.pool(pool, 0, 6, members, sources=sources)
+    await bench.pool(pool, 0, 6, members, sources=sources, commit=False)
+    await bench.command(F.cmd_pool_key(pool, 1, 1, KEY_GAIN, KEY_ECN_ALPHA, KEY_ECN_HYST))
+    await bench.command(F.cmd_epoch_commit(pool))
 
-    # One new flow per four lookups, one record per four clocks at a fan-out of four
+    # One new flow per four lookups, one record per four clocks at a fan-out of
+    # four, depth and ECN records in turn and now and then one of a dropped kind
     count = 50000
     known = [flow(pool, number) for number in range(2000)]
     await bench.run_lookups(known)
     stream = []
     for number in range(count):
         stream.append(flow(pool, 10000 + number) if number % 4 == 0 else bench.rng.choice(known))
+    records = Records(bench)
+    start_records = bench.cycle
     bench.tel.set_pause_generator(every(4))
     for number in range(count // 4):
-        bench.send_telemetry(0x100 + number % 16, bench.rng.randrange(1 << 16))
+        kind = number % 2
+        if number % DROPPED_EVERY == DROPPED_EVERY - 1:
+            kind += 2
+        records.send(0x100 + number % 16, bench.rng.randrange(1 << 16), kind)
 
     # The scanner runs with SCAN_FORCE at its reset value of zero, so no slot
     # is forced. Its scan ops in idle clocks remove nothing, as the tick stands.
@@ -79,6 +92,12 @@ async def test_throughput(dut):
     dut._log.info("latency %d clocks for statuses %s", bench.latency,
                   sorted(F.STATUS_NAMES[status] for status in statuses))
     assert bench.latency <= 24
+
+    # Records of kinds 2 and 3 are dropped and counted apart
+    dropped = dropped_kinds(bench, start_records)
+    dut._log.info("records sent by kind: %s", records.sent)
+    assert dropped == records.sent[2] + records.sent[3], f"the port took {dropped} records of kinds 2 and 3"
+    assert await bench.read(F.REG_TEL_KIND) == dropped, f"TEL_KIND differs from the {dropped} records dropped"
     await bench.finish()
 
 
