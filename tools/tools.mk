@@ -30,8 +30,10 @@ COCOTB_MAIN := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)/lib
 
 # Placeholders {files} {top} {seed} {workdir} {params} {start} are filled per
 # list line. A line runs from a random two-state start of the toplevel unless
-# it asks for start=x, which keeps the four-state X start.
+# it asks for start=x, which keeps the four-state X start. Each run compiles
+# and simulates on one thread, because the runner already starts one run a core.
 SIM_RUN     = $(POPPY) sim -f {files} --top {top} --seed {seed} \
+              --threads 1 --build-threads 1 \
               --timescale 1ns/1ps -vpi $(COCOTB_VPI) {start} {params}
 SIM_PARAM   = -G{name}={value}
 SIM_RANDOM  = --two-state=random:{seed} --two-state-module {top}
