@@ -67,6 +67,7 @@ class Monitor:
         self.lookup_stalls = 0
         self.lookup_valid_cycles = 0
         self.tel_accepted = []
+        self.lookup_valid = 0
         self.lookup_accepted = False
         self.watch = {}
         self.watch_counts = {}
@@ -89,26 +90,26 @@ class Monitor:
         self.watch[name] = handle
         self.watch_counts[name] = 0
 
-    def known(self, cycle, name, value):
+    def known(self, cycle, name, text):
         """Integer of a transferred word, with unknown bits reported and read as zero."""
-        if value.is_resolvable:
-            return int(value)
-        text = str(value)
+        try:
+            return int(text, 2)
+        except ValueError:
+            pass
         self.bench.scoreboard.fail(f"{name} at cycle {cycle} has unknown bits: {text}")
         return int("".join(char if char in "01" else "0" for char in text), 2)
 
-    def watch_write_responses(self, cycle):
+    def watch_write_responses(self, cycle, port):
         """Pair AXI4-Lite writes with their responses and time FLOWLET_TICK_PERIOD writes.
 
         A sample taken at an edge holds the values from before that edge, so
         a response seen first at this edge rose at the edge before it.
         """
-        dut = self.bench.dut
-        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-            self.write_addresses.append(int(dut.s_axil_awaddr.value) & 0xFFC)
-        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-            self.write_data.append(int(dut.s_axil_wdata.value))
-        if not int(dut.s_axil_bvalid.value):
+        if int(port["s_axil_awvalid"](), 2) and int(port["s_axil_awready"](), 2):
+            self.write_addresses.append(int(port["s_axil_awaddr"](), 2) & 0xFFC)
+        if int(port["s_axil_wvalid"](), 2) and int(port["s_axil_wready"](), 2):
+            self.write_data.append(int(port["s_axil_wdata"](), 2))
+        if not int(port["s_axil_bvalid"](), 2):
             return
         if not self.response_open:
             self.response_open = True
@@ -124,63 +125,79 @@ class Monitor:
                     model.flowlet_period_write(cycle - 1, value)
             if address == F.REG_RAMP_PERIOD and model is not None:
                 model.ramp_period_write(cycle - 1, value)
-        if int(dut.s_axil_bready.value):
+        if int(port["s_axil_bready"](), 2):
             self.response_open = False
 
     async def run(self):
         dut = self.bench.dut
         scoreboard = self.bench.scoreboard
+
+        # Ports are read as bit strings straight from the simulator, because a
+        # cocotb Logic value for each read was the largest Python cost of a
+        # clock. int(text, 2) still fails on X or Z, as int() of a Logic does.
+        port = {name: getattr(dut, name)._handle.get_signal_val_binstr for name in TRACE_INPUTS + TRACE_OUTPUTS}
+        rst = port["rst"]
+        tel_valid = port["s_tel_tvalid"]
+        tel_ready = port["s_tel_tready"]
+        lookup_valid_port = port["s_lookup_tvalid"]
+        lookup_ready_port = port["s_lookup_tready"]
+        decision_ready = port["m_decision_tready"]
+        decision_valid = port["m_decision_tvalid"]
+        event_valid = port["m_event_tvalid"]
+        event_ready = port["m_event_tready"]
+        edge = RisingEdge(dut.clk)
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
             cycle = self.cycle
             if self.trace is not None:
                 words = [str(getattr(dut, name).value) for name in TRACE_INPUTS + TRACE_OUTPUTS]
                 self.trace.write(" ".join(words) + "\n")
                 self.trace.flush()
-            if int(dut.rst.value):
+            if int(rst(), 2):
                 self.decision_ready.append(0)
                 self.write_addresses.clear()
                 self.write_data.clear()
                 self.response_open = False
                 continue
 
-            self.watch_write_responses(cycle)
+            self.watch_write_responses(cycle, port)
 
             # Telemetry goes ahead of a lookup of the same edge
-            if int(dut.s_tel_tvalid.value) and int(dut.s_tel_tready.value):
-                record = int(dut.s_tel_tdata.value)
+            if int(tel_valid(), 2) and int(tel_ready(), 2):
+                record = int(port["s_tel_tdata"](), 2)
                 self.tel_accepted.append((cycle, record))
                 scoreboard.telemetry(cycle, record)
 
-            lookup_valid = int(dut.s_lookup_tvalid.value)
-            lookup_ready = int(dut.s_lookup_tready.value)
+            lookup_valid = int(lookup_valid_port(), 2)
+            lookup_ready = int(lookup_ready_port(), 2)
+            self.lookup_valid = lookup_valid
             self.lookup_accepted = bool(lookup_valid and lookup_ready)
             if lookup_valid:
                 self.lookup_valid_cycles += 1
                 if lookup_ready:
-                    scoreboard.lookup(cycle, int(dut.s_lookup_tdata.value))
+                    scoreboard.lookup(cycle, int(port["s_lookup_tdata"](), 2))
                 else:
                     self.lookup_stalls += 1
 
-            ready = int(dut.m_decision_tready.value)
+            ready = int(decision_ready(), 2)
             self.decision_ready.append(ready)
-            if ready and int(dut.m_decision_tvalid.value):
-                scoreboard.decision(cycle, self.known(cycle, "decision", dut.m_decision_tdata.value))
+            transferred = ready and int(decision_valid(), 2)
+            if transferred:
+                scoreboard.decision(cycle, self.known(cycle, "decision", port["m_decision_tdata"]()))
 
-            if int(dut.m_event_tvalid.value) and int(dut.m_event_tready.value):
-                scoreboard.event(cycle, self.known(cycle, "event", dut.m_event_tdata.value))
+            if int(event_valid(), 2) and int(event_ready(), 2):
+                scoreboard.event(cycle, self.known(cycle, "event", port["m_event_tdata"]()))
 
             for name, handle in self.watch.items():
-                if int(handle.value):
+                if int(handle._handle.get_signal_val_binstr(), 2):
                     self.watch_counts[name] += 1
 
             for hook in self.on_cycle:
                 hook(cycle)
 
             # Progress watchdog: a lookup in flight must see a decision
-            if scoreboard.lookups_seen <= scoreboard.decisions_seen or (
-                    ready and int(dut.m_decision_tvalid.value)):
+            if scoreboard.lookups_seen <= scoreboard.decisions_seen or transferred:
                 self.progress_cycle = cycle
             elif cycle - self.progress_cycle > self.stall_limit:
                 raise BenchError(f"watchdog: no decision for {self.stall_limit} cycles "
@@ -204,8 +221,9 @@ class Bench:
         self.log.setLevel(logging.INFO)
         # Reset is held from time 0 and the first rising edge comes half a
         # period later, so no checker samples the random start out of reset.
+        # The clock toggles in cocotb's C layer, so no Python task wakes for it.
         dut.rst.value = 1
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
         for port in ("s_axil", "s_lookup", "s_tel", "m_decision", "m_event"):
             logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
 

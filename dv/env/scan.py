@@ -75,7 +75,7 @@ class ScanStream:
     # ------------------------------------------------------------------
     def hook(self, cycle):
         bench = self.bench
-        offered = int(bench.dut.s_lookup_tvalid.value)
+        offered = bench.monitor.lookup_valid
         accepted = bench.monitor.lookup_accepted
         stalled = offered and not accepted
         queue_full = self.in_flight >= QUEUE_NEAR
