@@ -43,8 +43,9 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export TNS_END_PERCENT  = 100
 
-# Hold repair aims 20 ps past zero, because the detailed route leaves macro
+# Hold repair aims 15 ps past zero, because the detailed route leaves macro
 # input pins a few ps below the repaired hold slack at BC (-0.89 ps with no
 # margin, -2.56 ps with 5 ps, and -3.32 ps with 10 ps once the connection
-# count unit was added).
-export HOLD_SLACK_MARGIN = 20
+# count unit was added). A 20 ps margin met hold as well but added about
+# twice the hold buffers.
+export HOLD_SLACK_MARGIN = 15

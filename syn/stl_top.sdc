@@ -14,9 +14,9 @@ set clock_port   [get_ports clk]
 
 # Insertion delay of clk about midway between the earliest and the latest
 # register, as the sign-off reads it from the routed clock tree of the layout
-# build with connection limits (398 to 524 ps at WC, 251 to 323 ps at BC)
-set latency_wc 460
-set latency_bc 290
+# build with the ECN load key (441 to 560 ps at WC, 263 to 339 ps at BC)
+set latency_wc 500
+set latency_bc 300
 
 create_clock -name clk     -period $clock_period $clock_port
 create_clock -name clk_in  -period $clock_period
