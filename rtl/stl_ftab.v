@@ -46,6 +46,7 @@ module stl_ftab #(
     output wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
     output wire                                      view_inject_corr,
     output wire                                      view_inject_lost,
+    output wire                                      view_inject_stored,
     output wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome,
 
     // Table writes decided at L16
@@ -258,6 +259,7 @@ module stl_ftab #(
         .ecc_inject_done   (ecc_inject_done),
         .inject_corr       (view_inject_corr),
         .inject_lost       (view_inject_lost),
+        .inject_stored     (view_inject_stored),
         .inject_syndrome   (view_inject_syndrome),
         .wb_bkt_a          (wb_bkt_a),
         .wb_bkt_b          (wb_bkt_b),
@@ -362,6 +364,7 @@ module stl_ftab #(
                 .wb_entry       (wb_entry),
                 .wb_inject_corr (view_inject_corr),
                 .wb_inject_lost (view_inject_lost),
+                .wb_inject_stored (view_inject_stored),
                 .wb_syndrome    (view_inject_syndrome),
                 .wb_inv         (wb_inv[WAYS-1:0]),
                 .wb_scrub       (wb_scrub),

@@ -19,6 +19,7 @@ module stl_ftab_merge (
     input  wire [`STL_ENT_W-1:0]                   wb_entry,
     input  wire                                    wb_inject_corr,
     input  wire                                    wb_inject_lost,
+    input  wire                                    wb_inject_stored,
     input  wire [`STL_ENT_CHECK_W-1:0]             wb_syndrome,
     input  wire [`STL_LOC_WAYS-1:0]                wb_inv,
     input  wire [`STL_LOC_WAYS-1:0]                wb_scrub,
@@ -65,7 +66,7 @@ module stl_ftab_merge (
                 out_hit[way]                     = key_eq && !wb_inject_lost;
                 out_corr[way]                    = wb_inject_corr;
                 out_lost[way]                    = wb_inject_lost;
-                out_stored[way]                  = wb_inject_lost;
+                out_stored[way]                  = wb_inject_stored;
                 out_syndrome[way*CHK_W +: CHK_W] = wb_syndrome;
             end else if (same_bucket && wb_inv[way]) begin
                 out_data[way*ENT_W +: ENT_W]     = {ENT_W{1'b0}};

@@ -32,6 +32,7 @@ module stl_ftab_store #(
     output wire                                      ecc_inject_done,
     output wire                                      inject_corr,
     output wire                                      inject_lost,
+    output wire                                      inject_stored,
     output wire [`STL_ENT_CHECK_W-1:0]               inject_syndrome,
 
     // Table writes decided at L16
@@ -156,8 +157,13 @@ module stl_ftab_store #(
             );
 
             assign inject_syndrome = inject_fire ? mask_syndrome : {CHK_W{1'b0}};
+
+            // The injection can invert the valid bit itself, so the bypassed
+            // copy takes the bit as the RAM will return it
+            assign inject_stored = inject_lost && (wb_entry[`STL_ENT_VALID] ^ mask[`STL_ENT_VALID]);
         end else begin : g_plain_syndrome
             assign inject_syndrome = {CHK_W{1'b0}};
+            assign inject_stored   = 1'b0;
         end
     endgenerate
 

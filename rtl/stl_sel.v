@@ -43,6 +43,7 @@ module stl_sel #(
     input  wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
     input  wire                                      view_inject_corr,
     input  wire                                      view_inject_lost,
+    input  wire                                      view_inject_stored,
     input  wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome,
 
     // Table writes at L16
@@ -154,6 +155,7 @@ module stl_sel #(
         .view_stash        (view_stash),
         .view_inject_corr  (view_inject_corr),
         .view_inject_lost  (view_inject_lost),
+        .view_inject_stored (view_inject_stored),
         .view_inject_syndrome (view_inject_syndrome),
         .wb_new            (wb_new),
         .wb_entry          (wb_entry),
@@ -226,6 +228,7 @@ module stl_sel #(
     wire [WAYS-1:0] near_scrub = wb_scrub & in_view[WAYS-1:0];
     wire [WAYS-1:0] near_corr = near_new[WAYS-1:0] & {WAYS{view_inject_corr}};
     wire [WAYS-1:0] near_lost = near_new[WAYS-1:0] & {WAYS{view_inject_lost}};
+    wire [WAYS-1:0] near_stored = near_new[WAYS-1:0] & {WAYS{view_inject_stored}};
     wire [LOCS-1:0] near_lost_loc = {{STASH{1'b0}}, near_lost};
     wire [WAYS-1:0] near_touch = near_new[WAYS-1:0] | near_inv[WAYS-1:0] | near_scrub;
 
@@ -262,7 +265,7 @@ module stl_sel #(
     wire [WAYS-1:0] way_lost   = ECC ? ((v_lost & ~near_new[WAYS-1:0] & ~near_inv[WAYS-1:0]) |
                                         near_lost) : {WAYS{1'b0}};
     wire [WAYS-1:0] way_stored = (v_stored & ~near_new[WAYS-1:0] & ~near_inv[WAYS-1:0]) |
-                                 near_lost;
+                                 near_stored;
 
     // ------------------------------------------------------------------------
     // Hit and member check

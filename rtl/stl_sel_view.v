@@ -30,6 +30,7 @@ module stl_sel_view #(
     input  wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash,
     input  wire                                      view_inject_corr,
     input  wire                                      view_inject_lost,
+    input  wire                                      view_inject_stored,
     input  wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome,
 
     input  wire [`STL_LOC_N-1:0]                     wb_new,
@@ -98,6 +99,7 @@ module stl_sel_view #(
         .wb_entry       (wb_entry),
         .wb_inject_corr (view_inject_corr),
         .wb_inject_lost (view_inject_lost),
+        .wb_inject_stored (view_inject_stored),
         .wb_syndrome    (view_inject_syndrome),
         .wb_inv         (wb_inv[WAYS-1:0]),
         .wb_scrub       (wb_scrub),

@@ -272,6 +272,7 @@ module stl_top #(
     wire [`STL_STASH*`STL_ENT_W-1:0]          view_stash;
     wire                                      view_inject_corr;
     wire                                      view_inject_lost;
+    wire                                      view_inject_stored;
     wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome;
 
     // The minimal build has no table to take the selector's writes
@@ -467,6 +468,7 @@ module stl_top #(
                 .view_stash        (view_stash),
                 .view_inject_corr  (view_inject_corr),
                 .view_inject_lost  (view_inject_lost),
+                .view_inject_stored (view_inject_stored),
                 .view_inject_syndrome (view_inject_syndrome),
                 .wb_bkt_a          (wb_bkt_a),
                 .wb_bkt_b          (wb_bkt_b),
@@ -518,6 +520,7 @@ module stl_top #(
             assign view_stash        = {(`STL_STASH*`STL_ENT_W){1'b0}};
             assign view_inject_corr  = 1'b0;
             assign view_inject_lost  = 1'b0;
+            assign view_inject_stored = 1'b0;
             assign view_inject_syndrome = {`STL_ENT_CHECK_W{1'b0}};
 
             wire unused_ram_valid = &{1'b0, ing_ram_valid};
@@ -606,6 +609,7 @@ module stl_top #(
         .view_stash     (view_stash),
         .view_inject_corr (view_inject_corr),
         .view_inject_lost (view_inject_lost),
+        .view_inject_stored (view_inject_stored),
         .view_inject_syndrome (view_inject_syndrome),
         .wb_bkt_a       (wb_bkt_a),
         .wb_bkt_b       (wb_bkt_b),
