@@ -78,6 +78,15 @@ module stl_conn_chk #(
         .seen (reset_seen)
     );
 
+    // Reset at the last edge
+    // A disable condition reads current values, in which this register
+    // already holds the rst of this edge, so it is read there through $sampled.
+    logic reset_past;
+
+    always_ff @(posedge clk) begin
+        reset_past <= rst;
+    end
+
     localparam int N_SLOTS = 1 << SLOT_W;
     localparam int SETTLE  = 8;
 
@@ -208,7 +217,8 @@ module stl_conn_chk #(
         end
     endgenerate
 
-    window_count_is_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+    window_count_is_reference: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || $sampled(reset_past))
         win_rd_done |-> win_count == $past(so_count));
 
     // ------------------------------------------------------------------------
@@ -313,18 +323,14 @@ module stl_conn_chk #(
         if (copy_reg) allowed[copy_slot_reg] = 1'b1;
     end
 
-    logic reset_past;
-
-    always_ff @(posedge clk) begin
-        reset_past <= rst;
-    end
-
-    every_change_accounted: assert property (@(posedge clk) disable iff (rst || reset_past || !reset_seen)
+    every_change_accounted: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || $sampled(reset_past))
         ((full_map0 ^ map0_before) & ~allowed) == '0 && ((full_map1 ^ map1_before) & ~allowed) == '0);
 
     generate
         for (genvar lane = 0; lane < 4; lane++) begin : g_change
-            change_gives_old_bits: assert property (@(posedge clk) disable iff (rst || reset_past || !reset_seen)
+            change_gives_old_bits: assert property (@(posedge clk)
+                disable iff (rst || !reset_seen || $sampled(reset_past))
                 full_chg_valid[lane] |->
                     full_chg_old0[lane] == map0_before[full_chg_slot[lane*SLOT_W +: SLOT_W]] &&
                     full_chg_old1[lane] == map1_before[full_chg_slot[lane*SLOT_W +: SLOT_W]]);
@@ -352,7 +358,8 @@ module stl_conn_chk #(
     window_answers_request: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         win_rd_done |-> win_open);
 
-    init_within_sweep: assert property (@(posedge clk)
+    // A reset within the sweep starts it again
+    init_within_sweep: assert property (@(posedge clk) disable iff (rst)
         $fell(rst) |-> ##[0:N_SLOTS/2 + 2] conn_init_done);
 
     init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)

@@ -61,8 +61,10 @@ module stl_csr_chk #(
     int unsigned r_sent;
     logic        cmd_hi_write;
     logic [7:0]  last_epoch [N_POOLS];
+    logic        reset_past;
 
     always_ff @(posedge clk) begin
+        reset_past <= rst;
         if (rst) begin
             aw_taken <= 0;
             w_taken  <= 0;
@@ -141,7 +143,11 @@ module stl_csr_chk #(
     bus_quiet_in_init: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !init_done |-> !cfg_valid);
 
-    bus_only_for_commands: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+    // $past never reaches back to a reset edge. A disable condition reads
+    // current values, in which reset_past already holds the rst of this
+    // edge, so it is read through $sampled.
+    bus_only_for_commands: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || $sampled(reset_past))
         cfg_valid |-> $past(engine_busy));
 
     bus_kind_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)

@@ -55,6 +55,9 @@ module stl_load_feeder_chk #(
     int oldest_wait;
 
     // Last value sent to the tree per slot
+    // A disable condition reads current values, in which sent_known and
+    // full_known already hold what this edge stored, so the checks read
+    // them through $sampled.
     logic [SENT_W-1:0] sent_model [1 << SLOT_W];
     logic              sent_known;
 
@@ -102,7 +105,8 @@ module stl_load_feeder_chk #(
 
     // A full bit that changed in either copy leaves its slot dirty, so the
     // tree learns the slot's new class
-    full_change_marks_slot: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
+    full_change_marks_slot: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || !$sampled(full_known[1]))
         (((full_last0 ^ full_older0) | (full_last1 ^ full_older1)) & ~dirty) == '0);
 
     picked_slot_was_dirty: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -117,7 +121,8 @@ module stl_load_feeder_chk #(
     // The sent copy read back at the last stage, through the forwarding of
     // sends still in flight, must be the last value sent for the slot. An
     // update equal to a stale copy would otherwise be dropped for good.
-    sent_copy_current: assert property (@(posedge clk) disable iff (rst || !reset_seen || !sent_known)
+    sent_copy_current: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || !$sampled(sent_known))
         last_valid |-> last_sent == sent_model[last_slot]);
 
     // The tree term is the saturated sum of both generations

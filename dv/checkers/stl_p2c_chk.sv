@@ -45,6 +45,20 @@ module stl_p2c_chk #(
     // Clocks from the class stage, which reads the full maps, to the output
     localparam int FULL_AGE = 5;
 
+    // Edges since reset
+    // Bit n is set when none of the last n edges was a reset edge. A disable
+    // condition reads current values, in which a register already holds what
+    // this edge stored, so the bits are read there through $sampled.
+    logic [FULL_AGE:1] past_valid;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            past_valid <= '0;
+        end else begin
+            past_valid <= {past_valid[FULL_AGE-1:1], 1'b1};
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Lookups in flight
     // ------------------------------------------------------------------------
@@ -75,7 +89,6 @@ module stl_p2c_chk #(
     // ------------------------------------------------------------------------
     logic [(1<<SLOT_W)-1:0] full_seen0 [1:FULL_AGE];
     logic [(1<<SLOT_W)-1:0] full_seen1 [1:FULL_AGE];
-    logic [FULL_AGE:1]      full_known;
     logic [(1<<SLOT_W)-1:0] chg_named;
     logic                   chg_old_wrong;
 
@@ -85,11 +98,6 @@ module stl_p2c_chk #(
         for (int j = 2; j <= FULL_AGE; j++) begin
             full_seen0[j] <= full_seen0[j-1];
             full_seen1[j] <= full_seen1[j-1];
-        end
-        if (rst) begin
-            full_known <= '0;
-        end else begin
-            full_known <= {full_known[FULL_AGE-1:1], 1'b1};
         end
     end
 
@@ -189,7 +197,8 @@ module stl_p2c_chk #(
     at_most_d_reads: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         flight[0].need |-> $countones(list_rd_en) <= (2 << dsel));
 
-    state_read_follows_list: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+    state_read_follows_list: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || !$sampled(past_valid[1]))
         state_rd_en == $past(list_rd_en));
 
     status_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -203,16 +212,19 @@ module stl_p2c_chk #(
 
     // The maps of the class stage are the ones that the ring and the root
     // check must see as well
-    member_not_full: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[FULL_AGE])
+    member_not_full: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || !$sampled(past_valid[FULL_AGE]))
         out_valid && out_need_sel && member_status |-> !member_full);
 
     // The count unit names every full bit it changes in the range and copy
     // of a lookup between its two reads of the maps, with the value before
     // the change, or the ring and root cannot undo it
-    full_change_records: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
+    full_change_records: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || !$sampled(past_valid[1]))
         !chg_old_wrong);
 
-    full_changes_named: assert property (@(posedge clk) disable iff (rst || !reset_seen || !full_known[1])
+    full_changes_named: assert property (@(posedge clk)
+        disable iff (rst || !reset_seen || !$sampled(past_valid[1]))
         ((full_map0 ^ full_seen0[1]) & range_between0 & ~chg_named) == '0 &&
         ((full_map1 ^ full_seen1[1]) & range_between1 & ~chg_named) == '0);
 

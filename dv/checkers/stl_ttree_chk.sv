@@ -130,7 +130,8 @@ module stl_ttree_chk #(
     init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ttree_init_done |=> ttree_init_done);
 
-    init_within_sweep: assert property (@(posedge clk)
+    // A reset within the sweep starts it again
+    init_within_sweep: assert property (@(posedge clk) disable iff (rst)
         $fell(rst) |-> ##[0:N_SLOTS] ttree_init_done);
 
     root_written_in_order: assert property (@(posedge clk) disable iff (rst || !reset_seen)
