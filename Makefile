@@ -163,13 +163,16 @@ COV_DIR  := $(BUILD_DIR)/coverage
 COV_BUILDS := default,minimal
 COV_GOAL := 90
 
-# A failed run, a figure under the goal, a misplaced exclusion or a cover
-# point of the plan that no run reached fails the target. A filtered run
-# only reports its figures.
+# Lines marked coverage=no add no line or branch point to the other lines,
+# so they run in make test only, and their cover points are read from the
+# runs of make test in the same build folder, once that runner has ended. A
+# failed run, a figure under the goal, a misplaced exclusion or a cover
+# point of the plan that no passed run reached fails the target. A filtered
+# run only reports its figures.
 coverage:
 	rm -rf $(COV_DIR)
 	@status=0; \
-	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs \
+	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs --coverage \
 	  --jobs $(COV_JOBS) --top-only $(TOP) --builds $(COV_BUILDS) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
 	  --random-start='$(COV_RANDOM)' $(if $(RUN_SLOTS),--slots $(RUN_SLOTS)) \
@@ -185,7 +188,8 @@ coverage:
 	  echo "filtered run, goal and cover points not checked"; exit $$status; \
 	fi; \
 	$(PYTHON) dv/coverage_check.py --summary $(COV_DIR)/summary.txt --goal $(COV_GOAL) \
-	  --exclusions dv/coverage.vlt --plan doc/verification.rst --runs $(COV_DIR)/runs || status=1; \
+	  --exclusions dv/coverage.vlt --plan doc/verification.rst --runs $(COV_DIR)/runs \
+	  --test-runs $(BUILD_DIR)/test --list $(TEST_LIST) || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage FAILED"; fi; \
 	exit $$status
 

@@ -25,6 +25,7 @@ Task                            Size                Mode   Depth     Engine
 ``stl_hazard`` window_cover     2.1, 3 operations   cover  39        smtbmc yices
 ``stl_hazard`` flowlet01, 11    2.1, 3 operations   bmc    38, 48    smtbmc bitwuzla
 ``stl_conn`` bmc                4 slots, 3-bit      bmc    20        smtbmc bitwuzla
+``stl_conn`` ramp               4 slots, 3-bit      bmc    16        smtbmc bitwuzla
 ``stl_conn`` cover              4 slots, 3-bit      cover  20        smtbmc yices
 ==============================  ==================  =====  ========  ===============
 
@@ -198,36 +199,154 @@ pools (``settled_after_pair``) in step 20.
 4 Live counts
 =============
 
+4.1 Harness
+-----------
+
 The count proof (``formal/conn``) runs ``stl_conn`` at ``SLOT_W`` = 2 with
 3-bit counts and limits. Each clock the harness may present an increment, a
-lookup decrement and a scan decrement on any slots, configuration words of
-MEMBER_ADD and of a fold, and window reads. It watches one slot chosen in
-reset and keeps its own count of the updates applied to it. The properties
-are listed below, each also a concurrent assertion of the bound checker
-``dv/checkers/stl_conn_chk.sv``.
+lookup decrement and a scan decrement on any slots, a configuration word and
+a window read. It watches one slot chosen in reset and keeps its own count,
+limits, ramp record and stage of that slot. The ``bmc`` task sends slot words
+of MEMBER_ADD and of a fold only, so no ramp starts. The ``ramp`` task also
+sends dirty words, the words that the command engine sends at EPOCH_COMMIT
+for each slot of the new range, so a ramp starts at a commit and the walker
+steps it. The cover task runs with the environment of the ``ramp`` task.
 
-==========================  ===============================================
+The harness assumes the environment below.
+
+====================  ========================================================
+Input                 Assumption
+====================  ========================================================
+``rst``               high in the first clock
+every input           quiet until ``conn_init_done``
+MEMBER_ADD            admin state UP, at least three clocks after the last
+                      MEMBER_ADD
+other slot words      a limit that one copy of the slot holds at the word's
+                      time, as the engine's words do
+dirty words           none in ``bmc``. In ``ramp`` any slot in any clock, but
+                      never in the clock after a MEMBER_ADD word of that slot
+RAMP_PERIOD           below 4. Free in every clock in ``bmc``, chosen in reset
+                      and held in ``ramp``
+RAMP_PERIOD restart   never
+window reads          the watched slot, one open at a time
+====================  ========================================================
+
+A dirty word in the clock after a MEMBER_ADD word of its slot is left out
+because the walker then takes the ramp code from a row read ahead of the add
+and ends the ramp at once. The command engine ends MEMBER_ADD 10 clocks after
+its slot word and sends the dirty words of a commit after its rebuild, so the
+case cannot arise in the shipped design.
+
+4.2 Reference
+-------------
+
+A configuration word on the bus in the clock before edge ``t``, the updates
+in the clock after edge ``t`` and a walker visit in that clock have time
+``t``, and the unit shows the changes of time ``t`` at edge ``t + 4``. The
+updates of one time apply together, and the clear of a MEMBER_ADD of that time
+follows them. The ramp state follows the Stilton-LB Interface Specification
+section 6.11.
+
+* The ramp time is zero after reset and advances by one every RAMP_PERIOD
+  clocks, counted from the clock after reset.
+* MEMBER_ADD stores the ramp code. With a code other than zero and a
+  RAMP_PERIOD other than zero it arms the ramp and sets the stage to 0,
+  otherwise it sets the stage to 4. It ends a running ramp.
+* A slot word that leaves the slot anything but up holds an armed ramp, so it
+  does not start at the next commit.
+* A dirty word of an armed slot that is not held starts the ramp, stamped
+  with the ramp time of its own time.
+* The walker index is zero after reset and advances by one every clock. A
+  visit of a ramping slot sets the stage due and ends the ramp at stage 4. It
+  acts on the state before the word of its own time, and a MEMBER_ADD of that
+  time overrides it.
+
+The walker reads a pair two clocks ahead of its visits, so a visit one or
+two clocks after the start of a ramp may wait for the next round. Section
+6.11 allows the delay, and the harness takes the unit's choice at such a visit
+and at no other. The next visit, four clocks later, must act.
+
+4.3 Properties
+--------------
+
+The properties are listed below. Each is also a concurrent assertion of the
+bound checker ``dv/checkers/stl_conn_chk.sv``, which keeps the ramp state of
+every slot with the unit's own ramp time.
+
+==========================  ==================================================
 Property                    Holds
-==========================  ===============================================
-lane count                  the count that each of the three update lanes
-                            writes for the watched slot equals the
-                            harness count, with updates of one slot on two
-                            or three ports in one clock and in each of the
-                            four clocks before
+==========================  ==================================================
+lane count                  the count that each lane computes for the watched
+                            slot (the three update lanes, the shared lane and,
+                            in ``ramp``, the walker's even and odd lanes)
+                            equals the harness count, with updates of one slot
+                            on two or three ports in one clock and in each of
+                            the four clocks before
 window count                a window read of the watched slot returns the
-                            harness count at its sample edge
+                            harness count, effective limits, stage and full
+                            bits of its time
+window ramp (``ramp``)      a window read returns the harness ramp code,
+                            armed flag and ramping flag
+stage (``ramp``)            the stage of the watched slot in the stage map
+                            equals the harness stage at every edge
 full bits                   both full bits of the watched slot equal
                             ``limit != 0 && count >= max(1, limit >> (4 -
-                            stage))`` of their copy at every edge
-==========================  ===============================================
+                            stage))`` of their copy at every edge, with the
+                            harness stage
+==========================  ==================================================
 
-Depth 20 spans reset, the two-row sweep, four clocks of settling and twelve
-clocks of updates, so the last update is checked after its four-clock
-pipeline. The cover task reaches updates of the watched slot on all three
-ports and in nearby clocks. MEMBER_ADD words come at least three clocks
-apart, other words carry a limit that one copy of the slot already holds, as
-the engine's words do, and RAMP_PERIOD stays below 4. No commit word starts a
-ramp, so the walker is checked by the unit test and the bound checker only.
+The full bits of a MEMBER_ADD's slot may land one edge late, when the
+recompute waits for an odd clock, so they are not checked at that edge.
+
+4.4 Depth
+---------
+
+Reset takes step 0 and the sweep steps 1 and 2, so the first word is on the
+bus in step 3 and has time 4, and a ramp can start at time 5 at the earliest.
+A change of time ``v`` is in the maps at edge ``v + 4``, and a depth of ``N``
+checks the changes of times up to ``N - 6``. The tasks check the traces
+below.
+
+========  =====  ============================================================
+Task      Depth  Traces checked
+========  =====  ============================================================
+bmc       20     reset, the two-row sweep, four clocks of settling and twelve
+                 clocks of updates, so the last update is checked after its
+                 four-clock pipeline
+ramp      16     the same stimulus with dirty words, up to time 10. After a
+                 start at time 5 the first visit that must act comes at time
+                 8, 9 and 10 for slots 3, 0 and 1. Slot 1 also has a visit at
+                 time 6 and slot 2 at time 7, which the unit may make or leave
+                 to the next round
+========  =====  ============================================================
+
+The cover task reaches updates of the watched slot on all three ports and
+in nearby clocks, a window read of a ramping slot (``window_sees_ramp``), a
+stage between 0 and 4 in the map (``middle_stage``), a walker write that ends
+a ramp (``ramp_ended``) and a walker write that clears a full bit
+(``walker_clears_full``). The ramp witnesses are reached in steps 11 to 14,
+within the depth of the ``ramp`` task.
+
+On this RTL the ``bmc`` task took 12.3 minutes of CPU time and the ``ramp``
+task 7.1 minutes, each on its own core of a shared machine.
+
+4.5 Left out
+------------
+
+The following parts of the ramp are checked only by the unit test and the
+bound checker.
+
+* The first visit of slot 2 that must act (time 11), and a second visit of
+  one ramp for slots 0, 2 and 3 (times 11 to 13). They need a depth of 17 to
+  19. A run at depth 17 passed but took 10.7 minutes of CPU time, so the task
+  stays at depth 16.
+* Ramps that last longer than the depth. A ramp is followed for at most five
+  clocks after its start, so a long code or period keeps it at stage 0 within
+  the proof, and the 16-bit ramp time never wraps.
+* A write of RAMP_PERIOD and its restart, so a period that changes during a
+  ramp and a write of zero that ends every ramp. The proof holds the period
+  from reset to keep an exact reference of the ramp time.
+* A dirty word in the clock after a MEMBER_ADD word of its slot (4.1).
 
 5 Not proved
 ============
@@ -248,5 +367,5 @@ The following are outside the proofs.
   part of the flow table proof. The sampler's choice is free.
 * The minimal build has no flow table, so the flow table and count proofs
   do not apply to it.
-* The ramp walker and the start of a ramp at a commit are outside the count
-  proof.
+* The ramp walker and the start of a ramp at a commit are proved to depth 16
+  only, with RAMP_PERIOD held from reset (4.5).

@@ -233,6 +233,9 @@ test_second_run                  both     the same after a second reset, with it
 test_closing_flags               both     new flows each followed at once by a FIN or     hang, closing
                                           RST packet and then a plain packet, under the
                                           watchdog
+test_one_clock_reset             both     two resets of one clock in mid-traffic, with    reset, hang
+                                          deletes, new flows and full, ramping members
+                                          in flight, then a fresh pool
 test_same_new_key                default  same new key on consecutive clocks, keys that   C1, R2
                                           share both buckets, FIN and RST right behind
 test_tree_paths_meet             default  a record moves two slots in the two halves of   C2, R7
@@ -1381,7 +1384,8 @@ included, and a gap is refused with UNSUPPORTED.
 The cover points below are reached by the tests that name them. A test
 records its point (``env.cover.reached``) only after it has checked that the
 point was reached and its scoreboard has passed, and ``make coverage`` fails
-when a point has no record from any run. The eviction by age is checked
+when a point has no record from any passed run of ``make test`` or of its
+own. The eviction by age is checked
 through the victim of the EVICTED event, and the other points by an
 assertion of the test.
 
@@ -1450,7 +1454,7 @@ commit that switches a pool's key         test_key_switch_4096
 4.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` runs every top-level line of the default and minimal builds
+``make coverage`` runs the top-level lines of the default and minimal builds
 in the test list under Verilator and merges the line and branch points of
 both builds. The layout build is the default build at a smaller size, so its
 lines are left out to save a third model build. A point counts as
@@ -1458,6 +1462,15 @@ covered when any run reaches it. The target fails when either figure is
 below 90%, when a run fails that is not a known issue, when an exclusion no
 longer spans its function, or when a cover point of the table above has no
 record.
+
+A line marked ``coverage=no`` runs in ``make test`` only. Every line and
+branch point that such a line reaches is also reached by a line that
+``make coverage`` runs, so leaving it out changes neither figure, and its
+cover points are read from its run of ``make test`` in the same build
+folder. ``make coverage`` waits for a ``make test`` that is still running
+and takes a record only from a run of the current list that passed there,
+so ``make test`` must run first when the target is run alone. Section 2.1
+gives the lines and the run that showed each to add no point.
 
 The exclusions of ``dv/coverage.vlt`` are listed below with their reasons.
 
@@ -1564,8 +1577,8 @@ test_csr_rules                            minimal  3       0
 test_telemetry                            default  7       0
 test_telemetry                            minimal  7       0
 test_tel_limits                           minimal  2       0
-test_guarded                              minimal  3       0
-test_guarded                              default  3       0
+test_guarded                              minimal  4       0
+test_guarded                              default  4       0
 test_ecc_valid                            default  2       0
 test_event_order                          default  1       0
 test_counters                             default  4       0

@@ -4,9 +4,13 @@
 # ============================================================================
 
 import argparse
+import os
 import re
 import sys
+import time
 from pathlib import Path
+
+from run_cocotb import OUTCOME_FILE, RUNNER_FILE, read_list
 
 REPO = Path(__file__).resolve().parent.parent
 COVER_FILE = "cover_points.txt"
@@ -101,13 +105,40 @@ def plan_points(path):
     return points
 
 
-def check_points(plan, runs):
+def wait_for_runner(folder):
+    """Wait while the test runner that writes this folder is still going."""
+    while True:
+        try:
+            os.kill(int((folder / RUNNER_FILE).read_text()), 0)
+        except (OSError, ValueError):
+            return
+        time.sleep(10)
+
+
+def passed_runs(folder, test_list):
+    """Run folders of the current list lines that passed in make test."""
+    folder = Path(folder)
+    wait_for_runner(folder)
+    runs = []
+    for entry in read_list(test_list):
+        outcome = folder / entry.name / OUTCOME_FILE
+        if outcome.is_file() and outcome.read_text().startswith("ok "):
+            runs.append(folder / entry.name)
+    return runs
+
+
+def check_points(plan, runs, test_runs):
     points = plan_points(plan)
     reached = {}
-    for path in sorted(Path(runs).glob(f"*/{COVER_FILE}")):
+    folders = sorted(path.parent for path in Path(runs).glob(f"*/{COVER_FILE}"))
+    for folder in folders + test_runs:
+        path = folder / COVER_FILE
+        if not path.is_file():
+            continue
+        label = folder.name if folder.parent == Path(runs) else f"{folder.name} (test)"
         for line in path.read_text().splitlines():
             if line.strip():
-                reached.setdefault(line.strip(), set()).add(path.parent.name)
+                reached.setdefault(line.strip(), set()).add(label)
 
     width = max(len(point) for point in points)
     missing = 0
@@ -133,12 +164,17 @@ def main():
     parser.add_argument("--goal", type=float, required=True, help="least line and branch coverage in percent")
     parser.add_argument("--exclusions", required=True, help="Verilator control file with the exclusions")
     parser.add_argument("--plan", required=True, help="verification plan with a 'Cover points' table")
-    parser.add_argument("--runs", required=True, help="folder of the test runs")
+    parser.add_argument("--runs", required=True, help="folder of the coverage runs")
+    parser.add_argument("--test-runs", help="folder of make test, whose passed runs also record cover points")
+    parser.add_argument("--list", help="test list of the runs in --test-runs")
     arguments = parser.parse_args()
+    if bool(arguments.test_runs) != bool(arguments.list):
+        parser.error("--test-runs and --list go together")
 
     failures = check_figures(arguments.summary, arguments.goal)
     failures += check_exclusions(arguments.exclusions)
-    failures += check_points(arguments.plan, arguments.runs)
+    test_runs = passed_runs(arguments.test_runs, arguments.list) if arguments.test_runs else []
+    failures += check_points(arguments.plan, arguments.runs, test_runs)
     print("coverage passed" if failures == 0 else f"coverage FAILED ({failures} problems)")
     return 1 if failures else 0
 

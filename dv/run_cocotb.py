@@ -77,6 +77,7 @@ class Entry:
         self.timeout = DEFAULT_TIMEOUT
         self.random_start = True
         self.known = None
+        self.coverage = True
         for option in options:
             name, equals, value = option.partition("=")
             if not equals:
@@ -87,6 +88,10 @@ class Entry:
                 self.timeout = int(value, 0)
             elif name == "known":
                 self.known = value
+            elif name == "coverage":
+                if value != "no":
+                    raise SystemExit(f"line {line_number}: coverage takes only the value no")
+                self.coverage = False
             elif name == "start":
                 if value not in ("random", "x"):
                     raise SystemExit(f"line {line_number}: start must be random or x")
@@ -366,10 +371,17 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
                     lock = MODEL_LOCKS.setdefault(model_key, threading.Lock())
                 lock.acquire()
                 done_marker = model_dir / "built"
+                failed_marker = model_dir / "failed"
                 if done_marker.is_file():
                     log.write(f"model {model_dir} already built\n")
                     lock.release()
                     continue
+
+                # A model that failed to build is not built again for each of its lines
+                if failed_marker.is_file():
+                    outcome.problems.append(f"model build failed, see {failed_marker.read_text().strip()}")
+                    lock.release()
+                    break
                 model_dir.mkdir(parents=True, exist_ok=True)
 
                 # Model builds run one at a time, because each compiles on every core
@@ -410,6 +422,8 @@ def run_steps(entry, steps, environment, workdir, outcome, model_key, model_dir)
                 outcome.build_cpu_seconds = cpu
                 if returncode == 0:
                     done_marker.write_text(f"{shlex.join(command)}\n")
+                else:
+                    failed_marker.write_text(f"{outcome.log}\n")
                 BUILD_SLOTS.release()
                 lock.release()
             if returncode is None:
@@ -435,6 +449,7 @@ def main():
     parser.add_argument("--top-only", help="run only the lines with this toplevel")
     parser.add_argument("--builds", help="run only the lines of these builds, separated by commas")
     parser.add_argument("--filter", help="run only the lines whose name contains this text")
+    parser.add_argument("--coverage", action="store_true", help="leave out the lines marked coverage=no")
     parser.add_argument("--no-checkers", action="store_true", help="leave the bound checkers out")
     parser.add_argument("--jobs", type=int, default=CORES)
     parser.add_argument("--slots", help="named pipe of run slots shared with other runners")
@@ -449,6 +464,8 @@ def main():
     if arguments.builds:
         builds = arguments.builds.split(",")
         entries = [entry for entry in entries if entry.build in builds]
+    if arguments.coverage:
+        entries = [entry for entry in entries if entry.coverage]
     if arguments.filter:
         entries = [entry for entry in entries if arguments.filter in entry.name]
     names = [entry.name for entry in entries]

@@ -9,20 +9,22 @@ FORMAL_DIR     ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1800
 
 # folder.proof.task
-HAZARD_GAPS := 04 05 06 07 08 09 10 11 12 13 14 15 16
 FORMAL_RUNS := ttree.stl_ttree.bmc \
                ttree.stl_ttree.cover \
                conn.stl_conn.bmc \
+               conn.stl_conn.ramp \
                conn.stl_conn.cover \
                hazard.stl_hazard.bmc \
                hazard.stl_hazard.cover \
-               $(foreach gap,$(HAZARD_GAPS),hazard.stl_hazard.window$(gap)) \
+               hazard.stl_hazard.window \
                hazard.stl_hazard.window_cover \
                hazard.stl_hazard.flowlet01 \
                hazard.stl_hazard.flowlet11
 
 # The longest tasks start first
-FORMAL_FIRST := hazard.stl_hazard.cover \
+FORMAL_FIRST := conn.stl_conn.bmc \
+                hazard.stl_hazard.window \
+                hazard.stl_hazard.cover \
                 hazard.stl_hazard.window_cover \
                 hazard.stl_hazard.bmc
 

@@ -36,12 +36,18 @@ def normal(text):
     return " ".join(text.split())
 
 
+def line_name(text):
+    words = text.split()
+    return Entry(0, words[0], words[1], words[2], words[3:]).name
+
+
 def listed_tests(path):
-    tests = set()
+    """List lines by run name, so options such as timeout= need not match."""
+    tests = {}
     for raw in path.read_text().splitlines():
         line = raw.split("#", 1)[0].strip()
         if line:
-            tests.add(normal(line))
+            tests[line_name(line)] = normal(line)
     return tests
 
 
@@ -323,7 +329,10 @@ def main():
 
     listed = listed_tests(Path(arguments.list))
     unlisted = [row for row in rows
-                if not row["test"].startswith("eqy ") and normal(row["test"]) not in listed]
+                if not row["test"].startswith("eqy ") and line_name(row["test"]) not in listed]
+    for row in rows:
+        if row not in unlisted and not row["test"].startswith("eqy "):
+            row["test"] = listed[line_name(row["test"])]
     rows = [row for row in rows if row not in unlisted]
     tests = sorted({normal(row["test"]) for row in rows if not row["test"].startswith("eqy ")})
 

@@ -38,7 +38,10 @@ module stl_hazard_formal (
     input  wire [`STL_FTICK_W-1:0] ftick_free,
     input  wire [1:0]             ftick_step,
     input  wire [`STL_TICK_W-1:0] idle_free,
-    input  wire [`STL_TICK_W-1:0] close_free
+    input  wire [`STL_TICK_W-1:0] close_free,
+
+    // Gap of a window task, chosen in reset and held
+    input  wire [5:0]             gap_free
 );
 
     localparam SLOT_W  = 2;
@@ -128,28 +131,38 @@ module stl_hazard_formal (
     wire accept = op_valid && ftab_init_done;
 
     // A window task accepts three operations, on the first clock after the
-    // sweep, HAZARD_LEAD clocks later and HAZARD_GAP clocks after the second.
-    // The second can undo what the first wrote, and the third reads while
-    // that write is in flight. A lead of twelve or more lets the second hit
-    // the first's entry early and keep its member without a selection.
+    // sweep, HAZARD_LEAD clocks later and a gap after the second. The second
+    // can undo what the first wrote, and the third reads while that write is
+    // in flight. A lead of twelve or more lets the second hit the first's
+    // entry early and keep its member without a selection.
+    //
+    // The gap is chosen in reset from HAZARD_GAP to HAZARD_GAP_MAX and held,
+    // so one task checks every gap of the range. The solver then shares the
+    // steps that the gaps have in common instead of repeating them per gap.
 `ifndef HAZARD_LEAD
 `define HAZARD_LEAD 1
 `endif
 
 `ifdef HAZARD_GAP
+`ifndef HAZARD_GAP_MAX
+`define HAZARD_GAP_MAX `HAZARD_GAP
+`endif
     reg [5:0] step;
+    reg [5:0] gap;
 
     always @(posedge clk) begin
         if (rst) begin
             step <= 6'd1;
+            gap  <= gap_free;
         end else if (step != 6'h3F) begin
             step <= step + 6'd1;
         end
     end
 
     always @(*) begin
+        assume (gap >= `HAZARD_GAP && gap <= `HAZARD_GAP_MAX);
         assume (op_valid == (step == 6'd9 || step == 6'd9 + `HAZARD_LEAD ||
-                             step == 6'd9 + `HAZARD_LEAD + `HAZARD_GAP));
+                             step == 6'd9 + `HAZARD_LEAD + gap));
     end
 `endif
 
@@ -180,6 +193,7 @@ module stl_hazard_formal (
     wire [`STL_STASH*ENT_W-1:0]               view_stash;
     wire                                      view_inject_corr;
     wire                                      view_inject_lost;
+    wire                                      view_inject_stored;
     wire [`STL_ENT_CHECK_W-1:0]               view_inject_syndrome;
     wire [BKT_W-1:0]                          wb_bkt_a;
     wire [BKT_W-1:0]                          wb_bkt_b;
@@ -231,6 +245,7 @@ module stl_hazard_formal (
         .view_stash        (view_stash),
         .view_inject_corr  (view_inject_corr),
         .view_inject_lost  (view_inject_lost),
+        .view_inject_stored (view_inject_stored),
         .view_inject_syndrome (view_inject_syndrome),
         .wb_bkt_a          (wb_bkt_a),
         .wb_bkt_b          (wb_bkt_b),
@@ -346,6 +361,7 @@ module stl_hazard_formal (
         .view_stash        (view_stash),
         .view_inject_corr  (view_inject_corr),
         .view_inject_lost  (view_inject_lost),
+        .view_inject_stored (view_inject_stored),
         .view_inject_syndrome (view_inject_syndrome),
         .wb_bkt_a          (wb_bkt_a),
         .wb_bkt_b          (wb_bkt_b),
@@ -613,7 +629,7 @@ module stl_hazard_formal (
 `ifdef HAZARD_GAP
     always @(posedge clk) begin
         if (started && !rst) begin
-            hit_across_window: cover (same_flow && distance == `HAZARD_GAP && dec_data[`STL_DEC_HIT]);
+            hit_across_window: cover (same_flow && distance == gap && dec_data[`STL_DEC_HIT]);
         end
     end
 `else
