@@ -202,7 +202,7 @@ def judge(result, runner_text, workdir):
         result.detail = "no results after the testbench started"
 
 
-def run_proof(folder, template, arguments):
+def run_proof(folder, template, limit, arguments):
     text = (REPO / template).read_text()
     text = text.replace("{gold}", str(arguments.source)).replace("{gate}", str(folder))
     config = folder / "proof.eqy"
@@ -214,7 +214,7 @@ def run_proof(folder, template, arguments):
             process = subprocess.run([arguments.eqy, "-f", "-d", str(folder / "proof"), str(config)],
                                      cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
                                      stdin=subprocess.DEVNULL, start_new_session=True,
-                                     timeout=round(arguments.proof_timeout * time_scale()))
+                                     timeout=round(limit * time_scale()))
     except FileNotFoundError:
         return "error", f"{arguments.eqy} not found", log
     except subprocess.TimeoutExpired:
@@ -243,7 +243,13 @@ def run_row(row, arguments):
     detail = result.detail
     words = row["test"].split()
     if words[0] == "eqy":
-        result.status, result.detail, result.log = run_proof(folder, words[1], arguments)
+        # A proof row can state a longer wall-clock limit of its own (timeout=S)
+        limit = arguments.proof_timeout
+        for word in words[2:]:
+            name, _, value = word.partition("=")
+            if name == "timeout":
+                limit = max(limit, int(value))
+        result.status, result.detail, result.log = run_proof(folder, words[1], limit, arguments)
     else:
         runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra, True)
         judge(result, runner_text, workdir)
