@@ -272,12 +272,22 @@ module stl_load_chk #(
     // A record write clears the mark exactly when it is in its pool's key,
     // and a write of either value ends the zero flag of a slot reset unless
     // a reset of the same slot lands with it.
+    logic [SLOT_W-1:0] tel_slot_q;
+    logic              tel_stale_q;
+    logic              tel_fresh_q;
+
+    always_ff @(posedge clk) begin
+        tel_slot_q  <= tel_wr_slot;
+        tel_stale_q <= stale_map[tel_wr_slot];
+        tel_fresh_q <= tel_wr_fresh;
+    end
+
     fresh_clears_stale: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        tel_record |=> stale_map[$past(tel_wr_slot)] == ($past(stale_map[tel_wr_slot]) && !$past(tel_wr_fresh)));
+        tel_record |=> stale_map[tel_slot_q] == (tel_stale_q && !tel_fresh_q));
 
     value_write_ends_zero: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         tel_record && (tel_wr_load_en || tel_wr_ecn_en) &&
-        !(slot_reset && slot_reset_slot == tel_wr_slot) |=> !load_zero[$past(tel_wr_slot)]);
+        !(slot_reset && slot_reset_slot == tel_wr_slot) |=> !load_zero[tel_slot_q]);
 
     // ------------------------------------------------------------------------
     // Maps and tree updates
