@@ -325,6 +325,47 @@ The synthesized netlist of run 9 passed ``make gates`` (reset from X and the
 smoke replay), and the routed netlist was proved equal to the RTL (``make
 equiv``, 217 macros compared at their pins).
 
+3.3 ECN load key
+----------------
+
+The RTL with the ECN load key was laid out twice. Run 10 (commit 33a3dc6)
+kept the insertion delays of run 9 and took a hold margin of 15 ps, between
+the 10 ps of run 8 and the 20 ps of run 9. It met every limit with 49,410 hold
+buffers, about half of the 92,661 of run 9, so the margin of 15 ps was kept.
+Its routed clock tree reached the registers after 441 to 560 ps at WC and 263
+to 339 ps at BC, so run 11 took insertion delays of 500 ps and 300 ps into the
+constraints. Run 11 was made on the final RTL (commit 9ae5f1c), which adds the
+stored valid bit of a forwarded injected write to the RTL of run 10. The
+figures of both runs are listed below (``make pnr``).
+
+=============================  ==========================  ==========================
+Figure                         Run 10                      Run 11
+=============================  ==========================  ==========================
+Standard cells                 695,921                     703,827
+Register-file macros           217                         217
+Cell area                      149,592 um2                 149,952 um2
+Core area, utilization         349,795 um2, 42.8%          349,795 um2, 42.9%
+Signal nets, routed            675,920 of 675,920          679,492 of 679,492
+Router DRC violations          0                           0
+Setup slack, WC and BC         +173.32 ps, +538.26 ps      +113.09 ps, +536.00 ps
+Hold slack, WC and BC          +32.17 ps, +1.19 ps         +49.18 ps, +8.19 ps
+Insertion delays taken         460 ps and 290 ps           500 ps and 300 ps
+Ports, setup and hold at WC    +192.95 ps, +66.66 ps       +113.09 ps, +96.67 ps
+Ports, setup and hold at BC    +708.26 ps, +35.25 ps       +736.00 ps, +35.91 ps
+Hold buffers                   49,410                      51,744
+Clock tree at the registers    441 to 560 ps at WC,        420 to 537 ps at WC,
+                               263 to 339 ps at BC         267 to 330 ps at BC
+Power at WC and BC             811 mW, 881 mW              811 mW, 880 mW
+=============================  ==========================  ==========================
+
+The power of run 11 comes from the power test, with its flowlet, limited and
+ECN-keyed pools, replayed on the routed netlist in 33,501 clocks without a
+mismatch. The register-file macros take 699 mW of it at both corners. The
+synthesized netlist of run 11 passed ``make gates`` (reset from X and the
+smoke replay of 6,205 clocks). The equivalence check of its routed netlist
+(``make equiv``) had not ended after 1,380 s of its 5,400 s budget when the
+work on this release stopped, so run 11 is not proved equal to the RTL.
+
 4 Equivalence and gate-level tests
 ==================================
 

@@ -14,11 +14,12 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 
 ## Contents
 
-This is release 1.0 of the block with three later features added: flowlet
-mode, the forced scan slot, and slow-start with connection limits. It holds:
+This is release 1.0 of the block with four later features added: flowlet
+mode, the forced scan slot, slow-start with connection limits, and the ECN
+mark rate as a second load key. It holds:
 
 - the RTL of all ten units and the connection count unit wired into
-  `stl_top`, in the default, minimal and layout builds, the three later
+  `stl_top`, in the default, minimal and layout builds, the four later
   features included,
 - the interface specification, the register header, the design review, the
   verification plan, the proofs and the sign-off description,
@@ -44,9 +45,10 @@ figures and the make target that measured them.
                (scan ops)        +------- table writes -------+   |
                                                                   | pending increments
                                                                   v
- s_tel ----> stl_tel ------ load, clears, stale marks ------> stl_load ---- tree updates ---> stl_ttree
-             EWMA, hysteresis,                                8 banks, maps,                winner tree,
-             stale sweep                                      dirty map, feeder             pool roots
+ s_tel ----> stl_tel ------ loads, clears, stale marks -----> stl_load ---- tree updates ---> stl_ttree
+             record kinds, depth and                          8 banks, maps,                winner tree,
+             ECN EWMA, hysteresis,                            dirty map, feeder             pool roots
+             stale sweep
 
  stl_sel ---- count changes ----> stl_conn ---- full maps ----> stl_p2c, stl_load
                                   live counts, limits,
@@ -87,6 +89,16 @@ figures and the make target that measured them.
   members are all full reports LIMIT with one POOL_FULL event per episode. A
   ramping member's limit starts at one sixteenth and doubles in four stages
   timed by RAMP_PERIOD. It needs the flow table.
+- ECN mark rate as a second load key: a telemetry record carries a kind,
+  depth or ECN mark rate, with its own sequence state per source. Each slot
+  keeps an ECN average and a published ECN load beside the depth ones, with
+  seed bits that restart each average after MEMBER_ADD or a stale mark.
+  POOL_KEY sets a pool's key to depth, ECN or their sum with a gain, active at
+  the next EPOCH_COMMIT. The sampler forms each lookup's key with the settings
+  of its epoch and the tree feeder with the active ones. Records of a kind
+  outside the key update only their average, and only the kind that shows new
+  flows retires pending counts. Records of kinds 2 and 3 are dropped and
+  counted in TEL_KIND. Both shipped builds carry it.
 
 Four build parameters remove features: `HAS_TREE`, `HAS_WEIGHT`, `HAS_ECC` and
 `HAS_FTAB`. Two builds ship. The default build has all four. The minimal build
@@ -158,29 +170,28 @@ the customer's requirements.
 | Power enables, flowlet pool (gap 4, flowlet tick of 64 clocks) | printed | sampler 56.1%, tree 6.2%, table 93.4%, count store writes 50.3% (see known issues) | `make test` (test_power) |
 | Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
 | Fabric paths, a few long flows carrying most packets | busiest path printed | 0 packets out of order; time-averaged busiest path 2.54x the mean in flowlet mode and 2.51x in normal mode (see known issues) | `make test` (test_fabric) |
-| Power of the routed layout build | printed by OpenROAD from the power test's activity | 798 mW at WC and 859 mW at BC, with the power test (its flowlet and limited pools included) replayed on the routed netlist without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 377 passed, 0 failed in 87 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the clean-clone `.ci/run` at b4799f3, with the two closed-loop runs failing as known issues | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 97.2% (867 of 892 points), branch 97.0% (1,779 of 1,834), 52 of 52 cover points, in the clean-clone `.ci/run` at b4799f3 | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 50 rows (10 drawn on the lines of flowlet mode and the forced scan slot, 10 on those of connection limits): 45 killed, 3 proved equivalent (m19, m42, m45), 2 waived (m25, m27). In the clean-clone `.ci/run` at b4799f3 m42, m45 and m46 survived; m42 and m45 were then proved equivalent and m46 is killed by the new test_scan_ops_nine_apart (`make mutants MUTANT_IDS=m42,m45,m46` on the final commit: m42 and m45 proved, m46 killed) | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, stamps, flowlet mark and flowlet flag included) and live count proof (bounded, depth 20, 4 slots) pass with their cover tasks, in the clean-clone `.ci/run` at b4799f3 (formal lane 1,094 s) | `make formal` |
-| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +29.6 ps by the synthesis layout estimate; -1,594 ps before buffering (see known issues) | `make synth` |
-| Size at full scale | | 1,172,570 cells, 169,185 registers, 2,116 register-file macros (304 of them the live count store), 736,159 um2 | `make synth` |
-| Layout build after synthesis | | 489,091 cells, 111,982 registers, 217 register-file macros (19 of them the live count store), +11 ps by the layout estimate | `make pnr-synth` |
-| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 652,582 of 652,582 signal nets routed, 0 router DRC violations, setup +104.80 ps and hold +52.93 ps at WC, setup +554.73 ps and hold +10.34 ps at BC, every port also met with the insertion delay of each corner (92,661 hold buffers, 43.9% utilization) | `make pnr` |
-| Equivalence with the RTL, layout build | routed netlist proved | routed netlist of the second layout run proved equal (217 macros compared at their pins) | `make equiv` |
-| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist (reset from X and the smoke replay, 2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 8 cores: `make ci` took 1,805 s (30 minutes, 11,638 s of CPU) at b4799f3 while a layout run shared the machine. 2 cores: 3,487 s (58 minutes, 6,554 s of CPU) for the last landing's tests with the CI changes; not measured at the final commit (see known issues) | `.ci/run`, `taskset -c 0,1 make ci` |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | 811 mW at WC and 880 mW at BC, with the power test (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,501 clocks without a mismatch | `make pnr` (`pnr-report` step) |
+| Tests | every test passes | not measured in full at the final commit. A clean-clone `.ci/run` at a80921b on 8 cores, shared with a layout run, had 106 passed and 0 failed in the first 28 of 96 runs when the session ended, with the closed-loop run failing as a known issue. Every new test passed in its own runs (test_ecn_tel, test_ecn_cmd, test_ecn_key in both builds, test_closed_loop_ecn, and the throughput, power, soak, replay and fabric tests with ECN records) | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | not measured at the final commit: the `.ci/run` at a80921b could not build its coverage models, because the load checker indexed a map with `$past` of a slot, which the coverage simulator refuses. The checker takes those values from registers since aadeb43, and both coverage models then elaborate. The last figures, line 97.2% and branch 97.0% with 52 of 52 cover points, are those of the release with connection limits | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 60 rows (10 drawn on the lines of each of flowlet mode, connection limits and the ECN load key). The ten new rows m51 to m60: 8 killed by their tests at once, and m56 and m60 killed by the new test_walker_pair (`make mutants MUTANT_IDS=m56,m60`). Rows m12, m46 and m50 were moved to quicker layout runs, which kill them. The full table was not run at the final commit | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, the window depths now in one task) and live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) pass with their cover tasks, in the clean-clone `.ci/run` at a80921b | `make formal` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +28.8 ps by the synthesis layout estimate; -1,349 ps before buffering (see known issues), at commit ce8baa7, whose RTL is that of this release | `make synth` |
+| Size at full scale | | 1,229,291 cells, 178,608 registers, 2,180 register-file macros (304 of them the live count store), 761,508 um2 | `make synth` |
+| Layout build after synthesis | | 552,927 cells, 129,383 registers, 217 register-file macros (19 of them the live count store) | `make pnr-synth` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 679,492 of 679,492 signal nets routed, 0 router DRC violations, setup +113.09 ps and hold +49.18 ps at WC, setup +536.00 ps and hold +8.19 ps at BC, every port also met with the insertion delay of each corner (51,744 hold buffers, 42.9% utilization) | `make pnr` |
+| Equivalence with the RTL, layout build | routed netlist proved | not proved for this release: `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session ended. The routed netlist of run 9, on the RTL with connection limits, was proved equal (see known issues) | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of the release RTL (reset from X and the smoke replay of 6,205 clocks, 2 passed, 0 failed) | `make gates` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | not met on 2 cores: a run pinned to two cores at a80921b was stopped after 21 minutes with no simulation finished yet, because the longest runs start first. The last full figures are those of the release with connection limits: 1,805 s on 8 cores (see known issues) | `.ci/run`, `taskset -c 0,1 make ci` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
 it: timing at both corners, routed nets, router DRC, power with the activity of
 the power test, and equivalence with the RTL. The figures above come from
-the second `make pnr` run on the RTL of commit 2713b90, which is the RTL of
-this release (the run was made at 752c8b4, whose RTL is the same). Routing
+the second `make pnr` run with the ECN load key (run 11), made at commit
+9ae5f1c, whose RTL is that of this release. Routing
 needs `syn/macro_pins.tcl`, which keeps the router from dropping vias onto the
-register-file macros' M4 pins. The first run on this RTL, with a hold margin of
-10 ps, met every limit but hold at BC (-3.32 ps on a macro address pin of the
-telemetry unit), so the hold repair now keeps a margin of 20 ps. The ports are
+register-file macros' M4 pins. The hold repair keeps a margin of 15 ps, which
+met every limit with about half the hold buffers of the 20 ps used before. The ports are
 timed against virtual clocks at the insertion delay of the clock tree
 (Stilton-LB Interface Specification, section 13). The constraints take those
 delays from the clock tree of the first run, which the sign-off step now
@@ -193,19 +204,22 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+29.6 ps, `make synth`) but not before buffering (-1,594 ps worst). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
-| `make ci` on two cores is not measured at the final commit | Pinned to two cores (`taskset -c 0,1 make ci`) on a shared machine, the last landing (b82bf2f) took 4,287 s with 8,503 s of CPU, and the same tree with the run slots, the shared mutant baselines and the early stop of mutant runs took 3,487 s (58 minutes) with 6,554 s of CPU, with the same results. Connection limits add tests, ten mutant rows and a proof, which raise the CPU of the eight-core run to 11,638 s. CPU on eight cores runs higher than on two (16,328 s against 8,503 s for the last landing), so two cores should take between 60 and 80 minutes, which is not measured. The two-core run of the final commit was not made, because it takes longer than the time left after the final eight-core run. |
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+28.8 ps, `make synth`) but not before buffering (-1,349 ps worst). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
+| `make ci` takes longer than 90 minutes on two cores | A run pinned to two cores (`taskset -c 0,1`, clean clone, empty HOME) at a80921b had finished no simulation after 21 minutes and was stopped. An earlier pair of clean-clone runs of the release with connection limits took 3,355 s with 25,624 s of CPU on eight cores and passed 7,200 s on two cores with 26 of 86 test runs reached. This release cut the CPU of each simulation run by 14 to 23% (the bench clock driven by the simulator, port reads as bit strings, one simulator thread) and merged the thirteen hazard window proofs into one task, but it also adds about ten runs, ten mutant rows and the ramp proof task (about 430 s of CPU). The largest runs are the three 50,000-lookup throughput runs (about 700 s of CPU each in the default and layout builds), test_review (about 820 s), test_scan_force (560 s) and the closed-loop tests; every top-level run also waits about 8,240 clocks (4,160 minimal) for the initialization sweep, and the bound checkers make those clocks several times slower. The coverage lane runs most top-level tests a second time under the coverage simulator. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
-| Hold repair adds many buffers | The routed layout build meets hold at BC with +10.34 ps (`make pnr`), after a hold repair with a 20 ps margin that added 92,661 hold buffers. The first run on this RTL with a 10 ps margin added 11,427 and missed by 3.32 ps on one macro address pin. A margin between the two was not tried. |
+| Hold repair adds many buffers | The routed layout build meets hold at BC with +8.19 ps (`make pnr`, run 11) after a hold repair with a 15 ps margin that added 51,744 hold buffers. On the RTL with connection limits a 20 ps margin added 92,661 and a 10 ps margin added 11,427 and missed hold at BC by 3.32 ps. Run 10, at 15 ps on the ECN RTL, met hold at BC by only +1.19 ps. |
+| Checks not completed at the final commit | The full `.ci/run` was not completed on the release commit: the test lane of a clean-clone run at a80921b had 106 passed and 0 failed in 28 of 96 runs, its proofs all passed, and its coverage lane failed to build its models because of the load checker (fixed at aadeb43, after which both coverage models build and run the smoke tests, `make coverage TEST_FILTER=test_smoke.stl_top`, 8 passed). The coverage figures, the whole mutant table and the equivalence of run 11's routed netlist (`make equiv`) were therefore not measured for this release. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
-| The count proof leaves the ramp walker out | The live count proof (`make formal`, conn tasks) sends no commit word that starts a ramp and bounds RAMP_PERIOD below 4, so the walker and the start of a ramp are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker. |
+| The count proof covers ramps only to depth 16 | The ramp task of the live count proof (`make formal`, conn tasks) starts ramps at commits and checks the walker's stages and full bits to depth 16, with RAMP_PERIOD below 4 and held from reset. Later visits, long ramps, RAMP_PERIOD writes and the wrap of the ramp time are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker (Stilton-LB Formal Verification, section 4.5). The proof also showed that a dirty word for a slot in the clock right after that slot's MEMBER_ADD word would let the walker use the old ramp code. The command engine never sends that order, because MEMBER_ADD ends 10 clocks after its word and a commit's dirty words follow its rebuild, so the proof assumes it away. |
+| The ECN load has RAMs of its own | The load banks keep the published ECN load in RAMs beside those of the depth load, because the telemetry write port has a write enable for each value. That costs 64 more register-file macros at full size (2,180 against 2,116, `make synth`). Every accepted write of the telemetry unit carries both published values, so the two could share one RAM word, which was not done. |
+| The closed-loop ECN test still overloads the congested link | In test_closed_loop_ecn (`make test`, printed, no target) link 0 can deliver 19.5% of the plant's service. With depth alone it took 27.5% of new flows in the P2C pool, and with depth plus ECN or ECN alone 23.7%, which cut the worst end-to-end delay from 4,073 to 1,594 and 1,822 clocks. The least-loaded pool herds with every key (100%, 51.8% and 51.9% behind link 0). At the plan's gain of 5 the ECN term weighs about as much as 16 pending selections, so link 0 stays above its share. The test runs six full-length closed loops and costs about 670 s of CPU. |
 | A lost entry leaves its member's count one high | An entry lost to an uncorrectable error names no member that can be trusted, so no count is decremented (Stilton-LB Interface Specification, section 6.11). The member looks one flow fuller until it is taken down, retires and is added again. An absent slot that is added again keeps its count, because entries made before a range change can still name it. |
 | The live count store is large at full size | The count store is a live-value table of three banks with a replica for each of four readers, plus the limits and ramp records, all in 1R1W macros: 304 macros at full size and 19 in the layout build (`make synth`, `make pnr-synth`). The full-size build grew from 761,535 to 1,172,570 cells. Counts kept per source were estimated larger and were not built. |
-| The insertion delays come from the first layout run | The constraints take 460 ps (WC) and 290 ps (BC) from the clock tree of the first run on this RTL (398 to 524 ps and 251 to 323 ps). The second run, whose figures are given above, built a tree of 417 to 568 ps at WC and 258 to 344 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners with both figures, and no third run was made. |
+| The insertion delays come from the first layout run | The constraints take 500 ps (WC) and 300 ps (BC) from the clock tree of run 10 (441 to 560 ps and 263 to 339 ps). Run 11, whose figures are given above, built a tree of 420 to 537 ps at WC and 267 to 330 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners, and no third run was made. |
 | Count and ECC tests of the connection limits run in the layout build only | test_conn_counts needs about nine scanner passes for purging and retirement, about 74,000 clocks each at full size, so it runs in the layout build only, and its lines do not count in `make coverage`, which merges the default and minimal builds. |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
