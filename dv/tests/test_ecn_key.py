@@ -8,6 +8,7 @@ import random
 import cocotb
 
 from env import Bench
+from env.cover import reached
 from env.plant import Records
 from model import fields as F
 from model.hashes import flow_hash, flow_key, pack_lookup
@@ -206,6 +207,7 @@ async def test_sampler_exact_saturating(dut):
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems[:6])
+    reached("ECN term saturated by its gain")
 
 
 # ----------------------------------------------------------------------------
@@ -437,4 +439,5 @@ async def test_key_switch_4096(dut):
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems[:6])
+    reached("commit that switches a pool's key")
 

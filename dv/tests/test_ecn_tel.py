@@ -8,6 +8,7 @@ import cocotb
 from cocotbext.axi import AxiStreamFrame
 
 from env import Bench
+from env.cover import reached
 from model import fields as F
 from model.hashes import pack_lookup
 from model.stl_model import TEL_VISIBLE
@@ -329,6 +330,7 @@ async def test_dropped_kinds(dut):
     await bench.write(F.REG_ERR_CLEAR, 1)
     assert await check_tel_kind(bench) == 5
     await finish(bench, pair)
+    reached("records of kind 2 and kind 3 dropped")
 
 
 # ----------------------------------------------------------------------------
@@ -425,6 +427,7 @@ async def test_interleaved_kinds(dut):
     assert after[0] - before[0] == records.applied - applied, \
         f"TEL_ACCEPT moved {after[0] - before[0]} for {records.applied - applied} records"
     await finish(bench, pair)
+    reached("depth and ECN records on one source")
 
 
 # ----------------------------------------------------------------------------
@@ -568,6 +571,7 @@ async def test_pending_by_kind(dut):
             await pair.pin(f"key {key}, step {step} ({'ECN' if kind else 'depth'} record)")
         dut._log.info("key %s: pending count after each record %s", key, counts)
     await finish(bench, *pairs)
+    reached("pools keyed on depth, ECN and both")
 
 
 # ----------------------------------------------------------------------------
