@@ -171,7 +171,7 @@ the customer's requirements.
 | Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
 | Fabric paths, a few long flows carrying most packets | busiest path printed | 0 packets out of order; time-averaged busiest path 2.54x the mean in flowlet mode and 2.51x in normal mode (see known issues) | `make test` (test_fabric) |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 811 mW at WC and 880 mW at BC, with the power test (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,501 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | not measured in full at the final commit. A clean-clone `.ci/run` at a80921b on 8 cores, shared with a layout run, had 106 passed and 0 failed in the first 28 of 96 runs when the session ended, with the closed-loop run failing as a known issue. Every new test passed in its own runs (test_ecn_tel, test_ecn_cmd, test_ecn_key in both builds, test_closed_loop_ecn, and the throughput, power, soak, replay and fabric tests with ECN records) | `make test` |
+| Tests | every test passes | 437 passed, 0 failed in 96 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the test lane of a clean-clone `.ci/run` at a80921b on 8 cores (2,696 s, 10,601 s of CPU, shared with a layout run), with the two closed-loop runs failing as known issues. The commits after it change a bound checker and record cover points (smoke and ECN tests rerun and passed) | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | not measured at the final commit: the `.ci/run` at a80921b could not build its coverage models, because the load checker indexed a map with `$past` of a slot, which the coverage simulator refuses. The checker takes those values from registers since aadeb43, and both coverage models then elaborate. The last figures, line 97.2% and branch 97.0% with 52 of 52 cover points, are those of the release with connection limits | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 60 rows (10 drawn on the lines of each of flowlet mode, connection limits and the ECN load key). The ten new rows m51 to m60: 8 killed by their tests at once, and m56 and m60 killed by the new test_walker_pair (`make mutants MUTANT_IDS=m56,m60`). Rows m12, m46 and m50 were moved to quicker layout runs, which kill them. The full table was not run at the final commit | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, the window depths now in one task) and live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) pass with their cover tasks, in the clean-clone `.ci/run` at a80921b | `make formal` |
@@ -212,7 +212,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
 | Hold repair adds many buffers | The routed layout build meets hold at BC with +8.19 ps (`make pnr`, run 11) after a hold repair with a 15 ps margin that added 51,744 hold buffers. On the RTL with connection limits a 20 ps margin added 92,661 and a 10 ps margin added 11,427 and missed hold at BC by 3.32 ps. Run 10, at 15 ps on the ECN RTL, met hold at BC by only +1.19 ps. |
-| Checks not completed at the final commit | The full `.ci/run` was not completed on the release commit: the test lane of a clean-clone run at a80921b had 106 passed and 0 failed in 28 of 96 runs, its proofs all passed, and its coverage lane failed to build its models because of the load checker (fixed at aadeb43, after which both coverage models build and run the smoke tests, `make coverage TEST_FILTER=test_smoke.stl_top`, 8 passed). The coverage figures, the whole mutant table and the equivalence of run 11's routed netlist (`make equiv`) were therefore not measured for this release. |
+| Checks not completed at the final commit | The full `.ci/run` was not completed on the release commit: the test lane of a clean-clone run at a80921b passed (437 passed, 0 failed in 96 runs), its proofs all passed, and its coverage lane failed to build its models because of the load checker (fixed at aadeb43, after which both coverage models build and run the smoke tests, `make coverage TEST_FILTER=test_smoke.stl_top`, 8 passed). The coverage figures, the whole mutant table and the equivalence of run 11's routed netlist (`make equiv`) were therefore not measured for this release. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
 | The count proof covers ramps only to depth 16 | The ramp task of the live count proof (`make formal`, conn tasks) starts ramps at commits and checks the walker's stages and full bits to depth 16, with RAMP_PERIOD below 4 and held from reset. Later visits, long ramps, RAMP_PERIOD writes and the wrap of the ramp time are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker (Stilton-LB Formal Verification, section 4.5). The proof also showed that a dirty word for a slot in the clock right after that slot's MEMBER_ADD word would let the walker use the old ramp code. The command engine never sends that order, because MEMBER_ADD ends 10 clocks after its word and a commit's dirty words follow its rebuild, so the proof assumes it away. |
