@@ -100,6 +100,10 @@ class Scoreboard:
                 self.inputs.popleft()
                 function, arguments = payload
                 model.call_cycle = cycle
+
+                # A call may change what the records in flight see, so the
+                # model must not go on from its last window of them
+                model.future_base += 1
                 function(*arguments)
         if self.decisions and not self.inputs:
             cycle, raw = self.decisions.popleft()

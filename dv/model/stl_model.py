@@ -5,12 +5,14 @@
 import bisect
 import copy
 from collections import namedtuple
+from operator import itemgetter
 
 from . import fields as F
 from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
 
 INFINITY = float("inf")
+stamp_start = itemgetter(0)
 
 BANK_ORDERS = [
     "01234567", "20134567", "03456712", "40123567", "05671234", "60123457", "07123456", "21345670",
@@ -319,6 +321,7 @@ class SlotDynamics:
         self.clear_cycles = [-INFINITY, -INFINITY]
         self.low_clear_cycles = [-INFINITY, -INFINITY]
         self.stamps = []
+        self.stamps_ordered = True
         self.vague_stamps = set()
         self.add_starts = set()
         self.averages = [0, 0]
@@ -341,6 +344,11 @@ class SlotDynamics:
     @property
     def ecn_ewma(self):
         return self.averages[F.KIND_ECN]
+
+    def add_stamp(self, start, end):
+        if self.stamps and start < self.stamps[-1][0]:
+            self.stamps_ordered = False
+        self.stamps.append((start, end))
 
     def tel_state(self):
         return TelState(self.averages, self.known, (self.load, self.ecn), self.seeds, self.pclr)
@@ -549,6 +557,8 @@ class StlModel:
         self.scan_unknown = False
         self.future_records = []
         self.future_cache = None
+        self.future_partial = None
+        self.future_base = 0
         self.tel_version = 0
         self.selections = 0
         self.exact_selections = 0
@@ -807,6 +817,7 @@ class StlModel:
 
     def command_done(self, cycle, scan_passes=None):
         """The bench has seen DONE_COUNT count the oldest open command."""
+        self.future_base += 1
         for record in self.commands:
             if record["done"] is None:
                 record["done"] = cycle
@@ -840,7 +851,7 @@ class StlModel:
         dynamics.known = [True, True]
         dynamics.seeds = [(cycle, 2, True), (cycle, 2, True)]
         dynamics.pclr = (cycle, 0, True)
-        dynamics.stamps.append((cycle, None))
+        dynamics.add_stamp(cycle, None)
         dynamics.add_starts.add(cycle)
         if dynamics.load != (0, 0):
             dynamics.set_load(cycle, 0, 0)
@@ -902,6 +913,7 @@ class StlModel:
 
     def stamp_done(self, record):
         """Fix the stamp of a MEMBER_ADD once its end has been seen."""
+        self.future_base += 1
         command = record["command"]
         if command >> 60 == F.OP_MEMBER_ADD and not record["error"]:
             stamps = self.slot_dynamics(command & 0xFFF).stamps
@@ -1261,13 +1273,20 @@ class StlModel:
         sweep steps in turn, so a record's stamp holds from its cycle on.
         """
         dynamics = self.slot_dynamics(slot)
-        stamps = [stamp for stamp in dynamics.stamps if stamp[0] <= cycle]
-        limits = self.stale_limits(slot, stamps[-1][0] if stamps else -INFINITY, cycle, epoch_desc)
+
+        # Stamps come in cycle order, so the ones up to this cycle are a prefix
+        stamps = dynamics.stamps
+        if dynamics.stamps_ordered:
+            count = bisect.bisect_right(stamps, cycle, key=stamp_start)
+        else:
+            stamps = [stamp for stamp in stamps if stamp[0] <= cycle]
+            count = len(stamps)
+        limits = self.stale_limits(slot, stamps[count - 1][0] if count else -INFINITY, cycle, epoch_desc)
         if not any(limit for limit, _ in limits):
             return 0, 0
-        if not stamps:
+        if not count:
             return 0, 1
-        start, end = stamps[-1]
+        start, end = stamps[count - 1]
         end = cycle if end is None else end
         rate = self.sweep_rate(start, cycle)
         sweep = self.build.slots * rate if rate else INFINITY
@@ -1276,7 +1295,7 @@ class StlModel:
 
         # The stamp of a record with open key settings may not have been made
         if start in dynamics.vague_stamps:
-            earlier = [stamp[0] for stamp in stamps if stamp[0] not in dynamics.vague_stamps]
+            earlier = [stamp[0] for stamp in stamps[:count] if stamp[0] not in dynamics.vague_stamps]
             if not earlier or self.may_mark(self.stale_limits(slot, earlier[-1], cycle, epoch_desc), earlier[-1]):
                 possible = True
         values = {limit for limit, _ in limits}
@@ -1288,8 +1307,8 @@ class StlModel:
         # A MEMBER_ADD clears the mark in the order of the telemetry unit,
         # so a record after it never finds a mark from the previous stamp
         settled = window == 0 and start in dynamics.add_starts
-        if not unit and start > cycle - window - TEL_VISIBLE and len(stamps) > 1 and not settled:
-            previous_start = stamps[-2][0]
+        if not unit and start > cycle - window - TEL_VISIBLE and count > 1 and not settled:
+            previous_start = stamps[count - 2][0]
             if self.may_mark(self.stale_limits(slot, previous_start, start, epoch_desc), previous_start):
                 possible = True
         return int(sure), int(possible or sure)
@@ -1351,7 +1370,7 @@ class StlModel:
 
             # Stale mark and report time
             if True in effect.fresh:
-                dynamics.stamps.append((cycle, cycle))
+                dynamics.add_stamp(cycle, cycle)
                 if False in effect.fresh:
                     dynamics.vague_stamps.add(cycle)
         return "accepted"
@@ -1454,13 +1473,25 @@ class StlModel:
         The records are not applied yet, so they are run on copies of the
         slot state. Returns slot -> [FutureEffect of each record in turn].
         """
-        key = (tuple(cycle for cycle, _ in self.future_records), self.tel_version)
+        cycles = tuple(cycle for cycle, _ in self.future_records)
+        key = (cycles, self.tel_version)
         if self.future_cache is not None and self.future_cache[0] == key:
             return self.future_cache[1]
-        effects = {}
-        states = {}
-        last_seq = {}
-        for cycle, record in self.future_records:
+
+        # A longer window over the same applied state goes on from the last one
+        version = (self.tel_version, self.future_base)
+        partial = self.future_partial
+        if partial is not None and partial[0] == version and cycles[:len(partial[1])] == partial[1]:
+            _, done, effects, states, last_seq = partial
+            effects = {slot: list(items) for slot, items in effects.items()}
+            states = dict(states)
+            last_seq = dict(last_seq)
+        else:
+            done = ()
+            effects = {}
+            states = {}
+            last_seq = {}
+        for cycle, record in self.future_records[len(done):]:
             kind = (record >> 12) & 3
             if kind > F.KIND_ECN:
                 continue
@@ -1484,6 +1515,7 @@ class StlModel:
                     state.published[F.KIND_DEPTH], state.published[F.KIND_ECN], True in effect.retire,
                     bool(effect.pclear[1]), True in effect.fresh))
         self.future_cache = (key, effects)
+        self.future_partial = (version, cycles, effects, states, last_seq)
         return effects
 
     def future_clears(self, slot, cycle, future):
