@@ -363,6 +363,28 @@ class Bench:
         await self.clocks(2)
         return passes_now
 
+    async def scan_every_bucket(self, interval=1):
+        """Let the scanner visit every bucket once, then stop it and bring the model along.
+
+        The scanner can stand in mid-table, so the stop follows SCAN_OPS and
+        not SCAN_PASSES, which would take up to two passes.
+        """
+        buckets = 1 << self.build.bkt_w
+        limit = 2 * buckets * max(interval, SCAN_SPACING)
+        self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", True)
+        start = await self.gcnt(F.GC_SCAN_OPS)
+        await self.write(F.REG_SCAN_INTVL, interval)
+        begin = self.cycle
+        while (await self.gcnt(F.GC_SCAN_OPS) - start) % (1 << 32) < buckets:
+            if self.cycle - begin > limit:
+                raise BenchError(f"SCAN_OPS moved less than {buckets} in {limit} clocks")
+            await self.clocks(256)
+        await self.write(F.REG_SCAN_INTVL, 0)
+        await self.settle(extra=self.latency + 32)
+        self.scoreboard.call(self.cycle, self.model.scan_pass)
+        self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", False)
+        await self.clocks(2)
+
     async def stream_with_gaps(self, frames, gaps, tail=60):
         """Send frames back to back with the scanner on and one idle clock before each index in gaps.
 

@@ -142,7 +142,7 @@ async def test_flow_invariant(dut):
     if bench.build.has_ftab:
         await bench.write(F.REG_IDLE_TMO, 1)
         await bench.advance_tick(1)
-        await bench.run_scanner(2)
+        await bench.scan_every_bucket()
         assert bench.model.gcnt[F.GC_PURGED] > 0 and bench.model.gcnt[F.GC_AGED] > 0
     await bench.finish(conn=True)
     if bench.build.has_ftab:

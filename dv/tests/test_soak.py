@@ -648,10 +648,9 @@ async def age(soak, round_number):
     await bench.write(F.REG_CLOSE_TMO, rng.choice((1, 2)))
     await bench.advance_tick(rng.randrange(1, 3), period=rng.choice((16, 64, 200)))
     if round_number == 1 or not full_size and rng.random() < 0.5:
-        # The first pass may start in mid-table after earlier scan ops, so two
-        # are run. Full-size passes are long and run at one op per clock.
+        # Full-size passes are long and run at the least scan op spacing
         interval = 1 if full_size else rng.randrange(1, 5)
-        await bench.run_scanner(2, interval=interval)
+        await bench.scan_every_bucket(interval)
     else:
         # Exact scan ops between lookups, one in each idle clock
         bench.release_sinks()
