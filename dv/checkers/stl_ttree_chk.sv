@@ -93,27 +93,32 @@ module stl_ttree_chk #(
     logic [SLOT_W-1:0]       range_base;
     logic                    range_settled;
     logic [`STL_NODE_W-1:0]  range_min;
+    logic [SLOT_W-1:0]       member;
 
     assign writer = flight[LAST];
 
+    // Only the slots of the writer's range are read, and only while a root
+    // writer is at the last stage, because the block wakes on every leaf write.
     always_comb begin
         range_base    = writer.slot & ~((SLOT_W'(1) << writer.level) - 1'b1);
         range_settled = writer.valid && writer.root_en && writer.level <= SLOT_W;
         range_min     = '1;
-        for (int s = 0; s < N_SLOTS; s++) begin
-            if (((SLOT_W'(s) ^ range_base) >> writer.level) == '0) begin
-                if (leaf_fed[s] && !(leaf_pooled[s] && leaf_pool[s] == writer.pool &&
-                                     leaf_level[s] == writer.level)) begin
+        member        = '0;
+        if (range_settled) begin
+            for (int i = 0; i < (1 << writer.level); i++) begin
+                member = range_base | SLOT_W'(i);
+                if (leaf_fed[member] && !(leaf_pooled[member] && leaf_pool[member] == writer.pool &&
+                                          leaf_level[member] == writer.level)) begin
                     range_settled = 1'b0;
                 end
-                if ({leaf[s], SLOT_F'(s)} < range_min) begin
-                    range_min = {leaf[s], SLOT_F'(s)};
+                if ({leaf[member], SLOT_F'(member)} < range_min) begin
+                    range_min = {leaf[member], SLOT_F'(member)};
                 end
             end
-        end
-        for (int j = 0; j < LAST; j++) begin
-            if (flight[j].valid && ((flight[j].slot ^ range_base) >> writer.level) == '0) begin
-                range_settled = 1'b0;
+            for (int j = 0; j < LAST; j++) begin
+                if (flight[j].valid && ((flight[j].slot ^ range_base) >> writer.level) == '0) begin
+                    range_settled = 1'b0;
+                end
             end
         end
     end
