@@ -4,17 +4,20 @@
 # {gold} and {gate} are filled by run.py with the unchanged and the mutated
 # copy. The proof is made at SLOT_W 3 with 3-bit counts and limits.
 
+# The sources are read with -defer and the parameters set by hierarchy, so
+# only the reduced build is elaborated. A plain read elaborates the default
+# build first, which triples the read time of the top-level proof.
 [gold]
-read_verilog -sv -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn_pair.v {gold}/rtl/stl_tick.v {gold}/rtl/stl_conn.v
-chparam -set SLOT_W 3 -set CNT_W 3 -set LIM_W 3 stl_conn
-prep -top stl_conn
+read_verilog -sv -defer -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn_pair.v {gold}/rtl/stl_tick.v {gold}/rtl/stl_conn.v
+hierarchy -top stl_conn -chparam SLOT_W 3 -chparam CNT_W 3 -chparam LIM_W 3
+prep
 memory_map
 rename -top stl_conn
 
 [gate]
-read_verilog -sv -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gate}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn_pair.v {gold}/rtl/stl_tick.v {gold}/rtl/stl_conn.v
-chparam -set SLOT_W 3 -set CNT_W 3 -set LIM_W 3 stl_conn
-prep -top stl_conn
+read_verilog -sv -defer -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gate}/rtl/stl_conn_lane.v {gold}/rtl/stl_conn_store.v {gold}/rtl/stl_conn_cfg.v {gold}/rtl/stl_conn_walk.v {gold}/rtl/stl_conn_maps.v {gold}/rtl/stl_conn_pair.v {gold}/rtl/stl_tick.v {gold}/rtl/stl_conn.v
+hierarchy -top stl_conn -chparam SLOT_W 3 -chparam CNT_W 3 -chparam LIM_W 3
+prep
 memory_map
 rename -top stl_conn
 
