@@ -27,7 +27,7 @@ help:
 	@echo "make lint      Verilator and slang on every shipped build"
 	@echo "make test      cocotb tests of $(TEST_LIST) in the simulator"
 	@echo "make elab      synthesis reader checks on every shipped build"
-	@echo "make coverage  top-level tests under Verilator with line and branch coverage"
+	@echo "make coverage  top-level tests under Verilator with line and branch coverage, after make test"
 	@echo "make synth     synthesis of the full-size default build and its timing report"
 	@echo "make pnr       layout of the layout build and its sign-off (not part of CI)"
 	@echo "make equiv     equivalence of the routed netlist and the RTL"
@@ -163,16 +163,18 @@ COV_DIR  := $(BUILD_DIR)/coverage
 COV_BUILDS := default,minimal
 COV_GOAL := 90
 
-# Lines marked coverage=no add no line or branch point to the other lines,
-# so they run in make test only, and their cover points are read from the
-# runs of make test in the same build folder, once that runner has ended. A
-# failed run, a figure under the goal, a misplaced exclusion or a cover
-# point of the plan that no passed run reached fails the target. A filtered
-# run only reports its figures.
+# Lines marked coverage=no run in make test only, which keeps the coverage
+# runs short while both figures stay well above the goal. Their cover points are
+# read from the runs of make test in the same build folder, once that runner
+# has ended. The target fails on a failed run, a figure under the goal, a
+# misplaced exclusion, a cover point of the plan that no passed run reached,
+# or a coverage=no line that make test did not run or that failed there and
+# is not a known issue. A filtered run takes every line that it names and only
+# reports its figures.
 coverage:
 	rm -rf $(COV_DIR)
 	@status=0; \
-	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs --coverage \
+	$(PYTHON) dv/run_cocotb.py --list $(TEST_LIST) --out $(COV_DIR)/runs $(if $(TEST_FILTER),,--coverage) \
 	  --jobs $(COV_JOBS) --top-only $(TOP) --builds $(COV_BUILDS) --build='$(COV_BUILD)' \
 	  --run='$(COV_RUN)' --param-format='$(COV_PARAM)' \
 	  --random-start='$(COV_RANDOM)' $(if $(RUN_SLOTS),--slots $(RUN_SLOTS)) \

@@ -105,33 +105,67 @@ def plan_points(path):
     return points
 
 
+def runner_alive(pid):
+    # A runner killed outright leaves its pid file behind, and the pid can be
+    # reused, so a live pid counts only when it is still the runner
+    try:
+        os.kill(pid, 0)
+    except OSError:
+        return False
+    try:
+        return b"run_cocotb" in Path(f"/proc/{pid}/cmdline").read_bytes()
+    except OSError:
+        return True
+
+
 def wait_for_runner(folder):
     """Wait while the test runner that writes this folder is still going."""
     while True:
         try:
-            os.kill(int((folder / RUNNER_FILE).read_text()), 0)
+            pid = int((folder / RUNNER_FILE).read_text())
         except (OSError, ValueError):
+            return
+        if not runner_alive(pid):
             return
         time.sleep(10)
 
 
-def passed_runs(folder, test_list):
-    """Run folders of the current list lines that passed in make test."""
+def passed(folder):
+    outcome = folder / OUTCOME_FILE
+    return outcome.is_file() and outcome.read_text().startswith("ok ")
+
+
+def test_lane_runs(folder, test_list):
+    """Passed runs of make test, and the count of coverage=no lines without one."""
     folder = Path(folder)
     wait_for_runner(folder)
     runs = []
+    failures = 0
     for entry in read_list(test_list):
-        outcome = folder / entry.name / OUTCOME_FILE
-        if outcome.is_file() and outcome.read_text().startswith("ok "):
-            runs.append(folder / entry.name)
-    return runs
+        run = folder / entry.name
+        if passed(run):
+            runs.append(run)
+            continue
+        if entry.coverage:
+            continue
+
+        # The coverage runs leave this line out, so its own run must be there
+        if not (run / OUTCOME_FILE).is_file():
+            print(f"NO RUN   {entry.name}: marked coverage=no and not run by make test in {folder}")
+            failures += 1
+        elif entry.known:
+            print(f"KNOWN    {entry.name}: known issue '{entry.known}', no cover point taken")
+        else:
+            print(f"FAILED   {entry.name}: marked coverage=no and failed in make test")
+            failures += 1
+    return runs, failures
 
 
 def check_points(plan, runs, test_runs):
     points = plan_points(plan)
     reached = {}
     folders = sorted(path.parent for path in Path(runs).glob(f"*/{COVER_FILE}"))
-    for folder in folders + test_runs:
+    for folder in [folder for folder in folders if passed(folder)] + test_runs:
         path = folder / COVER_FILE
         if not path.is_file():
             continue
@@ -173,7 +207,10 @@ def main():
 
     failures = check_figures(arguments.summary, arguments.goal)
     failures += check_exclusions(arguments.exclusions)
-    test_runs = passed_runs(arguments.test_runs, arguments.list) if arguments.test_runs else []
+    test_runs = []
+    if arguments.test_runs:
+        test_runs, missing = test_lane_runs(arguments.test_runs, arguments.list)
+        failures += missing
     failures += check_points(arguments.plan, arguments.runs, test_runs)
     print("coverage passed" if failures == 0 else f"coverage FAILED ({failures} problems)")
     return 1 if failures else 0
