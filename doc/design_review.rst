@@ -324,8 +324,8 @@ their depths are given in Stilton-LB Formal Proofs, section 1.
        ``test_scan_force.test_scan_force_register``,
        ``test_scan_force.test_forced_slot_spacing``,
        ``test_scan_force.test_forced_slot_under_load``,
-       ``test_scan_force.test_reset_in_forced_slot``, in the default, minimal
-       and layout builds, and ``test_throughput.test_throughput``
+       ``test_scan_force.test_reset_in_forced_slot``, in the minimal and
+       layout builds, and ``test_throughput.test_throughput``
    * - F4
      - The gap test started a flowlet at a flowlet age equal to the gap, a
        tick short of the idle time the gap promises. The stamp wrapped, so a

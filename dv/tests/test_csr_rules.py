@@ -11,7 +11,6 @@ from model.hashes import pack_lookup
 
 SWEEP_SLOT = 5
 SWEEP_SOURCE = 0x50
-SWEEP_PERIOD = 4096
 
 
 def flow(pool, number, flags=0):
@@ -126,10 +125,11 @@ async def test_stale_mark_after_add(dut):
     # slot. The limit puts that visit half a sweep period past the threshold.
     await bench.clocks(16)
     position = int(dut.u_tel.sweep_slot_reg.value)
-    visit = bench.cycle + (SWEEP_SLOT - position) % SWEEP_PERIOD
+    sweep_period = bench.build.slots
+    visit = bench.cycle + (SWEEP_SLOT - position) % sweep_period
     while visit < max(stamp_cycle + 7000, bench.cycle + 2000):
-        visit += SWEEP_PERIOD
-    limit = (visit - stamp_cycle) // 64 - 32
+        visit += sweep_period
+    limit = (visit - stamp_cycle - sweep_period // 2) // 64
     await bench.command(F.cmd_pool_set(1, 0, 3, stale=limit))
     await bench.command(F.cmd_epoch_commit(1))
 

@@ -24,9 +24,9 @@ async def test_write_then_same_flow(dut):
     bench = Bench(dut, seed=31)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 10
-    await bench.pool(pool, 640, 4, [640, 641, 642, 643, 644, 645])
+    await bench.pool(pool, 128, 4, [128, 129, 130, 131, 132, 133])
 
     # FIN and RST, then a plain packet of the same flow
     for flags in (F.FIN, F.RST):
@@ -43,7 +43,7 @@ async def test_write_then_same_flow(dut):
     # Rehome, then the same flow again
     rehomed = [flow(pool, 1000 + number) for number in range(16)]
     records = await bench.run_lookups(rehomed)
-    victim = 640
+    victim = 128
     await bench.command(F.cmd_member_down(victim))
     await bench.command(F.cmd_epoch_commit(pool))
     rehomes = 0
@@ -57,7 +57,7 @@ async def test_write_then_same_flow(dut):
     assert rehomes, "no flow of the downed member was rehomed"
 
     # Eviction, then the victim again
-    keys = keys_for_buckets(flow(pool, 5000), build.bkt_w, 4000, 4001, count=40)
+    keys = keys_for_buckets(flow(pool, 5000), build.bkt_w, 400, 401, count=40)
     await bench.run_lookups(keys[:16])
     for distance in range(1, 17):
         newcomer = keys[16 + distance]
@@ -79,9 +79,9 @@ async def test_refresh_burst_and_scan(dut):
     bench = Bench(dut, seed=33)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 11
-    await bench.pool(pool, 704, 3, [704, 705, 706, 707])
+    await bench.pool(pool, 192, 3, [192, 193, 194, 195])
     await bench.write(F.REG_IDLE_TMO, 2)
     keys = keys_for_buckets(flow(pool, 9), build.bkt_w, 77, 78, count=8)
     others = [flow(pool, 200 + number) for number in range(12)]
@@ -111,8 +111,8 @@ async def test_commit_between_packets(dut):
     bench = Bench(dut, seed=36)
     await bench.start()
     pool = 13
-    await bench.pool(pool, 832, 3, [832, 833])
-    await bench.command(F.cmd_member_down(832))
+    await bench.pool(pool, 64, 3, [64, 65])
+    await bench.command(F.cmd_member_down(64))
 
     # Pairs of packets of new flows stream while the commit lands
     stream = []
@@ -128,7 +128,7 @@ async def test_commit_between_packets(dut):
 
     records = bench.scoreboard.outcomes[first:]
     late = [decision for _, _, decision in records if decision.epoch == records[-1][2].epoch]
-    assert late and all(decision.member == 833 for decision in late)
+    assert late and all(decision.member == 65 for decision in late)
     await bench.finish()
 
 
@@ -141,34 +141,34 @@ async def test_root_convergence(dut):
     bench = Bench(dut, seed=37)
     build = await bench.start()
     if not build.has_tree:
-        raise AssertionError("this test needs the winner tree, run it in the default build")
+        raise AssertionError("this test needs the winner tree, run it in a build that has it")
     pool = 14
-    members = list(range(896, 896 + 16))
+    members = list(range(128, 128 + 16))
 
     # Pending counts stay out of the tree key, so the record is the only change
     await bench.write(F.REG_TPEND_SHIFT, 15)
-    await bench.pool(pool, 896, 4, members, policy=1, sources=[0x400 + slot for slot in members])
+    await bench.pool(pool, 128, 4, members, policy=1, sources=[0x400 + slot for slot in members])
     for slot in members:
         bench.send_telemetry(0x400 + slot, 1000)
     await bench.settle()
     await bench.clocks(bench.model.tree_window)
 
     # One slot drops, lookups every clock show when the root follows
-    bench.send_telemetry(0x400 + 905, 10)
+    bench.send_telemetry(0x400 + 137, 10)
     await bench.tel.wait()
     records = await bench.run_lookups([flow(pool, 7000 + number) for number in range(200)])
     sent, record = bench.monitor.tel_accepted[-1]
-    assert record == F.pack_telemetry(0x400 + 905, bench.tel_seq[0x400 + 905], 10), "record not accepted"
+    assert record == F.pack_telemetry(0x400 + 137, bench.tel_seq[0x400 + 137], 10), "record not accepted"
     switch = sent + 2 * build.slot_w + 32 - bench.latency
     times = [accepted for accepted, _, _ in records]
     assert times[0] < switch - 1 < times[-1], "lookups do not span the switch"
     assert times == list(range(times[0], times[0] + len(times))), "lookups were not accepted every clock"
 
     # Old root up to the clock before the bound, new root from it on
-    switched = next((accepted for accepted, _, decision in records if decision.member == 905), None)
+    switched = next((accepted for accepted, _, decision in records if decision.member == 137), None)
     dut._log.info("record to root: %s clocks (spec %d)", None if switched is None else switched - sent, switch - sent)
     for accepted, _, decision in records:
-        expected = 905 if accepted >= switch else 896
+        expected = 137 if accepted >= switch else 128
         assert decision.member == expected, f"lookup accepted {accepted - sent} clocks after the record: {decision}"
     await bench.finish()
 
@@ -182,9 +182,9 @@ async def test_fin_until_close_timeout(dut):
     bench = Bench(dut, seed=38)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 15
-    await bench.pool(pool, 960, 3, [960, 961, 962, 963])
+    await bench.pool(pool, 192, 3, [192, 193, 194, 195])
     await bench.write(F.REG_CLOSE_TMO, 2)
     flows = [flow(pool, 400 + number) for number in range(8)]
     first = await bench.run_lookups(flows)
@@ -217,24 +217,24 @@ async def test_readd_after_down(dut):
     bench = Bench(dut, seed=39)
     build = await bench.start()
     pool = 16
-    members = [1024, 1025, 1026, 1027]
-    await bench.pool(pool, 1024, 3, members)
+    members = [32, 33, 34, 35]
+    await bench.pool(pool, 32, 3, members)
     flows = [flow(pool, 600 + number) for number in range(64)]
     first = await bench.run_lookups(flows)
-    old = {record[1] for record in first if record[2].member == 1024}
+    old = {record[1] for record in first if record[2].member == 32}
     assert old, "no flow went to the slot under test"
 
-    await bench.command(F.cmd_member_down(1024))
+    await bench.command(F.cmd_member_down(32))
     await bench.command(F.cmd_epoch_commit(pool))
     if build.has_ftab:
-        await bench.command(F.cmd_member_add(1024, pool), expect=F.ERR_RETIRING)
+        await bench.command(F.cmd_member_add(32, pool), expect=F.ERR_RETIRING)
         await bench.run_scanner(3)
-    await bench.command(F.cmd_member_add(1024, pool))
+    await bench.command(F.cmd_member_add(32, pool))
     await bench.command(F.cmd_epoch_commit(pool))
 
     records = await bench.run_lookups(sorted(old))
     for _, _, decision in records:
-        assert not (decision.hit and decision.member == 1024), str(decision)
+        assert not (decision.hit and decision.member == 32), str(decision)
     await bench.check_errors()
     await bench.finish()
 
@@ -248,20 +248,20 @@ async def test_stash_hit_scan_delete(dut):
     bench = Bench(dut, seed=41)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 18
-    await bench.pool(pool, 1152, 3, [1152, 1153])
+    await bench.pool(pool, 128, 3, [128, 129])
     keys = keys_for_buckets(flow(pool, 11), build.bkt_w, 9, 10, count=16)
 
     # Bucket flows stay on draining members, stash flows go to the two new ones
     await bench.run_lookups(keys[:8])
-    for command in (F.cmd_member_drain(1152), F.cmd_member_drain(1153), F.cmd_member_add(1154, pool),
-                    F.cmd_member_add(1155, pool), F.cmd_epoch_commit(pool)):
+    for command in (F.cmd_member_drain(128), F.cmd_member_drain(129), F.cmd_member_add(130, pool),
+                    F.cmd_member_add(131, pool), F.cmd_epoch_commit(pool)):
         await bench.command(command)
     await bench.run_lookups(keys[8:])
 
     # One stash member goes down, its flows are looked up while the scanner runs
-    await bench.command(F.cmd_member_down(1154))
+    await bench.command(F.cmd_member_down(130))
     await bench.command(F.cmd_epoch_commit(pool))
     bench.scoreboard.call(bench.cycle, setattr, bench.model, "scan_unknown", True)
     await bench.write(F.REG_SCAN_INTVL, 1)
@@ -272,7 +272,7 @@ async def test_stash_hit_scan_delete(dut):
             await bench.clocks(bench.rng.randrange(0, 3))
     await bench.run_scanner(2)
     records = await bench.run_lookups(keys[8:])
-    assert all(record[2].member == 1155 for record in records)
+    assert all(record[2].member == 131 for record in records)
     await bench.finish()
 
 
@@ -285,32 +285,32 @@ async def test_descriptor_only_commit(dut):
     bench = Bench(dut, seed=42)
     build = await bench.start()
     if not build.has_tree:
-        raise AssertionError("this test needs the winner tree, run it in the default build")
+        raise AssertionError("this test needs the winner tree, run it in a build that has it")
     pool = 19
-    members = list(range(1216, 1232))
-    loads = {slot: 1000 - 10 * (slot - 1216) for slot in members}
-    await bench.pool(pool, 1216, 4, members, policy=1, sources=[0x600 + slot for slot in members],
-                     weights=[4 if slot == 1216 else 1 for slot in members])
+    members = list(range(192, 208))
+    loads = {slot: 1000 - 10 * (slot - 192) for slot in members}
+    await bench.pool(pool, 192, 4, members, policy=1, sources=[0x600 + slot for slot in members],
+                     weights=[4 if slot == 192 else 1 for slot in members])
     for slot in members:
         bench.send_telemetry(0x600 + slot, loads[slot])
     await bench.settle()
     await bench.clocks(bench.model.tree_window)
     records = await bench.run_lookups([flow(pool, 9000)])
-    assert records[0][2].member == 1231
+    assert records[0][2].member == 207
 
     # Shrink the range to its lower half
-    await bench.command(F.cmd_pool_set(pool, 1216, 3, policy=1))
+    await bench.command(F.cmd_pool_set(pool, 192, 3, policy=1))
     await bench.command(F.cmd_epoch_commit(pool))
     await bench.clocks(bench.model.tree_window)
     records = await bench.run_lookups([flow(pool, 9001)])
-    assert records[0][2].status == F.ROOT and records[0][2].member == 1223
+    assert records[0][2].status == F.ROOT and records[0][2].member == 199
 
     # Weighted, with the weights kept from MEMBER_ADD
-    await bench.command(F.cmd_pool_set(pool, 1216, 3, policy=1, weighted=1))
+    await bench.command(F.cmd_pool_set(pool, 192, 3, policy=1, weighted=1))
     await bench.command(F.cmd_epoch_commit(pool))
     await bench.clocks(bench.model.tree_window)
     records = await bench.run_lookups([flow(pool, 9002)])
-    assert records[0][2].status == F.ROOT and records[0][2].member == 1216
+    assert records[0][2].status == F.ROOT and records[0][2].member == 192
     await bench.finish()
     reached("status ROOT with an exact root")
 
@@ -369,39 +369,39 @@ async def test_slots_left_by_commit(dut):
     bench = Bench(dut, seed=47)
     build = await bench.start()
     if not build.has_tree or not build.has_ftab:
-        raise AssertionError("this test needs the tree and the flow table, run it in the default build")
+        raise AssertionError("this test needs the tree and the flow table, run it in a build that has it")
     pool = 21
     other = 22
-    base = 1344
+    base = 64
     members = list(range(base, base + 16))
     shared = 0x7F0
 
-    # Slots 1348 and 1353 share one source, every other slot has its own
+    # Slots 68 and 73 share one source, every other slot has its own
     sources = {slot: 0x700 + slot - base for slot in members}
-    sources[1348] = shared
-    sources[1353] = shared
-    depths = {1344: 1000, 1345: 900, 1346: 800, 1347: 700}
-    depths.update({slot: 200 for slot in range(1348, 1352)})
-    depths.update({slot: 100 for slot in range(1352, 1360)})
+    sources[68] = shared
+    sources[73] = shared
+    depths = {64: 1000, 65: 900, 66: 800, 67: 700}
+    depths.update({slot: 200 for slot in range(68, 72)})
+    depths.update({slot: 100 for slot in range(72, 80)})
     await bench.pool(pool, base, 4, members, d_code=2, sources=[sources[slot] for slot in members])
     for slot in members:
-        if slot != 1353:
+        if slot != 73:
             bench.send_telemetry(sources[slot], depths[slot])
     await bench.settle()
     await bench.clocks(64)
     homes = {}
     for _, lookup, decision in await bench.run_lookups([flow(pool, 20000 + number) for number in range(48)]):
         homes[lookup] = decision.member
-    upper = [lookup for lookup, slot in homes.items() if slot >= 1352]
-    assert len(upper) >= 4, f"only {len(upper)} flows went to slots 1352 to 1359"
+    upper = [lookup for lookup, slot in homes.items() if slot >= 72]
+    assert len(upper) >= 4, f"only {len(upper)} flows went to slots 72 to 79"
 
-    # P2C: the range shrinks to 1344..1351
+    # P2C: the range shrinks to 64..71
     await bench.command(F.cmd_pool_set(pool, base, 3, d_code=2))
     await bench.command(F.cmd_epoch_commit(pool))
     lower = range(base, base + 8)
 
     async def unmapped_record():
-        bench.send_telemetry(sources[1352], 50)
+        bench.send_telemetry(sources[72], 50)
 
     async def shared_record():
         bench.send_telemetry(shared, 10)
@@ -419,7 +419,7 @@ async def test_slots_left_by_commit(dut):
     for _, lookup, decision in await bench.run_lookups(stayed):
         assert decision.hit == 1 and decision.member == homes[lookup], str(decision)
 
-    # Least-loaded: the range shrinks to 1344..1347 while 1348 has the lowest load
+    # Least-loaded: the range shrinks to 64..67 while 68 has the lowest load
     await bench.command(F.cmd_pool_set(pool, base, 2, policy=1))
     await bench.command(F.cmd_epoch_commit(pool))
     await bench.clocks(bench.model.tree_window)
@@ -428,23 +428,23 @@ async def test_slots_left_by_commit(dut):
     placed = await check_new_flows(bench, [flow(pool, 22000 + number) for number in range(32)], quarter, F.ROOT)
     assert set(placed.values()) == {lightest}, f"new flows went to {sorted(set(placed.values()))}, not {lightest}"
     homes.update(placed)
-    await check_rehomes(bench, homes, [lookup for lookup, slot in homes.items() if 1348 <= slot < 1352], quarter)
+    await check_rehomes(bench, homes, [lookup for lookup, slot in homes.items() if 68 <= slot < 72], quarter)
 
     # The slots that left pool 21 join pool 22 and take its flows
-    await bench.command(F.cmd_pool_set(other, 1352, 3))
-    for slot in range(1352, 1360):
-        await bench.command(F.cmd_member_add(slot, other, source=sources[1352] if slot == 1352 else None))
+    await bench.command(F.cmd_pool_set(other, 72, 3))
+    for slot in range(72, 80):
+        await bench.command(F.cmd_member_add(slot, other, source=sources[72] if slot == 72 else None))
     await bench.command(F.cmd_epoch_commit(other))
     assert await bench.read(F.REG_ERR_COUNT) == 0, "MEMBER_ADD of a slot that left a range was refused"
 
     # The first record after the new mapping is taken, even with the sequence
     # number of the last record accepted under the old one
     async def repeated_record():
-        bench.send_telemetry(sources[1352], 300, seq=1)
+        bench.send_telemetry(sources[72], 300, seq=1)
 
     steps = await counter_steps(bench, names, repeated_record)
     assert steps == [1, 0, 0], f"first record of a new mapping: accept, unmapped, old moved {steps}"
-    await check_new_flows(bench, [flow(other, 23000 + number) for number in range(32)], range(1352, 1360), F.P2C)
+    await check_new_flows(bench, [flow(other, 23000 + number) for number in range(32)], range(72, 80), F.P2C)
 
     # Pool 21 flows still on those slots never hit them in pool 22
     await check_rehomes(bench, homes, upper[1::2], quarter)
@@ -460,7 +460,7 @@ async def test_busy_flows_sampler(dut):
     bench = Bench(dut, seed=43)
     await bench.start()
     pool = 20
-    await bench.pool(pool, 1280, 3, [1280, 1281, 1282, 1283])
+    await bench.pool(pool, 40, 3, [40, 41, 42, 43])
     busy = [flow(pool, 50 + number) for number in range(8)]
     await bench.run_lookups(busy)
     bench.monitor.watch_signal("sample_start", bench.dut.u_p2c.sample_start)
@@ -489,9 +489,9 @@ async def test_age_delete_then_same_flow(dut):
     bench = Bench(dut, seed=44)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 23
-    await bench.pool(pool, 1472, 3, [1472, 1473, 1474, 1475])
+    await bench.pool(pool, 192, 3, [192, 193, 194, 195])
     await bench.write(F.REG_IDLE_TMO, 1)
 
     # Each try inserts a flow in the bucket of the next scan op and ages it
@@ -538,9 +538,9 @@ async def test_refresh_burst_with_scan(dut):
     bench = Bench(dut, seed=45)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 24
-    await bench.pool(pool, 1536, 3, [1536, 1537, 1538, 1539])
+    await bench.pool(pool, 48, 3, [48, 49, 50, 51])
     await bench.write(F.REG_IDLE_TMO, 2)
 
     # Eight flows fill bucket i of both subtables, where i is the next scan op
@@ -590,27 +590,27 @@ async def test_stash_purge_before_hit(dut):
     bench = Bench(dut, seed=46)
     build = await bench.start()
     if not build.has_ftab:
-        raise AssertionError("this test needs the flow table, run it in the default build")
+        raise AssertionError("this test needs the flow table, run it in a build that has it")
     pool = 25
-    await bench.pool(pool, 1600, 3, [1600, 1601])
+    await bench.pool(pool, 64, 3, [64, 65])
     keys = keys_for_buckets(flow(pool, 50000), build.bkt_w, 21, 22, count=16)
 
-    # Bucket flows stay on draining members, the stash flows go to 1602 and 1603
+    # Bucket flows stay on draining members, the stash flows go to 66 and 67
     await bench.run_lookups(keys[:8])
-    for command in (F.cmd_member_drain(1600), F.cmd_member_drain(1601), F.cmd_member_add(1602, pool),
-                    F.cmd_member_add(1603, pool), F.cmd_epoch_commit(pool)):
+    for command in (F.cmd_member_drain(64), F.cmd_member_drain(65), F.cmd_member_add(66, pool),
+                    F.cmd_member_add(67, pool), F.cmd_epoch_commit(pool)):
         await bench.command(command)
     await bench.run_lookups(keys[8:])
-    await bench.command(F.cmd_member_down(1602))
+    await bench.command(F.cmd_member_down(66))
     await bench.command(F.cmd_epoch_commit(pool))
 
-    # For each stash entry of 1602, idle clocks at the least scan op spacing
+    # For each stash entry of 66, idle clocks at the least scan op spacing
     # walk the scanner to that entry number, and its scan op comes one clock
     # before the entry's lookup
     purged = 0
     for entry in range(8):
         stash = bench.model.table.stash[entry]
-        if not stash.valid or stash.member != 1602:
+        if not stash.valid or stash.member != 66:
             continue
         key = next(key for key in keys[8:] if flow_hash(key, build.bkt_w).fp == stash.fp)
         index = await bench.gcnt(F.GC_SCAN_OPS)
@@ -624,7 +624,7 @@ async def test_stash_purge_before_hit(dut):
             f"scan ops at {idle}"
         accepted, _, decision = next(record for record in reversed(bench.scoreboard.outcomes) if record[1] == key)
         assert accepted == idle[-1] + 1, f"lookup at {accepted}, last scan op at {idle[-1]}"
-        assert decision.hit == 0 and decision.insert == 1 and decision.member == 1603, str(decision)
+        assert decision.hit == 0 and decision.insert == 1 and decision.member == 67, str(decision)
         bench.log.info("stash entry %d purged behind a walk of %d scan ops", entry, walk)
         purged += 1
     assert purged, "no stash entry held a flow of the downed member"
