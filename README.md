@@ -125,8 +125,11 @@ environment of the system Python in a scratch folder, installs the Python
 packages there and calls `make ci` with that interpreter.
 `make ci` runs its targets in four lanes side by side (`test`, `mutants`,
 `coverage`, and `formal` followed by `elab` and `lint`), so the long
-simulations start at once. The coverage lane, the longest, takes every core's
-worth of jobs and the test and mutant lanes take fewer. Wall-clock limits of
+simulations start at once. Every simulation, model build and proof takes one
+of as many run slots as the machine has cores, so the lanes share the cores.
+The coverage lane runs eight top-level lines and takes the cover points of
+the others from the test lane (Stilton-LB Top-Level Verification, section
+2.1). Wall-clock limits of
 simulation runs only catch a hung simulator, since every testbench has a cycle
 watchdog, so they are stretched three times in CI and further on machines with
 fewer than eight cores. Each target writes its own log in `build/ci`, and the
@@ -158,7 +161,7 @@ the customer's requirements.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Decision latency | at most 24 clocks, fixed | 19 clocks (15 minimal), every decision of every top-level test | `make test` |
-| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default, minimal and layout builds (575 M lookups/s), also with a flowlet pool (28,689 flowlets in the default build) with SCAN_FORCE at zero and the scanner running, and with a limited pool (12,252 LIMIT decisions in the default build) | `make test` (test_throughput) |
+| Throughput | 1 lookup per clock, no stall in 50,000 lookups | 50,000 lookups in 50,001 clocks, 0 stalls, default and minimal builds (575 M lookups/s), also with a flowlet pool (28,689 flowlets in the default build) with SCAN_FORCE at zero and the scanner running, and with a limited pool (12,252 LIMIT decisions in the default build) | `make test` (test_throughput) |
 | Closed-loop balance, weighted P2C d=2 | deepest queue within 2x the mean | 2.56x in bytes, 3.46x in queueing delay (missed, see known issues) | `make test` (test_closed_loop) |
 | Herding of least-loaded without pending counts | printed | 5.45x the mean, 99.9% of new flows to one member per report interval | `make test` (test_closed_loop) |
 | Closed-loop balance with connections, weighted P2C d=2 | deepest queue within 2x the mean | 3.53x in bytes, 3.96x in queueing delay (missed, see known issues) | `make test` (test_closed_loop_conn) |
@@ -171,17 +174,17 @@ the customer's requirements.
 | Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
 | Fabric paths, a few long flows carrying most packets | busiest path printed | 0 packets out of order; time-averaged busiest path 2.54x the mean in flowlet mode and 2.51x in normal mode (see known issues) | `make test` (test_fabric) |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 811 mW at WC and 880 mW at BC, with the power test (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,501 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 437 passed, 0 failed in 96 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the test lane of a clean-clone `.ci/run` at a80921b on 8 cores (2,696 s, 10,601 s of CPU, shared with a layout run), with the two closed-loop runs failing as known issues. The commits after it change a bound checker and record cover points (smoke and ECN tests rerun and passed) | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | not measured at the final commit: the `.ci/run` at a80921b could not build its coverage models, because the load checker indexed a map with `$past` of a slot, which the coverage simulator refuses. The checker takes those values from registers since aadeb43, and both coverage models then elaborate. The last figures, line 97.2% and branch 97.0% with 52 of 52 cover points, are those of the release with connection limits | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 60 rows (10 drawn on the lines of each of flowlet mode, connection limits and the ECN load key). The ten new rows m51 to m60: 8 killed by their tests at once, and m56 and m60 killed by the new test_walker_pair (`make mutants MUTANT_IDS=m56,m60`). Rows m12, m46 and m50 were moved to quicker layout runs, which kill them. The full table was not run at the final commit | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, the window depths now in one task) and live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) pass with their cover tasks, in the clean-clone `.ci/run` at a80921b | `make formal` |
+| Tests | every test passes | 417 passed, 0 failed in 93 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the test lane of a clean-clone `.ci/run` at 60f7bcf pinned to two cores, with the two closed-loop runs failing as known issues (5,104 s, 5,741 s of CPU) | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 95.1% and branch 95.0% from the eight coverage lines, 57 of 57 cover points, in the same run. The 34 lines from which the eight were chosen reach 97.0% and 97.0% (Stilton-LB Top-Level Verification, section 2.1) | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 60 rows (10 drawn on the lines of each of flowlet mode, connection limits and the ECN load key): 55 killed, 3 proved equivalent, 2 waived, in the same run | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, the window depths now in one task) and live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) pass with their cover tasks, in the same run | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +28.8 ps by the synthesis layout estimate; -1,349 ps before buffering (see known issues), at commit ce8baa7, whose RTL is that of this release | `make synth` |
 | Size at full scale | | 1,229,291 cells, 178,608 registers, 2,180 register-file macros (304 of them the live count store), 761,508 um2 | `make synth` |
 | Layout build after synthesis | | 552,927 cells, 129,383 registers, 217 register-file macros (19 of them the live count store) | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 679,492 of 679,492 signal nets routed, 0 router DRC violations, setup +113.09 ps and hold +49.18 ps at WC, setup +536.00 ps and hold +8.19 ps at BC, every port also met with the insertion delay of each corner (51,744 hold buffers, 42.9% utilization) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | not proved for this release: `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session ended. The routed netlist of run 9, on the RTL with connection limits, was proved equal (see known issues) | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of the release RTL (reset from X and the smoke replay of 6,205 clocks, 2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | not met on 2 cores: a run pinned to two cores at a80921b was stopped after 21 minutes with no simulation finished yet, because the longest runs start first. The last full figures are those of the release with connection limits: 1,805 s on 8 cores (see known issues) | `.ci/run`, `taskset -c 0,1 make ci` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 5,132 s (85.5 minutes) on two cores at 60f7bcf (`taskset -c 0,1`), of which `make ci` took 5,112 s with 10,148 s of CPU: test 5,741 s, formal 1,960 s, mutants 1,420 s, coverage 949 s, elab and lint 78 s. Eight cores were not measured at this commit | `.ci/run`, `taskset -c 0,1 make ci` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
@@ -205,14 +208,14 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+28.8 ps, `make synth`) but not before buffering (-1,349 ps worst). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
-| `make ci` takes longer than 90 minutes on two cores | A run pinned to two cores (`taskset -c 0,1`, clean clone, empty HOME) at a80921b had finished no simulation after 21 minutes and was stopped. An earlier pair of clean-clone runs of the release with connection limits took 3,355 s with 25,624 s of CPU on eight cores and passed 7,200 s on two cores with 26 of 86 test runs reached. This release cut the CPU of each simulation run by 14 to 23% (the bench clock driven by the simulator, port reads as bit strings, one simulator thread) and merged the thirteen hazard window proofs into one task, but it also adds about ten runs, ten mutant rows and the ramp proof task (about 430 s of CPU). The largest runs are the three 50,000-lookup throughput runs (about 700 s of CPU each in the default and layout builds), test_review (about 820 s), test_scan_force (560 s) and the closed-loop tests; every top-level run also waits about 8,240 clocks (4,160 minimal) for the initialization sweep, and the bound checkers make those clocks several times slower. The coverage lane runs most top-level tests a second time under the coverage simulator. |
+| The two-core CI run has little margin | `.ci/run` took 85.5 minutes of the 90 on two cores. Every later feature adds runs, so the next one must bring its own cut. About 57% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
 | Hold repair adds many buffers | The routed layout build meets hold at BC with +8.19 ps (`make pnr`, run 11) after a hold repair with a 15 ps margin that added 51,744 hold buffers. On the RTL with connection limits a 20 ps margin added 92,661 and a 10 ps margin added 11,427 and missed hold at BC by 3.32 ps. Run 10, at 15 ps on the ECN RTL, met hold at BC by only +1.19 ps. |
-| Checks not completed at the final commit | The full `.ci/run` was not completed on the release commit: the test lane of a clean-clone run at a80921b passed (437 passed, 0 failed in 96 runs), its proofs all passed, and its coverage lane failed to build its models because of the load checker (fixed at aadeb43, after which both coverage models build and run the smoke tests, `make coverage TEST_FILTER=test_smoke.stl_top`, 8 passed). The coverage figures, the whole mutant table and the equivalence of run 11's routed netlist (`make equiv`) were therefore not measured for this release. |
+| The routed netlist of this RTL was not proved equal to it | `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session that made it ended, and it was not run again. The RTL has not changed since run 11. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
 | The count proof covers ramps only to depth 16 | The ramp task of the live count proof (`make formal`, conn tasks) starts ramps at commits and checks the walker's stages and full bits to depth 16, with RAMP_PERIOD below 4 and held from reset. Later visits, long ramps, RAMP_PERIOD writes and the wrap of the ramp time are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker (Stilton-LB Formal Verification, section 4.5). The proof also showed that a dirty word for a slot in the clock right after that slot's MEMBER_ADD word would let the walker use the old ramp code. The command engine never sends that order, because MEMBER_ADD ends 10 clocks after its word and a commit's dirty words follow its rebuild, so the proof assumes it away. |
