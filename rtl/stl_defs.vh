@@ -509,4 +509,128 @@
 `define STL_CONN_RR_ARMED   19
 `define STL_CONN_RR_HOLD    20
 
+// ----------------------------------------------------------------------------
+// State sync records (m_sync_tdata, s_sync_tdata)
+// ----------------------------------------------------------------------------
+`define STL_SYNC_W          192
+`define STL_SR_KIND         3:0
+`define STL_SR_STATE        5:4
+`define STL_SR_SEQ          23:8
+`define STL_SR_GEN          31:24
+`define STL_SR_LOC_STASH    32
+`define STL_SR_LOC_SUB      33
+`define STL_SR_LOC_WAY      35:34
+`define STL_SR_LOC_INDEX    48:36
+`define STL_SR_VALID        49
+`define STL_SR_CLOSING      50
+`define STL_SR_MEMBER       62:51
+`define STL_SR_FP           127:64
+`define STL_SR_GEOM         63:32
+`define STL_SR_BODY         175:0
+`define STL_SR_BODY_W       176
+`define STL_SR_CRC          191:176
+`define STL_SRK_DATA        4'd1
+`define STL_SRK_WALK_START  4'd2
+`define STL_SRK_WALK_END    4'd3
+`define STL_SRK_HEARTBEAT   4'd4
+`define STL_SRK_STATUS      4'd5
+`define STL_SYNC_CRC_POLY   16'h1021
+`define STL_SYNC_CRC_INIT   16'hFFFF
+`define STL_SYNC_VERSION    4'd1
+
+// Protocol states (both sides) and roles
+`define STL_SS_OUT          2'd0
+`define STL_SS_WALK         2'd1
+`define STL_SS_WAIT         2'd2
+`define STL_SS_IN_SYNC      2'd3
+`define STL_ROLE_ALONE      2'd0
+`define STL_ROLE_ACTIVE     2'd1
+`define STL_ROLE_STANDBY    2'd2
+
+// Flow state of one location {member, fp, closing, valid}
+`define STL_SF_W            78
+`define STL_SF_VALID        0
+`define STL_SF_CLOSING      1
+`define STL_SF_FP           65:2
+`define STL_SF_MEMBER       77:66
+
+// Location of a sync op {index, way, sub, stash}
+`define STL_SLOC_W          17
+`define STL_SLOC_STASH      0
+`define STL_SLOC_SUB        1
+`define STL_SLOC_WAY        3:2
+`define STL_SLOC_INDEX      16:4
+
+// Sync op from the receiver to ingress {flow state, location}
+`define STL_SOP_W           95
+`define STL_SOP_LOC         16:0
+`define STL_SOP_STATE       94:17
+
+// Record queue of the active side
+`define STL_SQ_LANES        9
+`define STL_SQ_DEPTH_W      6
+`define STL_SQ_INFLIGHT     24
+`define STL_SRX_DEPTH_W     3
+
+// SYNC event fields and causes
+`define STL_EVT_SYNC        4'd7
+`define STL_EV_SYNC_CAUSE   19:16
+`define STL_EV_SYNC_ROLE    21:20
+`define STL_EV_SYNC_STATE   23:22
+`define STL_EV_SYNC_GEN     31:24
+`define STL_EV_SYNC_SEQ     47:32
+`define STL_EV_SYNC_KIND    51:48
+`define STL_SEC_WALK        4'd1
+`define STL_SEC_BAD_CRC     4'd2
+`define STL_SEC_BAD_KIND    4'd3
+`define STL_SEC_BAD_RANGE   4'd4
+`define STL_SEC_UNEXPECTED  4'd5
+`define STL_SEC_GAP         4'd6
+`define STL_SEC_REFUSED     4'd7
+`define STL_SEC_DROP        4'd8
+`define STL_SEC_TIMEOUT     4'd9
+`define STL_SEC_PEER_STATE  4'd10
+`define STL_SEC_ECC_LOST    4'd11
+`define STL_SEC_ROLE        4'd12
+`define STL_SEC_STATUS      4'd13
+
+// Sync registers (byte addresses) and reset values
+`define STL_REG_SYNC_ROLE     12'h100
+`define STL_REG_SYNC_CTRL     12'h104
+`define STL_REG_SYNC_HB       12'h108
+`define STL_REG_SYNC_STATUS_PERIOD 12'h10C
+`define STL_REG_SYNC_TIMEOUT  12'h110
+`define STL_REG_WALK_INTVL    12'h114
+`define STL_REG_SYNC_STATUS   12'h118
+`define STL_REG_SYNC_SEQ      12'h11C
+`define STL_REG_SYNC_PEER     12'h120
+`define STL_REG_SCNT_BASE     12'h140
+`define STL_SCNT              12
+`define STL_SCNT_SENT         4'd0
+`define STL_SCNT_DROPPED      4'd1
+`define STL_SCNT_APPLIED      4'd2
+`define STL_SCNT_BAD_CRC      4'd3
+`define STL_SCNT_BAD_KIND     4'd4
+`define STL_SCNT_BAD_RANGE    4'd5
+`define STL_SCNT_UNEXPECTED   4'd6
+`define STL_SCNT_GAPS         4'd7
+`define STL_SCNT_WALKS        4'd8
+`define STL_SCNT_ADDED        4'd9
+`define STL_SCNT_REMOVED      4'd10
+`define STL_SCNT_TIMEOUTS     4'd11
+`define STL_RST_SYNC_HB       16'd256
+`define STL_RST_SYNC_STATUS_PERIOD 16'd1024
+`define STL_RST_SYNC_TIMEOUT  16'd4096
+`define STL_RST_WALK_INTVL    16'd9
+`define STL_WALK_SPACING      16'd9
+`define STL_SST_ROLE          1:0
+`define STL_SST_STATE         5:4
+`define STL_SST_GEN           15:8
+`define STL_SST_PROMO_STATE   17:16
+`define STL_SST_PROMOTED      20
+`define STL_SST_REFUSED       21
+`define STL_SST_WALKING       22
+`define STL_SST_DRAINING      23
+`define STL_SST_ROLE_REFUSED  24
+
 `endif
