@@ -298,7 +298,7 @@
 // ----------------------------------------------------------------------------
 // Lookup context carried down the pipeline
 // ----------------------------------------------------------------------------
-`define STL_CTX_W           278
+`define STL_CTX_W           311
 `define STL_CTX_SCAN        0
 `define STL_CTX_FIN         1
 `define STL_CTX_RST         2
@@ -324,6 +324,29 @@
 `define STL_CTX_KEY_DEPTH   272
 `define STL_CTX_KEY_ECN     273
 `define STL_CTX_GAIN        277:274
+
+// Sync op (its fingerprint rides in STL_CTX_FP), walk and scan modes
+`define STL_CTX_SYNC        278
+`define STL_CTX_SYNC_STASH  279
+`define STL_CTX_SYNC_SUB    280
+`define STL_CTX_SYNC_WAY    282:281
+`define STL_CTX_SYNC_VALID  283
+`define STL_CTX_SYNC_CLOSING 284
+`define STL_CTX_SYNC_MEMBER 296:285
+`define STL_CTX_WALK        297
+`define STL_CTX_WALK_FIRST  298
+`define STL_CTX_WALK_LAST   299
+`define STL_CTX_WALK_GEN    307:300
+`define STL_CTX_NO_AGE      308
+`define STL_CTX_NO_PURGE    309
+`define STL_CTX_RESTAMP     310
+`define STL_CTX_SCAN_FLAGS  310:297
+
+// Scan op flags from the scanner, in context order from STL_CTX_WALK
+`define STL_SCAN_FLAGS_W    14
+`define STL_SCAN_MODE_NORMAL  2'd0
+`define STL_SCAN_MODE_STANDBY 2'd1
+`define STL_SCAN_MODE_RESTAMP 2'd2
 
 // ----------------------------------------------------------------------------
 // Telemetry writes into the load banks
