@@ -36,7 +36,17 @@ module stl_ingress #(
 
     input  wire                       scan_req_valid,
     input  wire [BKT_W-1:0]           scan_req_index,
+    input  wire [`STL_SCAN_FLAGS_W-1:0] scan_req_flags,
+    input  wire                       scan_block,
     output wire                       scan_grant,
+
+    input  wire                       walk_running,
+    input  wire [15:0]                walk_intvl,
+    input  wire                       lookup_hold,
+
+    input  wire                       sop_valid,
+    output wire                       sop_ready,
+    input  wire [`STL_SOP_W-1:0]      sop_data,
 
     output wire                       lookup_accept,
     output wire                       out_valid,
@@ -74,8 +84,13 @@ module stl_ingress #(
     // s_lookup_tready is driven from registers. A scan op issued at the
     // deciding edge is known only from this clock's handshake, so scan_take
     // enters force_next directly. quiet_reg saturates.
+    //
+    // A running walk forces its own slots at its own spacing. No slot is
+    // forced while the scanner is blocked, because a forced slot without a
+    // scan op would be forced again at every clock.
     wire force_slot;
     wire scan_take;
+    wire sop_take;
 
     generate
         if (HAS_FTAB != 0) begin : g_force
@@ -87,13 +102,16 @@ module stl_ingress #(
             reg [15:0] threshold_reg;
             reg [15:0] quiet_reg;
             reg        force_reg;
+            reg [15:0] walk_threshold_reg;
 
             // Slots are at least nine clocks apart, the least spacing of
             // any two scan ops.
             wire [15:0] larger     = (scan_interval > scan_force) ? scan_interval : scan_force;
             wire [15:0] span       = (larger > SPACING) ? larger : SPACING;
-            wire        force_next = armed_reg && init_done &&
-                                     !scan_take && (quiet_reg >= threshold_reg);
+            wire        scan_force_due = armed_reg && (quiet_reg >= threshold_reg);
+            wire        walk_force_due = walk_running && (quiet_reg >= walk_threshold_reg);
+            wire        force_next     = init_done && !scan_take && !scan_block &&
+                                         (scan_force_due || walk_force_due);
 
             always @(posedge clk) begin
                 if (rst) begin
@@ -103,12 +121,15 @@ module stl_ingress #(
                     threshold_reg <= 16'd0;
                     quiet_reg     <= 16'hFFFF;
                     force_reg     <= 1'b0;
+                    walk_threshold_reg <= SPACING - 16'd2;
                 end else begin
                     on_reg        <= (scan_interval != 16'd0) && (scan_force != 16'd0);
                     span_reg      <= span;
                     armed_reg     <= on_reg;
                     threshold_reg <= span_reg - 16'd2;
                     force_reg     <= force_next;
+                    walk_threshold_reg <= (walk_intvl > SPACING) ? walk_intvl - 16'd2 :
+                                                                   SPACING - 16'd2;
 
                     if (scan_take) begin
                         quiet_reg <= 16'd0;
@@ -120,21 +141,25 @@ module stl_ingress #(
 
             assign force_slot = force_reg;
         end else begin : g_no_force
-            wire unused_force = &{1'b0, scan_interval, scan_force};
+            wire unused_force = &{1'b0, scan_interval, scan_force, walk_running, walk_intvl};
 
             assign force_slot = 1'b0;
         end
     endgenerate
 
     // ------------------------------------------------------------------------
-    // Acceptance and scan grant
+    // Acceptance, sync ops and scan grant
     // ------------------------------------------------------------------------
+    // A clock goes to a lookup, else to a sync op, else to the scanner. A
+    // forced slot blocks lookups and sync ops alike.
     wire accept;
 
-    assign s_lookup_tready = !rst && init_done && credit_ok && !force_slot;
+    assign s_lookup_tready = !rst && init_done && credit_ok && !force_slot && !lookup_hold;
     assign accept          = s_lookup_tvalid && s_lookup_tready;
-    assign scan_take       = (HAS_FTAB != 0) && !rst && init_done &&
-                             (scan_req_valid || force_slot) && !accept;
+    assign sop_ready       = (HAS_FTAB != 0) && !rst && init_done && !force_slot && !accept;
+    assign sop_take        = sop_valid && sop_ready;
+    assign scan_take       = (HAS_FTAB != 0) && !rst && init_done && !scan_block &&
+                             (scan_req_valid || force_slot) && !accept && !sop_take;
 
     assign lookup_accept = accept;
     assign scan_grant    = scan_take;
@@ -161,8 +186,8 @@ module stl_ingress #(
             l0_scan_reg  <= 1'b0;
             seq_reg      <= {`STL_SEQ_W{1'b0}};
         end else begin
-            l0_valid_reg <= accept || scan_take;
-            l0_scan_reg  <= scan_take;
+            l0_valid_reg <= accept || scan_take || sop_take;
+            l0_scan_reg  <= scan_take || sop_take;
             if (accept) begin
                 seq_reg <= seq_reg + 1'b1;
             end
@@ -170,7 +195,7 @@ module stl_ingress #(
     end
 
     always @(posedge clk) begin
-        if (accept || scan_take) begin
+        if (accept || scan_take || sop_take) begin
             l0_tick_reg <= tick;
         end
     end
@@ -300,27 +325,66 @@ module stl_ingress #(
     end
 
     // ------------------------------------------------------------------------
-    // Scan index
+    // Scan index, scan flags and sync op
     // ------------------------------------------------------------------------
-    wire [BKT_W-1:0] l1_index;
+    wire [BKT_W-1:0]              l1_index;
+    wire [`STL_SCAN_FLAGS_W-1:0]  l1_flags;
+    wire                          l1_sync;
+    wire [`STL_SOP_W-1:0]         l1_sop;
 
     generate
         if (HAS_FTAB != 0) begin : g_scan_index
-            reg [BKT_W-1:0] l0_index_reg;
-            reg [BKT_W-1:0] l1_index_reg;
+            reg [BKT_W-1:0]             l0_index_reg;
+            reg [BKT_W-1:0]             l1_index_reg;
+            reg [`STL_SCAN_FLAGS_W-1:0] l0_flags_reg;
+            reg [`STL_SCAN_FLAGS_W-1:0] l1_flags_reg;
+            reg                         l0_sync_reg;
+            reg                         l1_sync_reg;
+            reg [`STL_SOP_W-1:0]        l0_sop_reg;
+            reg [`STL_SOP_W-1:0]        l1_sop_reg;
+
+            // The bucket is the low BKT_W bits of the location's index
+            // verilator lint_off UNUSEDSIGNAL
+            wire [`STL_SLOC_W-1:0]      sop_loc   = sop_data[`STL_SOP_LOC];
+            wire [`STL_BKT_MAX_W-1:0]   sop_field = sop_loc[`STL_SLOC_INDEX];
+            // verilator lint_on UNUSEDSIGNAL
+            wire [BKT_W-1:0]            sop_index = sop_field[BKT_W-1:0];
 
             always @(posedge clk) begin
-                if (scan_take) begin
-                    l0_index_reg <= scan_req_index;
+                if (rst) begin
+                    l0_sync_reg <= 1'b0;
+                end else if (accept || scan_take || sop_take) begin
+                    l0_sync_reg <= sop_take;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (scan_take || sop_take) begin
+                    l0_index_reg <= scan_take ? scan_req_index : sop_index;
+                    l0_flags_reg <= scan_take ? scan_req_flags : {`STL_SCAN_FLAGS_W{1'b0}};
+                end
+                if (sop_take) begin
+                    l0_sop_reg <= sop_data;
                 end
                 if (l0_valid_reg) begin
                     l1_index_reg <= l0_index_reg;
+                    l1_flags_reg <= l0_flags_reg;
+                    l1_sync_reg  <= l0_sync_reg;
+                    l1_sop_reg   <= l0_sop_reg;
                 end
             end
 
             assign l1_index = l1_index_reg;
+            assign l1_flags = l1_flags_reg;
+            assign l1_sync  = l1_sync_reg;
+            assign l1_sop   = l1_sop_reg;
         end else begin : g_no_scan_index
+            wire unused_sync = &{1'b0, sop_valid, sop_data, scan_req_flags, scan_block};
+
             assign l1_index = {BKT_W{1'b0}};
+            assign l1_flags = {`STL_SCAN_FLAGS_W{1'b0}};
+            assign l1_sync  = 1'b0;
+            assign l1_sop   = {`STL_SOP_W{1'b0}};
         end
     endgenerate
 
@@ -350,6 +414,12 @@ module stl_ingress #(
     wire [`STL_TICK_W-1:0]  l1_tick       = (HAS_FTAB != 0) ? l1_tick_reg : {`STL_TICK_W{1'b0}};
     wire [`STL_FTICK_W-1:0] l1_ftick      = (HAS_FTAB != 0) ? l1_ftick_reg : {`STL_FTICK_W{1'b0}};
 
+    // Only the way, sub and stash fields of a sync op's location are read here
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`STL_SLOC_W-1:0] l1_sync_loc   = l1_sop[`STL_SOP_LOC];
+    // verilator lint_on UNUSEDSIGNAL
+    wire [`STL_SF_W-1:0]   l1_sync_state = l1_sop[`STL_SOP_STATE];
+
     reg [`STL_CTX_W-1:0] ctx_next;
 
     always @(*) begin
@@ -358,8 +428,19 @@ module stl_ingress #(
         ctx_next[`STL_CTX_TICK]  = l1_tick;
         ctx_next[`STL_CTX_FTICK] = l1_ftick;
         if (l1_scan_reg) begin
-            ctx_next[`STL_CTX_BKT_A] = scan_bucket;
-            ctx_next[`STL_CTX_BKT_B] = scan_bucket;
+            ctx_next[`STL_CTX_BKT_A]      = scan_bucket;
+            ctx_next[`STL_CTX_BKT_B]      = scan_bucket;
+            ctx_next[`STL_CTX_SCAN_FLAGS] = l1_flags;
+            if (l1_sync) begin
+                ctx_next[`STL_CTX_SYNC]         = 1'b1;
+                ctx_next[`STL_CTX_SYNC_STASH]   = l1_sync_loc[`STL_SLOC_STASH];
+                ctx_next[`STL_CTX_SYNC_SUB]     = l1_sync_loc[`STL_SLOC_SUB];
+                ctx_next[`STL_CTX_SYNC_WAY]     = l1_sync_loc[`STL_SLOC_WAY];
+                ctx_next[`STL_CTX_SYNC_VALID]   = l1_sync_state[`STL_SF_VALID];
+                ctx_next[`STL_CTX_SYNC_CLOSING] = l1_sync_state[`STL_SF_CLOSING];
+                ctx_next[`STL_CTX_SYNC_MEMBER]  = l1_sync_state[`STL_SF_MEMBER];
+                ctx_next[`STL_CTX_FP]           = l1_sync_state[`STL_SF_FP];
+            end
         end else begin
             ctx_next[`STL_CTX_FIN]       = l1_fin_reg;
             ctx_next[`STL_CTX_RST]       = l1_rst_reg;

@@ -135,6 +135,13 @@ class Bench:
         dut.ftick.value = 0
         dut.scan_interval.value = 0
         dut.scan_force.value = 0
+        dut.scan_req_flags.value = 0
+        dut.scan_block.value = 0
+        dut.walk_running.value = 0
+        dut.walk_intvl.value = 9
+        dut.lookup_hold.value = 0
+        dut.sop_valid.value = 0
+        dut.sop_data.value = 0
 
     async def reset(self):
         dut = self.dut
