@@ -56,6 +56,7 @@ module stl_ftab #(
     input  wire [`STL_ENT_W-1:0]                     wb_entry,
     input  wire                                      wb_new_flow,
     input  wire [`STL_LOC_N-1:0]                     wb_inv,
+    input  wire                                      wb_restamp,
     input  wire [`STL_LOC_WAYS-1:0]                  wb_scrub,
     input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
     input  wire                                      wb_ecc_valid,
@@ -267,6 +268,7 @@ module stl_ftab #(
         .wb_entry          (wb_entry),
         .wb_new_flow       (wb_new_flow),
         .wb_inv            (wb_inv),
+        .wb_restamp        (wb_restamp),
         .wb_scrub          (wb_scrub),
         .wb_scrub_data     (wb_scrub_data),
         .way_write_any     (way_write_any),
@@ -438,9 +440,10 @@ module stl_ftab #(
                 early_coarse_age  = early_coarse_age | (tick4 - early_source[`STL_ENT_TICK]);
             end
         end
+        // A restamped stash entry keeps its key and its hit
         for (entry = 0; entry < STASH; entry = entry + 1) begin
             stash_hit5[entry] = stash_hit4[entry];
-            if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
+            if (wb_new[`STL_LOC_STASH_LSB+entry] && !wb_restamp) begin
                 stash_hit5[entry] = key_eq12_reg;
             end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
                 stash_hit5[entry] = 1'b0;

@@ -42,6 +42,7 @@ module stl_ftab_store #(
     input  wire [`STL_ENT_W-1:0]                     wb_entry,
     input  wire                                      wb_new_flow,
     input  wire [`STL_LOC_N-1:0]                     wb_inv,
+    input  wire                                      wb_restamp,
     input  wire [`STL_LOC_WAYS-1:0]                  wb_scrub,
     input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
     output wire                                      way_write_any,
@@ -272,11 +273,13 @@ module stl_ftab_store #(
     reg  [STASH-1:0]  stash_hit4_reg;
     reg  [STASH-1:0]  stash_match;
 
+    // A restamp keeps the key of its stash entry, so the match on the stored
+    // key stands through it
     always @(*) begin
         for (entry = 0; entry < STASH; entry = entry + 1) begin
             stash_match[entry] = stash_reg[entry][`STL_ENT_VALID] &&
                                  (stash_reg[entry][`STL_ENT_FP] == stash_fp);
-            if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
+            if (wb_new[`STL_LOC_STASH_LSB+entry] && !wb_restamp) begin
                 stash_match[entry] = key_eq13;
             end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
                 stash_match[entry] = 1'b0;

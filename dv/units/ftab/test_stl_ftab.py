@@ -233,6 +233,7 @@ class Bench:
         dut.wb_entry.value = write.get("entry", 0)
         dut.wb_new_flow.value = write.get("new_flow", 0)
         dut.wb_inv.value = write.get("inv", 0)
+        dut.wb_restamp.value = write.get("restamp", 0)
         dut.wb_scrub.value = write.get("scrub", 0)
         dut.wb_scrub_data.value = write.get("scrub_data", 0)
         dut.wb_ecc_valid.value = write.get("ecc_valid", 0)
