@@ -40,6 +40,7 @@ rtl/stl_recip.v
 rtl/stl_secded_dec.v
 rtl/stl_secded_enc.v
 rtl/stl_sel.v
+rtl/stl_sel_chg.v
 rtl/stl_sel_conn.v
 rtl/stl_sel_place.v
 rtl/stl_sel_view.v

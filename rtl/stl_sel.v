@@ -53,6 +53,7 @@ module stl_sel #(
     output reg  [`STL_ENT_W-1:0]                     wb_entry,
     output reg                                       wb_new_flow,
     output reg  [`STL_LOC_N-1:0]                     wb_inv,
+    output reg                                       wb_restamp,
     output reg  [`STL_LOC_WAYS-1:0]                  wb_scrub,
     output reg  [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
     output reg                                       wb_ecc_valid,
@@ -82,7 +83,27 @@ module stl_sel #(
     output reg                                       gcnt_evicted,
     output reg  [3:0]                                gcnt_ecc_lost,
     output reg  [3:0]                                gcnt_purged,
-    output reg                                       gcnt_scan
+    output reg                                       gcnt_scan,
+    output reg                                       gcnt_sync_added,
+    output reg                                       gcnt_sync_removed,
+
+    // Flow state changes at write-back
+    output wire                                      chg_valid,
+    output wire [`STL_SQ_LANES-1:0]                  chg_mask,
+    output wire [BKT_W-1:0]                          chg_bkt_a,
+    output wire [BKT_W-1:0]                          chg_bkt_b,
+    output wire [`STL_STASH_W-1:0]                   chg_stash,
+    output wire [`STL_SQ_LANES*`STL_SF_W-1:0]        chg_state,
+    output wire                                      chg_walk,
+    output wire                                      chg_walk_first,
+    output wire                                      chg_walk_last,
+    output wire [7:0]                                chg_walk_gen,
+
+    // Sync ops decided
+    output reg                                       sop_done,
+    output reg                                       sop_added,
+    output reg                                       sop_removed,
+    output reg                                       ecc_lost_any
 );
 
     localparam N_POOLS = (1 << POOL_W);
@@ -160,6 +181,7 @@ module stl_sel #(
         .wb_new            (wb_new),
         .wb_entry          (wb_entry),
         .wb_inv            (wb_inv),
+        .wb_restamp        (wb_restamp),
         .wb_scrub          (wb_scrub),
         .wb_scrub_data     (wb_scrub_data),
         .out_valid         (v_valid),
@@ -211,8 +233,20 @@ module stl_sel #(
     wire [BKT_W-1:0]        bkt_a     = bkt_a_field[BKT_W-1:0];
     wire [BKT_W-1:0]        bkt_b     = bkt_b_field[BKT_W-1:0];
 
+    wire                    sync      = v_ctx[`STL_CTX_SYNC];
+    wire                    walk      = v_ctx[`STL_CTX_WALK];
+    wire                    no_age    = v_ctx[`STL_CTX_NO_AGE];
+    wire                    no_purge  = v_ctx[`STL_CTX_NO_PURGE];
+    wire                    restamp   = v_ctx[`STL_CTX_RESTAMP];
+    wire                    sync_valid = v_ctx[`STL_CTX_SYNC_VALID];
+    wire [2:0]              sync_way  = {v_ctx[`STL_CTX_SYNC_SUB], v_ctx[`STL_CTX_SYNC_WAY]};
+    wire [SLOT_F-1:0]       sync_member = v_ctx[`STL_CTX_SYNC_MEMBER];
+
     wire                    lookup    = v_valid && !scan;
-    wire                    scan_op   = v_valid && scan && FTAB;
+    wire                    scan_op   = v_valid && scan && !sync && FTAB;
+    wire                    sync_op   = v_valid && scan && sync && FTAB;
+    wire                    walk_op   = scan_op && walk;
+    wire                    restamp_op = scan_op && restamp;
     wire                    resolved  = lookup && pvalid;
     wire                    parity    = (epoch & 8'd1) != 8'd0;
 
@@ -222,8 +256,11 @@ module stl_sel #(
     // Keep bits of the member that the write of one ahead stores
     reg  [1:0]      wb_keep_reg;
 
+    // A restamp of one ahead keeps each entry's key, member and hit, and
+    // gives its ways and stash entry the stamps of that op
     wire [LOCS-1:0] in_view = {{STASH{1'b1}}, {4{v_bkt_b_eq}}, {4{v_bkt_a_eq}}};
     wire [LOCS-1:0] near_new  = wb_new & in_view;
+    wire [LOCS-1:0] near_key  = wb_restamp ? {LOCS{1'b0}} : near_new;
     wire [LOCS-1:0] near_inv  = wb_inv & in_view;
     wire [WAYS-1:0] near_scrub = wb_scrub & in_view[WAYS-1:0];
     wire [WAYS-1:0] near_corr = near_new[WAYS-1:0] & {WAYS{view_inject_corr}};
@@ -231,6 +268,8 @@ module stl_sel #(
     wire [WAYS-1:0] near_stored = near_new[WAYS-1:0] & {WAYS{view_inject_stored}};
     wire [LOCS-1:0] near_lost_loc = {{STASH{1'b0}}, near_lost};
     wire [WAYS-1:0] near_touch = near_new[WAYS-1:0] | near_inv[WAYS-1:0] | near_scrub;
+    wire [LOCS-1:0] near_stamp = near_new |
+                                 {{STASH{1'b0}}, near_scrub & {WAYS{wb_restamp}}};
 
     reg  [LOCS-1:0]         loc_valid;
     reg  [LOCS-1:0]         loc_hit;
@@ -249,12 +288,12 @@ module stl_sel #(
             loc_member[location*SLOT_W +: SLOT_W] =
                 loc_entry[location*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_W];
             loc_closing[location] = loc_entry[location*ENT_W + `STL_ENT_CLOSING];
-            loc_age[location*TICK_W +: TICK_W] = near_new[location] ? v_age_new :
+            loc_age[location*TICK_W +: TICK_W] = near_stamp[location] ? v_age_new :
                                                  v_age[location*TICK_W +: TICK_W];
         end
         loc_valid = (loc_valid & ~near_inv & ~near_new) | (near_new & ~near_lost_loc);
-        loc_hit   = (v_hit & ~near_inv & ~near_new) |
-                    (near_new & ~near_lost_loc & {LOCS{v_key_eq}});
+        loc_hit   = (v_hit & ~near_inv & ~near_key) |
+                    (near_key & ~near_lost_loc & {LOCS{v_key_eq}});
         if (!FTAB) begin
             loc_valid = {LOCS{1'b0}};
             loc_hit   = {LOCS{1'b0}};
@@ -270,13 +309,15 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Hit and member check
     // ------------------------------------------------------------------------
-    wire              hit_by_near = |(near_new & ~near_lost_loc) && v_key_eq;
+    wire              hit_by_near = |(near_key & ~near_lost_loc) && v_key_eq;
+    wire              hit_stamped = wb_restamp && (|(loc_hit & near_stamp));
     wire              hit_any     = |loc_hit;
     wire [SLOT_F-1:0] hit_member  = hit_by_near ? wb_entry[`STL_ENT_SLOT] : v_hit_member;
     wire              hit_closing = hit_by_near ? wb_entry[`STL_ENT_CLOSING] : v_hit_closing;
     wire              hit_mark    = hit_by_near ? wb_entry[`STL_ENT_MARK] : v_hit_mark;
-    wire [TICK_W-1:0] hit_age     = hit_by_near ? v_age_new : v_hit_age;
-    wire [FTICK_W-1:0] hit_flowlet_age = hit_by_near ? v_flowlet_age_new : v_hit_flowlet_age;
+    wire [TICK_W-1:0] hit_age     = (hit_by_near || hit_stamped) ? v_age_new : v_hit_age;
+    wire [FTICK_W-1:0] hit_flowlet_age = (hit_by_near || hit_stamped) ? v_flowlet_age_new :
+                                                                        v_hit_flowlet_age;
     wire [1:0]        view_keep   = {keep_map1[v_hit_member[SLOT_W-1:0]],
                                      keep_map0[v_hit_member[SLOT_W-1:0]]};
     wire [1:0]        hit_keep    = hit_by_near ? wb_keep_reg : view_keep;
@@ -345,6 +386,32 @@ module stl_sel #(
     wire              evicted       = insert && evict;
 
     // ------------------------------------------------------------------------
+    // Sync op
+    // ------------------------------------------------------------------------
+    // The record's location is written with its flow state, the op's own
+    // ticks and the mark clear, or cleared for an invalid record. A lost way
+    // at the location is counted as lost first and is empty after that.
+    wire [LOCS-1:0] sync_loc = v_ctx[`STL_CTX_SYNC_STASH] ?
+                               {({{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0]), {WAYS{1'b0}}} :
+                               {{STASH{1'b0}}, ({{(WAYS-1){1'b0}}, 1'b1} << sync_way)};
+    wire            sync_held = |(loc_valid & sync_loc);
+    wire            sync_added   = sync_op && sync_valid && !sync_held;
+    wire            sync_removed = sync_op && !sync_valid && sync_held;
+    wire [ENT_W-1:0] sync_entry  = {1'b0, op_ftick, 1'b1, v_ctx[`STL_CTX_SYNC_CLOSING],
+                                    fp, sync_member, op_tick};
+
+    reg  [SLOT_W-1:0] sync_old_member;
+
+    always @(*) begin
+        sync_old_member = {SLOT_W{1'b0}};
+        for (location = 0; location < LOCS; location = location + 1) begin
+            if (sync_loc[location]) begin
+                sync_old_member = sync_old_member | loc_member[location*SLOT_W +: SLOT_W];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Scan op
     // ------------------------------------------------------------------------
     wire [LOCS-1:0] purge;
@@ -358,19 +425,24 @@ module stl_sel #(
         .clk             (clk),
         .rst             (rst),
         .lookup          (lookup),
-        .count_inc       (rehome || insert || flowlet),
-        .count_dec       (evicted || delete || rehome || flowlet),
+        .count_inc       (rehome || insert || flowlet || (sync_op && sync_valid)),
+        .count_dec       (evicted || delete || rehome || flowlet || (sync_op && sync_held)),
         .evicted         (evicted),
         .victim          (victim),
         .hit_member      (hit_member[SLOT_W-1:0]),
         .sel_slot        (v_sel_slot),
+        .sync_op         (sync_op),
+        .sync_member     (sync_member[SLOT_W-1:0]),
+        .sync_old_member (sync_old_member),
         .scan_op         (scan_op),
+        .no_age          (no_age),
+        .no_purge        (no_purge),
         .stash_index     (bkt_a[`STL_STASH_W-1:0]),
         .loc_valid       (loc_valid),
         .loc_member      (loc_member),
         .loc_closing     (loc_closing),
         .loc_age         (loc_age),
-        .near_new        (near_new),
+        .near_new        (near_key),
         .near_keep       (wb_keep_reg),
         .keep_map0       (keep_map0),
         .keep_map1       (keep_map1),
@@ -403,7 +475,7 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // ECC reports
     // ------------------------------------------------------------------------
-    wire            ecc_op      = ECC && (resolved || scan_op);
+    wire            ecc_op      = ECC && (resolved || scan_op || sync_op);
     wire [WAYS-1:0] ecc_lost    = way_lost & {WAYS{ecc_op}};
     wire [WAYS-1:0] ecc_corr    = way_corr & {WAYS{ecc_op}};
     wire [WAYS-1:0] report      = (|ecc_lost) ? ecc_lost : ecc_corr;
@@ -427,22 +499,68 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Table writes
     // ------------------------------------------------------------------------
+    // A restamp rewrites every valid entry it covers and does not remove
+    // with the op's ticks, the ways through the scrub path and the stash
+    // entry as a new entry of the same key.
     wire [LOCS-1:0] hit_loc   = lowest(loc_hit);
     wire            write_new = refresh || rehome || insert || flowlet;
-    wire [LOCS-1:0] new_loc   = !write_new ? {LOCS{1'b0}} : (insert ? place_loc : hit_loc);
+    wire [LOCS-1:0] cover_loc = {({{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0]), {WAYS{1'b1}}};
+    wire [LOCS-1:0] stamp_loc = restamp_op ? (loc_valid & cover_loc & ~scan_delete &
+                                              ~{{STASH{1'b0}}, ecc_lost}) : {LOCS{1'b0}};
+    wire            stamp_new = |stamp_loc[LOCS-1:WAYS];
+    wire [LOCS-1:0] look_loc  = !write_new ? {LOCS{1'b0}} : (insert ? place_loc : hit_loc);
+    wire [LOCS-1:0] new_loc   = look_loc |
+                                ((sync_op && sync_valid) ? sync_loc : {LOCS{1'b0}}) |
+                                {stamp_loc[LOCS-1:WAYS], {WAYS{1'b0}}};
     wire [LOCS-1:0] inv_loc   = ((delete ? hit_loc : {LOCS{1'b0}}) | scan_delete |
+                                 ((sync_op && !sync_valid) ? sync_loc : {LOCS{1'b0}}) |
                                  {8'd0, ecc_lost}) & ~new_loc;
-    wire [WAYS-1:0] scrub     = scan_op ? (ecc_corr & ~inv_loc[WAYS-1:0]) : {WAYS{1'b0}};
+    wire [WAYS-1:0] scrub     = ((scan_op || sync_op) ?
+                                 (ecc_corr & ~inv_loc[WAYS-1:0] & ~new_loc[WAYS-1:0]) : {WAYS{1'b0}}) |
+                                stamp_loc[WAYS-1:0];
+
+    // Entries with the op's ticks as stamps
+    function [ENT_W-1:0] stamped;
+        input [ENT_W-1:0] one;
+        begin
+            stamped                  = one;
+            stamped[`STL_ENT_TICK]   = op_tick;
+            stamped[`STL_ENT_FSTAMP] = op_ftick;
+        end
+    endfunction
+
+    reg [WAYS*ENT_W-1:0] scrub_data;
+    reg [ENT_W-1:0]      stamp_entry;
+
+    always @(*) begin
+        for (location = 0; location < WAYS; location = location + 1) begin
+            scrub_data[location*ENT_W +: ENT_W] = stamp_loc[location] ?
+                stamped(loc_entry[location*ENT_W +: ENT_W]) : loc_entry[location*ENT_W +: ENT_W];
+        end
+        stamp_entry = {ENT_W{1'b0}};
+        for (location = WAYS; location < LOCS; location = location + 1) begin
+            if (cover_loc[location]) begin
+                stamp_entry = stamped(loc_entry[location*ENT_W +: ENT_W]);
+            end
+        end
+    end
 
     wire [SLOT_F-1:0] new_member = kept ? hit_member : sel_member;
-    wire [ENT_W-1:0]  new_entry  = {flowlet_mode, op_ftick, 1'b1, (insert ? 1'b0 : closing_new),
+    wire [ENT_W-1:0]  look_entry = {flowlet_mode, op_ftick, 1'b1, (insert ? 1'b0 : closing_new),
                                     fp, new_member, op_tick};
+    wire [ENT_W-1:0]  new_entry  = sync_op ? sync_entry : (stamp_new ? stamp_entry : look_entry);
     wire [1:0]        new_keep   = kept ? hit_keep : v_sel_keep;
+    wire              entry_load = write_new || (sync_op && sync_valid) || stamp_new;
+
+    // Records leave for new flows, new members and closing changes only
+    wire              new_changes = insert || (write_new && ((new_member != hit_member) ||
+                                                             (closing_new != closing_old)));
 
     always @(posedge clk) begin
         if (rst) begin
             wb_new       <= {LOCS{1'b0}};
             wb_inv       <= {LOCS{1'b0}};
+            wb_restamp   <= 1'b0;
             wb_scrub     <= {WAYS{1'b0}};
             wb_new_flow  <= 1'b0;
             wb_ecc_valid <= 1'b0;
@@ -450,7 +568,8 @@ module stl_sel #(
         end else begin
             wb_new       <= FTAB ? new_loc : {LOCS{1'b0}};
             wb_inv       <= FTAB ? inv_loc : {LOCS{1'b0}};
-            wb_scrub     <= scrub;
+            wb_restamp   <= restamp_op;
+            wb_scrub     <= FTAB ? scrub : {WAYS{1'b0}};
             wb_new_flow  <= rehome || insert;
             wb_ecc_valid <= |report;
             wb_ecc_corr  <= count16({8'd0, ecc_corr});
@@ -463,12 +582,12 @@ module stl_sel #(
             wb_bkt_b <= bkt_b;
         end
         // Builds without the table or without SECDED tie these off
-        if (write_new || !FTAB) begin
+        if (entry_load || !FTAB) begin
             wb_entry    <= FTAB ? new_entry : {ENT_W{1'b0}};
             wb_keep_reg <= new_keep;
         end
-        if ((|scrub) || !ECC) begin
-            wb_scrub_data <= ECC ? loc_entry[WAYS*ENT_W-1:0] : {(WAYS*ENT_W){1'b0}};
+        if ((|scrub) || !FTAB) begin
+            wb_scrub_data <= FTAB ? scrub_data : {(WAYS*ENT_W){1'b0}};
         end
         if (!ECC) begin
             wb_ecc_data <= {`STL_EV_W{1'b0}};
@@ -482,6 +601,41 @@ module stl_sel #(
             wb_ecc_data[`STL_EV_SYNDROME]    <= report_syndrome;
         end
     end
+
+    // ------------------------------------------------------------------------
+    // Flow state changes
+    // ------------------------------------------------------------------------
+    stl_sel_chg #(
+        .BKT_W (BKT_W)
+    ) u_chg (
+        .clk            (clk),
+        .rst            (rst),
+        .lookup         (lookup && FTAB),
+        .scan_op        (scan_op),
+        .walk_op        (walk_op),
+        .walk_first     (v_ctx[`STL_CTX_WALK_FIRST]),
+        .walk_last      (v_ctx[`STL_CTX_WALK_LAST]),
+        .walk_gen       (v_ctx[`STL_CTX_WALK_GEN]),
+        .bkt_a          (bkt_a),
+        .bkt_b          (bkt_b),
+        .loc_valid      (loc_valid),
+        .loc_entry      (loc_entry),
+        .lost_stored    (ecc_lost & way_stored),
+        .new_loc        (new_loc),
+        .new_entry      (new_entry),
+        .new_changes    (new_changes),
+        .inv_loc        (inv_loc),
+        .chg_valid      (chg_valid),
+        .chg_mask       (chg_mask),
+        .chg_bkt_a      (chg_bkt_a),
+        .chg_bkt_b      (chg_bkt_b),
+        .chg_stash      (chg_stash),
+        .chg_state      (chg_state),
+        .chg_walk       (chg_walk),
+        .chg_walk_first (chg_walk_first),
+        .chg_walk_last  (chg_walk_last),
+        .chg_walk_gen   (chg_walk_gen)
+    );
 
     // ------------------------------------------------------------------------
     // Pool empty and pool full episodes
@@ -533,6 +687,12 @@ module stl_sel #(
             gcnt_ecc_lost  <= 4'd0;
             gcnt_purged    <= 4'd0;
             gcnt_scan      <= 1'b0;
+            gcnt_sync_added   <= 1'b0;
+            gcnt_sync_removed <= 1'b0;
+            sop_done       <= 1'b0;
+            sop_added      <= 1'b0;
+            sop_removed    <= 1'b0;
+            ecc_lost_any   <= 1'b0;
         end else begin
             dec_valid      <= lookup;
             ev_valid       <= rehome || evicted || empty_event || full_event;
@@ -546,6 +706,12 @@ module stl_sel #(
             gcnt_ecc_lost  <= count16({8'd0, ecc_lost & way_stored});
             gcnt_purged    <= count16(purge);
             gcnt_scan      <= scan_op;
+            gcnt_sync_added   <= sync_added;
+            gcnt_sync_removed <= sync_removed;
+            sop_done       <= sync_op;
+            sop_added      <= sync_added;
+            sop_removed    <= sync_removed;
+            ecc_lost_any   <= |(ecc_lost & way_stored);
         end
     end
 

@@ -18,8 +18,15 @@ module stl_sel_conn #(
     input  wire [SLOT_W-1:0]                    hit_member,
     input  wire [SLOT_W-1:0]                    sel_slot,
 
+    // Sync op being decided, counted as a rehome is
+    input  wire                                 sync_op,
+    input  wire [SLOT_W-1:0]                    sync_member,
+    input  wire [SLOT_W-1:0]                    sync_old_member,
+
     // Scan op being decided
     input  wire                                 scan_op,
+    input  wire                                 no_age,
+    input  wire                                 no_purge,
     input  wire [`STL_STASH_W-1:0]              stash_index,
     input  wire [`STL_LOC_N-1:0]                loc_valid,
     input  wire [`STL_LOC_N*SLOT_W-1:0]         loc_member,
@@ -68,7 +75,8 @@ module stl_sel_conn #(
     end
 
     wire [SLOT_W-1:0] victim_member = loc_member[victim*SLOT_W +: SLOT_W];
-    wire              same_slot     = evicted ? way_same[victim] : (hit_member == sel_slot);
+    wire              same_slot     = sync_op ? (sync_old_member == sync_member) :
+                                      evicted ? way_same[victim] : (hit_member == sel_slot);
     wire              cancel        = count_inc && count_dec && same_slot;
 
     always @(posedge clk) begin
@@ -82,9 +90,9 @@ module stl_sel_conn #(
     end
 
     always @(posedge clk) begin
-        if (lookup) begin
-            conn_inc_slot <= sel_slot;
-            conn_dec_slot <= evicted ? victim_member : hit_member;
+        if (lookup || sync_op) begin
+            conn_inc_slot <= sync_op ? sync_member : sel_slot;
+            conn_dec_slot <= sync_op ? sync_old_member : (evicted ? victim_member : hit_member);
         end
     end
 
@@ -109,9 +117,9 @@ module stl_sel_conn #(
             aged[location]   = !retired && !closed[location] && (idle_timeout != {TICK_W{1'b0}}) &&
                                (one_age >= idle_timeout);
         end
-        purge  = purge  & loc_valid & scan_loc & {LOCS{scan_op}};
-        closed = closed & loc_valid & scan_loc & {LOCS{scan_op}};
-        aged   = aged   & loc_valid & scan_loc & {LOCS{scan_op}};
+        purge  = purge  & loc_valid & scan_loc & {LOCS{scan_op && !no_purge}};
+        closed = closed & loc_valid & scan_loc & {LOCS{scan_op && !no_age}};
+        aged   = aged   & loc_valid & scan_loc & {LOCS{scan_op && !no_age}};
     end
 
     // ------------------------------------------------------------------------

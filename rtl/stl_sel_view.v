@@ -36,6 +36,7 @@ module stl_sel_view #(
     input  wire [`STL_LOC_N-1:0]                     wb_new,
     input  wire [`STL_ENT_W-1:0]                     wb_entry,
     input  wire [`STL_LOC_N-1:0]                     wb_inv,
+    input  wire                                      wb_restamp,
     input  wire [`STL_LOC_WAYS-1:0]                  wb_scrub,
     input  wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data,
 
@@ -116,7 +117,8 @@ module stl_sel_view #(
     // Stash, read again from its flops
     // ------------------------------------------------------------------------
     // The flops hold every write up to three ahead, and the write of two
-    // ahead is being made in this clock, so it is applied here.
+    // ahead is being made in this clock, so it is applied here. A restamp
+    // keeps the entry's key, so its hit comes from the stored key.
     reg [STASH*ENT_W-1:0] stash_data;
     reg [STASH-1:0]       stash_hit;
     reg [ENT_W-1:0]       stash_entry;
@@ -128,8 +130,10 @@ module stl_sel_view #(
             stash_hit[entry] = stash_entry[`STL_ENT_VALID] &&
                                (stash_entry[`STL_ENT_FP] == in_ctx[`STL_CTX_FP]);
             if (wb_new[`STL_LOC_STASH_LSB+entry]) begin
-                stash_entry      = wb_entry;
-                stash_hit[entry] = view_key_eq[1];
+                stash_entry = wb_entry;
+                if (!wb_restamp) begin
+                    stash_hit[entry] = view_key_eq[1];
+                end
             end else if (wb_inv[`STL_LOC_STASH_LSB+entry]) begin
                 stash_entry      = {ENT_W{1'b0}};
                 stash_hit[entry] = 1'b0;
@@ -174,6 +178,13 @@ module stl_sel_view #(
     wire [TICK_W-1:0]  ahead_tick  = out_ctx[`STL_CTX_TICK];
     wire [FTICK_W-1:0] ahead_ftick = out_ctx[`STL_CTX_FTICK];
 
+    // Keep bits of the member that the operation may write, the record's
+    // member for a sync op
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`STL_SLOT_MAX_W-1:0] sync_member = in_ctx[`STL_CTX_SYNC_MEMBER];
+    // verilator lint_on UNUSEDSIGNAL
+    wire [SLOT_W-1:0] keep_slot = in_ctx[`STL_CTX_SYNC] ? sync_member[SLOT_W-1:0] : in_sel_slot;
+
     // ------------------------------------------------------------------------
     // L15 register
     // ------------------------------------------------------------------------
@@ -190,8 +201,8 @@ module stl_sel_view #(
                        in_need_sel,
                        in_sel_status,
                        in_sel_slot,
-                       keep_map1[in_sel_slot],
-                       keep_map0[in_sel_slot],
+                       keep_map1[keep_slot],
+                       keep_map0[keep_slot],
                        loc_entry,
                        loc_hit,
                        way_corr,

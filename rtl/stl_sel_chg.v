@@ -1,0 +1,157 @@
+// ============================================================================
+// stl_sel_chg.v : flow state changes of each decided operation
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_sel_chg #(
+    parameter BKT_W = `STL_DEF_BKT_W
+) (
+    input  wire                                  clk,
+    input  wire                                  rst,
+
+    // Operation being decided
+    input  wire                                  lookup,
+    input  wire                                  scan_op,
+    input  wire                                  walk_op,
+    input  wire                                  walk_first,
+    input  wire                                  walk_last,
+    input  wire [7:0]                            walk_gen,
+    input  wire [BKT_W-1:0]                      bkt_a,
+    input  wire [BKT_W-1:0]                      bkt_b,
+
+    // Locations before and the writes of the operation
+    input  wire [`STL_LOC_N-1:0]                 loc_valid,
+    input  wire [`STL_LOC_N*`STL_ENT_W-1:0]      loc_entry,
+    input  wire [`STL_LOC_WAYS-1:0]              lost_stored,
+    input  wire [`STL_LOC_N-1:0]                 new_loc,
+    input  wire [`STL_ENT_W-1:0]                 new_entry,
+    input  wire                                  new_changes,
+    input  wire [`STL_LOC_N-1:0]                 inv_loc,
+
+    output reg                                   chg_valid,
+    output reg  [`STL_SQ_LANES-1:0]              chg_mask,
+    output reg  [BKT_W-1:0]                      chg_bkt_a,
+    output reg  [BKT_W-1:0]                      chg_bkt_b,
+    output reg  [`STL_STASH_W-1:0]               chg_stash,
+    output reg  [`STL_SQ_LANES*`STL_SF_W-1:0]    chg_state,
+    output reg                                   chg_walk,
+    output reg                                   chg_walk_first,
+    output reg                                   chg_walk_last,
+    output reg  [7:0]                            chg_walk_gen
+);
+
+    localparam WAYS  = `STL_LOC_WAYS;
+    localparam STASH = `STL_STASH;
+    localparam LOCS  = `STL_LOC_N;
+    localparam ENT_W = `STL_ENT_W;
+    localparam SF_W  = `STL_SF_W;
+    localparam LANES = `STL_SQ_LANES;
+
+    // ------------------------------------------------------------------------
+    // Changed locations
+    // ------------------------------------------------------------------------
+    // A write changes its location when the operation says so, and an
+    // invalidation when the location held a flow, a lost way included when
+    // its stored valid bit reads one. Stamp rewrites and scrubs change none.
+    wire [LOCS-1:0] held    = loc_valid | {{STASH{1'b0}}, lost_stored};
+    wire [LOCS-1:0] changed = (new_loc & {LOCS{new_changes}}) | (inv_loc & held);
+
+    // A scan op covers stash entry bkt_a mod 8, and a lookup changes at most
+    // one stash entry
+    wire [STASH-1:0] scan_entry = {{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0];
+    wire [STASH-1:0] stash_pick = lookup ? changed[LOCS-1:WAYS] : scan_entry;
+
+    reg [`STL_STASH_W-1:0] stash_index;
+    integer entry;
+
+    always @(*) begin
+        stash_index = {`STL_STASH_W{1'b0}};
+        for (entry = 0; entry < STASH; entry = entry + 1) begin
+            if (stash_pick[entry]) begin
+                stash_index = stash_index | entry[`STL_STASH_W-1:0];
+            end
+        end
+    end
+
+    wire [LANES-1:0] mask = walk_op ? {LANES{1'b1}} :
+                                      {|changed[LOCS-1:WAYS], changed[WAYS-1:0]};
+
+    // ------------------------------------------------------------------------
+    // Flow state of each lane as the operation leaves it
+    // ------------------------------------------------------------------------
+    // Stamps and the flowlet mark are no part of the flow state
+    function [SF_W-1:0] flow_state;
+        input             valid;
+        // verilator lint_off UNUSEDSIGNAL
+        input [ENT_W-1:0] one;
+        // verilator lint_on UNUSEDSIGNAL
+        begin
+            flow_state = {SF_W{1'b0}};
+            if (valid) begin
+                flow_state[`STL_SF_VALID]   = 1'b1;
+                flow_state[`STL_SF_CLOSING] = one[`STL_ENT_CLOSING];
+                flow_state[`STL_SF_FP]      = one[`STL_ENT_FP];
+                flow_state[`STL_SF_MEMBER]  = one[`STL_ENT_SLOT];
+            end
+        end
+    endfunction
+
+    wire [LOCS-1:0] after_valid = new_loc | (loc_valid & ~inv_loc);
+
+    reg [LANES*SF_W-1:0] state;
+    reg [ENT_W-1:0]      stash_entry;
+    reg                  stash_valid;
+    integer              location;
+
+    always @(*) begin
+        for (location = 0; location < WAYS; location = location + 1) begin
+            state[location*SF_W +: SF_W] =
+                flow_state(after_valid[location],
+                           new_loc[location] ? new_entry : loc_entry[location*ENT_W +: ENT_W]);
+        end
+        stash_entry = {ENT_W{1'b0}};
+        stash_valid = 1'b0;
+        for (entry = 0; entry < STASH; entry = entry + 1) begin
+            if (stash_pick[entry]) begin
+                stash_valid = after_valid[WAYS+entry];
+                stash_entry = new_loc[WAYS+entry] ? new_entry : loc_entry[(WAYS+entry)*ENT_W +: ENT_W];
+            end
+        end
+        state[WAYS*SF_W +: SF_W] = flow_state(stash_valid, stash_entry);
+    end
+
+    // ------------------------------------------------------------------------
+    // Write-back register
+    // ------------------------------------------------------------------------
+    // The lanes load only for an operation with records, so an operation
+    // that changes no flow state leaves them still.
+    wire op     = lookup || scan_op;
+    wire record = op && (mask != {LANES{1'b0}});
+
+    always @(posedge clk) begin
+        if (rst) begin
+            chg_valid      <= 1'b0;
+            chg_mask       <= {LANES{1'b0}};
+            chg_walk       <= 1'b0;
+            chg_walk_first <= 1'b0;
+            chg_walk_last  <= 1'b0;
+        end else begin
+            chg_valid      <= op;
+            chg_mask       <= op ? mask : {LANES{1'b0}};
+            chg_walk       <= walk_op;
+            chg_walk_first <= walk_op && walk_first;
+            chg_walk_last  <= walk_op && walk_last;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (record) begin
+            chg_bkt_a    <= bkt_a;
+            chg_bkt_b    <= bkt_b;
+            chg_stash    <= stash_index;
+            chg_state    <= state;
+            chg_walk_gen <= walk_gen;
+        end
+    end
+
+endmodule
