@@ -54,7 +54,15 @@ module stl_top #(
     // Event stream
     output wire                         m_event_tvalid,
     input  wire                         m_event_tready,
-    output wire [`STL_EV_W-1:0]         m_event_tdata
+    output wire [`STL_EV_W-1:0]         m_event_tdata,
+
+    // State sync streams
+    output wire                         m_sync_tvalid,
+    input  wire                         m_sync_tready,
+    output wire [`STL_SYNC_W-1:0]       m_sync_tdata,
+    input  wire                         s_sync_tvalid,
+    output wire                         s_sync_tready,
+    input  wire [`STL_SYNC_W-1:0]       s_sync_tdata
 );
 
     localparam N_SLOTS = (1 << SLOT_W);
@@ -125,12 +133,62 @@ module stl_top #(
     wire                          snap_done;
 
     // ------------------------------------------------------------------------
+    // State sync
+    // ------------------------------------------------------------------------
+    wire                          role_wr_valid;
+    wire [1:0]                    role_wr_data;
+    wire                          walk_req;
+    wire [15:0]                   sync_hb;
+    wire [15:0]                   sync_status_period;
+    wire [15:0]                   sync_timeout;
+    wire [15:0]                   walk_intvl;
+    wire [31:0]                   sync_status;
+    wire [31:0]                   sync_seq;
+    wire [31:0]                   sync_peer;
+    wire [`STL_SCNT*32-1:0]       scnt_flat;
+    wire                          sync_ev_valid;
+    wire                          sync_ev_ready;
+    wire [`STL_EV_W-1:0]          sync_ev_data;
+    wire                          gcnt_sync_added;
+    wire                          gcnt_sync_removed;
+
+    wire                          chg_valid;
+    wire [`STL_SQ_LANES-1:0]      chg_mask;
+    wire [BKT_W-1:0]              chg_bkt_a;
+    wire [BKT_W-1:0]              chg_bkt_b;
+    wire [`STL_STASH_W-1:0]       chg_stash;
+    wire [`STL_SQ_LANES*`STL_SF_W-1:0] chg_state;
+    wire                          chg_walk;
+    wire                          chg_walk_first;
+    wire                          chg_walk_last;
+    wire [7:0]                    chg_walk_gen;
+
+    wire                          sop_valid;
+    wire                          sop_ready;
+    wire [`STL_SOP_W-1:0]         sop_data;
+    wire                          sop_done;
+    wire                          sop_added;
+    wire                          sop_removed;
+    wire                          ecc_lost_any;
+    wire                          lookup_hold;
+
+    wire                          walk_start;
+    wire [7:0]                    walk_gen;
+    wire                          walk_abort;
+    wire                          walk_room;
+    wire [1:0]                    scan_mode;
+    wire                          walk_running;
+    wire                          restamp_running;
+
+    // ------------------------------------------------------------------------
     // Lookup pipeline
     // ------------------------------------------------------------------------
     wire                          credit_ok;
     wire                          lookup_accept;
     wire                          scan_req_valid;
     wire [BKT_W-1:0]              scan_req_index;
+    wire [`STL_SCAN_FLAGS_W-1:0]  scan_req_flags;
+    wire                          scan_block;
     wire                          scan_grant;
 
     wire                          ing_valid;
@@ -283,6 +341,7 @@ module stl_top #(
     wire [`STL_ENT_W-1:0]                     wb_entry;
     wire                                      wb_new_flow;
     wire [`STL_LOC_N-1:0]                     wb_inv;
+    wire                                      wb_restamp;
     wire [`STL_LOC_WAYS-1:0]                  wb_scrub;
     wire [`STL_LOC_WAYS*`STL_ENT_W-1:0]       wb_scrub_data;
     wire                                      wb_ecc_valid;
@@ -404,7 +463,15 @@ module stl_top #(
         .cfg_data          (cfg_data),
         .scan_req_valid    (scan_req_valid),
         .scan_req_index    (scan_req_index),
+        .scan_req_flags    (scan_req_flags),
+        .scan_block        (scan_block),
         .scan_grant        (scan_grant),
+        .walk_running      (walk_running),
+        .walk_intvl        (walk_intvl),
+        .lookup_hold       (lookup_hold),
+        .sop_valid         (sop_valid),
+        .sop_ready         (sop_ready),
+        .sop_data          (sop_data),
         .lookup_accept     (lookup_accept),
         .out_valid         (ing_valid),
         .out_ram_valid     (ing_ram_valid),
@@ -426,8 +493,18 @@ module stl_top #(
                 .flowlet_period (flowlet_tick_period),
                 .flowlet_restart (flowlet_restart),
                 .scan_interval  (scan_interval),
+                .walk_intvl     (walk_intvl),
+                .walk_start     (walk_start),
+                .walk_gen       (walk_gen),
+                .walk_abort     (walk_abort),
+                .walk_room      (walk_room),
+                .scan_mode      (scan_mode),
+                .walk_running   (walk_running),
+                .restamp_running (restamp_running),
                 .scan_req_valid (scan_req_valid),
                 .scan_req_index (scan_req_index),
+                .scan_req_flags (scan_req_flags),
+                .scan_block     (scan_block),
                 .scan_grant     (scan_grant),
                 .tick           (tick),
                 .ftick          (ftick),
@@ -476,6 +553,7 @@ module stl_top #(
                 .wb_entry          (wb_entry),
                 .wb_new_flow       (wb_new_flow),
                 .wb_inv            (wb_inv),
+                .wb_restamp        (wb_restamp),
                 .wb_scrub          (wb_scrub),
                 .wb_scrub_data     (wb_scrub_data),
                 .wb_ecc_valid      (wb_ecc_valid),
@@ -492,6 +570,10 @@ module stl_top #(
         end else begin : g_no_ftab
             assign scan_req_valid      = 1'b0;
             assign scan_req_index      = {BKT_W{1'b0}};
+            assign scan_req_flags      = {`STL_SCAN_FLAGS_W{1'b0}};
+            assign scan_block          = 1'b0;
+            assign walk_running        = 1'b0;
+            assign restamp_running     = 1'b0;
             assign tick                = {`STL_TICK_W{1'b0}};
             assign ftick               = {`STL_FTICK_W{1'b0}};
             assign scan_passes         = 32'd0;
@@ -525,6 +607,7 @@ module stl_top #(
 
             wire unused_ram_valid = &{1'b0, ing_ram_valid};
             wire unused_flowlet   = &{1'b0, flowlet_tick_period, flowlet_restart};
+            wire unused_walk      = &{1'b0, walk_start, walk_gen, walk_abort, walk_room, scan_mode};
         end
     endgenerate
 
@@ -617,6 +700,7 @@ module stl_top #(
         .wb_entry       (wb_entry),
         .wb_new_flow    (wb_new_flow),
         .wb_inv         (wb_inv),
+        .wb_restamp     (wb_restamp),
         .wb_scrub       (wb_scrub),
         .wb_scrub_data  (wb_scrub_data),
         .wb_ecc_valid   (wb_ecc_valid),
@@ -645,7 +729,23 @@ module stl_top #(
         .gcnt_evicted   (gcnt_evicted),
         .gcnt_ecc_lost  (gcnt_ecc_lost),
         .gcnt_purged    (gcnt_purged),
-        .gcnt_scan      (gcnt_scan)
+        .gcnt_scan      (gcnt_scan),
+        .gcnt_sync_added (gcnt_sync_added),
+        .gcnt_sync_removed (gcnt_sync_removed),
+        .chg_valid      (chg_valid),
+        .chg_mask       (chg_mask),
+        .chg_bkt_a      (chg_bkt_a),
+        .chg_bkt_b      (chg_bkt_b),
+        .chg_stash      (chg_stash),
+        .chg_state      (chg_state),
+        .chg_walk       (chg_walk),
+        .chg_walk_first (chg_walk_first),
+        .chg_walk_last  (chg_walk_last),
+        .chg_walk_gen   (chg_walk_gen),
+        .sop_done       (sop_done),
+        .sop_added      (sop_added),
+        .sop_removed    (sop_removed),
+        .ecc_lost_any   (ecc_lost_any)
     );
 
     // ------------------------------------------------------------------------
@@ -894,5 +994,88 @@ module stl_top #(
         .snap_req          (snap_req),
         .snap_done         (snap_done)
     );
+
+    // ------------------------------------------------------------------------
+    // State sync unit
+    // ------------------------------------------------------------------------
+    // Without the flow table the unit only discards and counts records, so
+    // the pipeline side is held idle.
+    localparam FTAB = (HAS_FTAB != 0);
+
+    stl_sync #(
+        .HAS_TREE   (HAS_TREE),
+        .HAS_WEIGHT (HAS_WEIGHT),
+        .HAS_ECC    (HAS_ECC),
+        .HAS_FTAB   (HAS_FTAB),
+        .SLOT_W     (SLOT_W),
+        .POOL_W     (POOL_W),
+        .BKT_W      (BKT_W)
+    ) u_sync (
+        .clk                (clk),
+        .rst                (rst),
+        .init_done          (init_done),
+        .m_sync_tvalid      (m_sync_tvalid),
+        .m_sync_tready      (m_sync_tready),
+        .m_sync_tdata       (m_sync_tdata),
+        .s_sync_tvalid      (s_sync_tvalid),
+        .s_sync_tready      (s_sync_tready),
+        .s_sync_tdata       (s_sync_tdata),
+        .role_wr_valid      (role_wr_valid),
+        .role_wr_data       (role_wr_data),
+        .walk_req           (walk_req),
+        .sync_hb            (sync_hb),
+        .sync_status_period (sync_status_period),
+        .sync_timeout       (sync_timeout),
+        .sync_status        (sync_status),
+        .sync_seq           (sync_seq),
+        .sync_peer          (sync_peer),
+        .scnt_flat          (scnt_flat),
+        .chg_valid          (chg_valid && FTAB),
+        .chg_mask           (chg_mask & {`STL_SQ_LANES{FTAB}}),
+        .chg_bkt_a          (chg_bkt_a & {BKT_W{FTAB}}),
+        .chg_bkt_b          (chg_bkt_b & {BKT_W{FTAB}}),
+        .chg_stash          (chg_stash & {`STL_STASH_W{FTAB}}),
+        .chg_state          (chg_state & {(`STL_SQ_LANES*`STL_SF_W){FTAB}}),
+        .chg_walk           (chg_walk && FTAB),
+        .chg_walk_first     (chg_walk_first && FTAB),
+        .chg_walk_last      (chg_walk_last && FTAB),
+        .chg_walk_gen       (chg_walk_gen & {8{FTAB}}),
+        .sop_valid          (sop_valid),
+        .sop_ready          (sop_ready && FTAB),
+        .sop_data           (sop_data),
+        .sop_done           (sop_done && FTAB),
+        .sop_added          (sop_added && FTAB),
+        .sop_removed        (sop_removed && FTAB),
+        .ecc_lost           (ecc_lost_any && FTAB),
+        .lookup_hold        (lookup_hold),
+        .walk_start         (walk_start),
+        .walk_gen           (walk_gen),
+        .walk_abort         (walk_abort),
+        .walk_room          (walk_room),
+        .scan_mode          (scan_mode),
+        .walk_running       (walk_running),
+        .restamp_running    (restamp_running),
+        .ev_valid           (sync_ev_valid),
+        .ev_ready           (sync_ev_ready),
+        .ev_data            (sync_ev_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Sync registers and events, held at rest
+    // ------------------------------------------------------------------------
+    // These wires meet the register block and the output unit. Until those
+    // take them, no role can be written, every setting keeps its reset
+    // value and SYNC events are taken and dropped.
+    assign role_wr_valid      = 1'b0;
+    assign role_wr_data       = `STL_ROLE_ALONE;
+    assign walk_req           = 1'b0;
+    assign sync_hb            = `STL_RST_SYNC_HB;
+    assign sync_status_period = `STL_RST_SYNC_STATUS_PERIOD;
+    assign sync_timeout       = `STL_RST_SYNC_TIMEOUT;
+    assign walk_intvl         = `STL_RST_WALK_INTVL;
+    assign sync_ev_ready      = 1'b1;
+
+    wire unused_sync = &{1'b0, sync_status, sync_seq, sync_peer, scnt_flat, sync_ev_valid,
+                         sync_ev_data, gcnt_sync_added, gcnt_sync_removed};
 
 endmodule
