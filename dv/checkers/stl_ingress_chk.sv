@@ -21,6 +21,14 @@ module stl_ingress_chk #(
     input  logic                     scan_req_valid,
     input  logic [BKT_W-1:0]         scan_req_index,
     input  logic                     scan_grant,
+    input  logic [`STL_SCAN_FLAGS_W-1:0] scan_req_flags,
+    input  logic                     scan_block,
+    input  logic                     walk_running,
+    input  logic [15:0]              walk_intvl,
+    input  logic                     lookup_hold,
+    input  logic                     sop_valid,
+    input  logic                     sop_ready,
+    input  logic [`STL_SOP_W-1:0]    sop_data,
     input  logic                     lookup_accept,
     input  logic                     out_valid,
     input  logic [`STL_LOC_WAYS-1:0] out_ram_valid,
@@ -42,12 +50,19 @@ module stl_ingress_chk #(
     // Least clocks between two scan ops
     localparam int SPACING = 9;
 
+    wire                    sync_take = sop_valid && sop_ready;
+    wire [`STL_SLOC_W-1:0]  take_loc  = sop_data[`STL_SOP_LOC];
+    wire [`STL_BKT_MAX_W-1:0] take_index = take_loc[`STL_SLOC_INDEX];
+
     // ------------------------------------------------------------------------
     // Reference pipeline
     // ------------------------------------------------------------------------
     logic [2:0]             issued;
     logic [2:0]             scanned;
+    logic [2:0]             synced;
     logic [BKT_W-1:0]       index_pipe [3];
+    logic [`STL_SCAN_FLAGS_W-1:0] flags_pipe [3];
+    logic [`STL_SOP_W-1:0]  sop_pipe   [3];
     logic [`STL_TICK_W-1:0] tick_pipe  [3];
     logic [`STL_FTICK_W-1:0] ftick_pipe [3];
     logic [`STL_SEQ_W-1:0]  next_seq;
@@ -56,11 +71,19 @@ module stl_ingress_chk #(
         if (rst) begin
             issued   <= '0;
             scanned  <= '0;
+            synced   <= '0;
             next_seq <= '0;
         end else begin
-            issued        <= {issued[1:0], lookup_accept || scan_grant};
-            scanned       <= {scanned[1:0], scan_grant};
-            index_pipe[0] <= scan_req_index;
+            issued        <= {issued[1:0], lookup_accept || scan_grant || sync_take};
+            scanned       <= {scanned[1:0], scan_grant || sync_take};
+            synced        <= {synced[1:0], sync_take};
+            flags_pipe[0] <= scan_grant ? scan_req_flags : '0;
+            flags_pipe[1] <= flags_pipe[0];
+            flags_pipe[2] <= flags_pipe[1];
+            sop_pipe[0]   <= sop_data;
+            sop_pipe[1]   <= sop_pipe[0];
+            sop_pipe[2]   <= sop_pipe[1];
+            index_pipe[0] <= sync_take ? BKT_W'(take_index) : scan_req_index;
             index_pipe[1] <= index_pipe[0];
             index_pipe[2] <= index_pipe[1];
             tick_pipe[0]  <= tick;
@@ -111,8 +134,26 @@ module stl_ingress_chk #(
     wire        stable     = (settled >= SETTLE) && reset_seen &&
                              scan_interval == interval_seen && scan_force == force_seen;
     wire        force_on   = (HAS_FTAB != 0) && scan_interval != 16'd0 && scan_force != 16'd0;
-    wire        forced     = force_on && init_seen && init_done && (quiet >= span - 1);
-    wire        held_off   = !rst && init_done && credit_ok && !s_lookup_tready;
+    // A blocked scanner forces no slot, and a running walk forces its own at
+    // max(9, WALK_INTVL)
+    logic        walk_seen;
+    logic        walk_free_seen;
+    logic [15:0] walk_intvl_seen;
+    logic        block_seen;
+
+    always_ff @(posedge clk) begin
+        walk_seen       <= !rst && walk_running;
+        walk_free_seen  <= !rst && walk_running && !scan_block && init_done;
+        walk_intvl_seen <= walk_intvl;
+        block_seen      <= !rst && scan_block;
+    end
+
+    wire [15:0] walk_span  = (walk_intvl > 16'(SPACING)) ? walk_intvl : 16'(SPACING);
+    wire        walk_due   = walk_free_seen && walk_intvl == walk_intvl_seen &&
+                             (quiet >= walk_span - 1);
+    wire        forced     = force_on && init_seen && init_done && (quiet >= span - 1) &&
+                             !block_seen;
+    wire        held_off   = !rst && init_done && credit_ok && !s_lookup_tready && !lookup_hold;
 
     // ------------------------------------------------------------------------
     // Properties
@@ -127,7 +168,8 @@ module stl_ingress_chk #(
         lookup_accept == (s_lookup_tvalid && s_lookup_tready));
 
     grant_only_on_request: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        scan_grant |-> init_done && !lookup_accept && (scan_req_valid || forced || !stable));
+        scan_grant |-> init_done && !lookup_accept && !sync_take && !scan_block &&
+                       (scan_req_valid || forced || walk_seen || !stable));
 
     init_stays_done: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ingress_init_done |=> ingress_init_done);
@@ -136,7 +178,36 @@ module stl_ingress_chk #(
         out_valid == issued[2]);
 
     scan_kind_kept: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        out_valid |-> out_ctx[`STL_CTX_SCAN] == scanned[2]);
+        out_valid |-> out_ctx[`STL_CTX_SCAN] == scanned[2] && out_ctx[`STL_CTX_SYNC] == synced[2]);
+
+    scan_flags_kept: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid |-> out_ctx[`STL_CTX_SCAN_FLAGS] == flags_pipe[2]);
+
+    // A sync op carries its record's location and flow state, nothing else
+    wire [`STL_SLOC_W-1:0] out_loc   = sop_pipe[2][`STL_SOP_LOC];
+    wire [`STL_SF_W-1:0]   out_state = sop_pipe[2][`STL_SOP_STATE];
+
+    sync_context: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        out_valid && out_ctx[`STL_CTX_SYNC] |->
+            out_ctx[`STL_CTX_SYNC_STASH]   == out_loc[`STL_SLOC_STASH] &&
+            out_ctx[`STL_CTX_SYNC_SUB]     == out_loc[`STL_SLOC_SUB] &&
+            out_ctx[`STL_CTX_SYNC_WAY]     == out_loc[`STL_SLOC_WAY] &&
+            out_ctx[`STL_CTX_SYNC_VALID]   == out_state[`STL_SF_VALID] &&
+            out_ctx[`STL_CTX_SYNC_CLOSING] == out_state[`STL_SF_CLOSING] &&
+            out_ctx[`STL_CTX_SYNC_MEMBER]  == out_state[`STL_SF_MEMBER] &&
+            out_ctx[`STL_CTX_FP]           == out_state[`STL_SF_FP] &&
+            out_ctx[`STL_CTX_SEQ] == '0 && out_ctx[`STL_CTX_POOL] == '0 &&
+            out_ctx[`STL_CTX_SCAN_FLAGS] == '0);
+
+    sync_only_with_table: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_ready |-> HAS_FTAB != 0 && init_done && !lookup_accept);
+
+    hold_stops_lookups: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        lookup_hold |-> !s_lookup_tready);
+
+    // A forced slot blocks sync ops as it blocks lookups
+    forced_slot_blocks_sync: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && (forced || walk_due) |-> !sop_ready);
 
     scan_context: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         out_valid && out_ctx[`STL_CTX_SCAN] |->
@@ -164,16 +235,20 @@ module stl_ingress_chk #(
 
     // Forced scan slots
     forced_slot_taken: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        stable && forced |-> !s_lookup_tready && scan_grant);
+        stable && forced |-> !s_lookup_tready && (scan_grant || scan_block));
+
+    walk_slot_taken: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stable && walk_due |-> !s_lookup_tready && (scan_grant || scan_block));
 
     held_off_only_when_forced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        stable && held_off |-> forced);
+        stable && held_off |-> forced || walk_due);
 
     forced_never_twice: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && held_off |=> !held_off || !stable);
 
     no_force_without_setting: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        stable && !force_on |-> s_lookup_tready == (init_done && credit_ok));
+        stable && !force_on && !walk_seen |->
+        s_lookup_tready == (init_done && credit_ok && !lookup_hold));
 
     // Holds for forced and requested scan ops, and while a setting changes
     scan_ops_spaced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -198,5 +273,14 @@ module stl_ingress_chk #(
 
     forced_without_request: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         held_off && scan_grant && !scan_req_valid);
+
+    sync_op_taken: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        sync_take);
+
+    sync_blocked_by_force: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_valid && !sop_ready && held_off);
+
+    walk_slot_forced: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_due && scan_grant && !scan_req_valid);
 
 endmodule

@@ -1,0 +1,179 @@
+// ============================================================================
+// stl_age_chk.sv : assertions of the scanner's walks and scan modes
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_age_chk #(
+    parameter BKT_W = `STL_DEF_BKT_W
+) (
+    input  logic                          clk,
+    input  logic                          rst,
+    input  logic                          init_done,
+    input  logic [15:0]                   scan_interval,
+    input  logic [15:0]                   walk_intvl,
+    input  logic                          walk_start,
+    input  logic [7:0]                    walk_gen,
+    input  logic                          walk_abort,
+    input  logic                          walk_room,
+    input  logic [1:0]                    scan_mode,
+    input  logic                          walk_running,
+    input  logic                          restamp_running,
+    input  logic                          scan_req_valid,
+    input  logic [`STL_SCAN_FLAGS_W-1:0]  scan_req_flags,
+    input  logic                          scan_block,
+    input  logic                          scan_grant
+);
+
+    // First reset
+    logic reset_seen;
+
+    stl_chk_reset_seen u_reset_seen (
+        .clk  (clk),
+        .rst  (rst),
+        .seen (reset_seen)
+    );
+
+    localparam int PASS    = 1 << BKT_W;
+    localparam int SPACING = 9;
+    localparam int LAT     = `STL_LAT_DEFAULT;
+    localparam int SETTLE  = 4;
+
+    // Flags in context order
+    localparam int F_WALK    = 0;
+    localparam int F_FIRST   = 1;
+    localparam int F_LAST    = 2;
+    localparam int F_NO_AGE  = 11;
+    localparam int F_NO_PURGE = 12;
+    localparam int F_RESTAMP = 13;
+
+    // ------------------------------------------------------------------------
+    // Walk and restamp pass references
+    // ------------------------------------------------------------------------
+    logic        model_walk;
+    int unsigned walk_count;
+    logic [7:0]  model_gen;
+    logic        model_restamp;
+    int unsigned restamp_count;
+    int unsigned restamp_tail;
+    logic [1:0]  mode_seen;
+    int unsigned since_grant;
+    int unsigned settled;
+    logic [15:0] walk_intvl_seen;
+    logic        walk_free_seen;
+
+    wire restamp_request = scan_mode == `STL_SCAN_MODE_RESTAMP &&
+                           mode_seen != `STL_SCAN_MODE_RESTAMP;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            model_walk      <= 1'b0;
+            walk_count      <= 0;
+            model_gen       <= '0;
+            model_restamp   <= 1'b0;
+            restamp_count   <= 0;
+            restamp_tail    <= 0;
+            mode_seen       <= `STL_SCAN_MODE_NORMAL;
+            since_grant     <= 0;
+            settled         <= 0;
+            walk_free_seen  <= 1'b0;
+        end else begin
+            if (walk_start && init_done) begin
+                model_walk <= 1'b1;
+                walk_count <= 0;
+                model_gen  <= walk_gen;
+            end else if (walk_abort) begin
+                model_walk <= 1'b0;
+            end else if (scan_grant && model_walk) begin
+                walk_count <= walk_count + 1;
+                if (walk_count == PASS - 1) begin
+                    model_walk <= 1'b0;
+                end
+            end
+
+            // The pass ends once its last op has been decided
+            if (scan_grant && model_restamp && restamp_count == PASS - 1) begin
+                restamp_tail <= LAT;
+            end else if (restamp_tail != 0) begin
+                restamp_tail <= restamp_tail - 1;
+            end
+            if (scan_mode != `STL_SCAN_MODE_RESTAMP) begin
+                model_restamp <= 1'b0;
+            end else if (restamp_request) begin
+                model_restamp <= 1'b1;
+                restamp_count <= 0;
+            end else if (scan_grant && model_restamp) begin
+                restamp_count <= restamp_count + 1;
+                if (restamp_count == PASS - 1) begin
+                    model_restamp <= 1'b0;
+                end
+            end
+
+            mode_seen      <= scan_mode;
+            since_grant    <= scan_grant ? 1 : (since_grant < 32'hFFFF ? since_grant + 1 : since_grant);
+            settled        <= (walk_intvl != walk_intvl_seen) ? 0 : (settled < SETTLE ? settled + 1 : settled);
+            walk_free_seen <= walk_running && walk_room && init_done;
+        end
+        walk_intvl_seen <= walk_intvl;
+    end
+
+    wire [15:0] walk_span = (walk_intvl > 16'(SPACING)) ? walk_intvl : 16'(SPACING);
+
+    // ------------------------------------------------------------------------
+    // Properties
+    // ------------------------------------------------------------------------
+    walk_state: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_running == model_walk);
+
+    walk_op_needs_room: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && walk_running |-> walk_room && !scan_block);
+
+    blocked_without_room: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_block == (walk_running && !walk_room) && (!scan_block || !scan_req_valid));
+
+    walk_flags: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant |->
+            scan_req_flags[F_WALK] == model_walk &&
+            scan_req_flags[F_FIRST] == (model_walk && walk_count == 0) &&
+            scan_req_flags[F_LAST] == (model_walk && walk_count == PASS - 1) &&
+            (!model_walk || scan_req_flags[10:3] == model_gen));
+
+    // While a walk runs with room, an op leaves at least every
+    // max(9, WALK_INTVL) clocks
+    walk_paced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        settled >= SETTLE && walk_free_seen && walk_running && walk_room &&
+        since_grant >= walk_span |-> scan_grant);
+
+    // A standby's scan ops neither age, close nor purge, and a restamp op
+    // neither ages nor closes
+    standby_scrubs_only: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && mode_seen == `STL_SCAN_MODE_STANDBY && !model_restamp |->
+        scan_req_flags[F_NO_AGE] && scan_req_flags[F_NO_PURGE]);
+
+    restamp_flags: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant |-> scan_req_flags[F_RESTAMP] == model_restamp &&
+                       (!model_restamp || (scan_req_flags[F_NO_AGE] && !scan_req_flags[F_NO_PURGE])));
+
+    normal_scan_ages: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && mode_seen == `STL_SCAN_MODE_NORMAL && !model_restamp &&
+        !(model_walk && scan_interval == 16'd0) |->
+        !scan_req_flags[F_NO_AGE] && !scan_req_flags[F_NO_PURGE]);
+
+    walk_without_interval: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && model_walk && scan_interval == 16'd0 |-> scan_req_flags[F_NO_AGE]);
+
+    restamp_span: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        restamp_running == (restamp_request || model_restamp || restamp_tail != 0));
+
+    // ------------------------------------------------------------------------
+    // Cover points
+    // ------------------------------------------------------------------------
+    walk_ended: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && model_walk && walk_count == PASS - 1);
+
+    walk_held_for_room: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_block);
+
+    restamp_ended: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        $fell(restamp_running));
+
+endmodule
