@@ -28,5 +28,16 @@ bind stl_sel stl_hazard_chk #(
     .wb_scrub         (wb_scrub),
     .wb_scrub_data    (wb_scrub_data),
     .dec_valid        (dec_valid),
-    .dec_data         (dec_data)
+    .dec_data         (dec_data),
+    .lost_stored      (ecc_lost & way_stored),
+    .chg_valid        (chg_valid),
+    .chg_mask         (chg_mask),
+    .chg_stash        (chg_stash),
+    .chg_state        (chg_state),
+    .sop_added        (sop_added),
+    .sop_removed      (sop_removed),
+    .conn_inc_valid   (conn_inc_valid),
+    .conn_inc_slot    (conn_inc_slot),
+    .conn_dec_valid   (conn_dec_valid),
+    .conn_dec_slot    (conn_dec_slot)
 );

@@ -39,5 +39,19 @@ bind stl_sel stl_sel_chk #(
     .cnt_slot       (cnt_slot),
     .cnt_flags      (cnt_flags),
     .gcnt_inserted  (gcnt_inserted),
-    .gcnt_scan      (gcnt_scan)
+    .gcnt_scan      (gcnt_scan),
+    .gcnt_aged      (gcnt_aged),
+    .gcnt_closed    (gcnt_closed),
+    .gcnt_purged    (gcnt_purged),
+    .gcnt_sync_added (gcnt_sync_added),
+    .gcnt_sync_removed (gcnt_sync_removed),
+    .sop_done       (sop_done),
+    .sop_added      (sop_added),
+    .sop_removed    (sop_removed),
+    .chg_valid      (chg_valid),
+    .chg_mask       (chg_mask),
+    .chg_walk       (chg_walk),
+    .chg_walk_first (chg_walk_first),
+    .chg_walk_last  (chg_walk_last),
+    .chg_walk_gen   (chg_walk_gen)
 );

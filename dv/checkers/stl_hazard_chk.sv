@@ -29,7 +29,18 @@ module stl_hazard_chk #(
     input  logic [`STL_LOC_WAYS-1:0]            wb_scrub,
     input  logic [`STL_LOC_WAYS*`STL_ENT_W-1:0] wb_scrub_data,
     input  logic                                dec_valid,
-    input  logic [`STL_DEC_W-1:0]               dec_data
+    input  logic [`STL_DEC_W-1:0]               dec_data,
+    input  logic [`STL_LOC_WAYS-1:0]            lost_stored,
+    input  logic                                chg_valid,
+    input  logic [`STL_SQ_LANES-1:0]            chg_mask,
+    input  logic [`STL_STASH_W-1:0]             chg_stash,
+    input  logic [`STL_SQ_LANES*`STL_SF_W-1:0]  chg_state,
+    input  logic                                sop_added,
+    input  logic                                sop_removed,
+    input  logic                                conn_inc_valid,
+    input  logic [SLOT_W-1:0]                   conn_inc_slot,
+    input  logic                                conn_dec_valid,
+    input  logic [SLOT_W-1:0]                   conn_dec_slot
 );
 
     // First reset
@@ -69,6 +80,15 @@ module stl_hazard_chk #(
             logic [ENT_W-1:0]            exp_entry;
             logic [LOCS-1:0]             exp_inv;
             logic [WAYS*ENT_W-1:0]       exp_ways;
+            logic [`STL_SQ_LANES-1:0]    exp_chg_mask;
+            logic [`STL_STASH_W-1:0]     exp_chg_stash;
+            logic [`STL_SQ_LANES*`STL_SF_W-1:0] exp_chg_state;
+            logic                        exp_sync_added;
+            logic                        exp_sync_removed;
+            logic                        exp_sync_inc;
+            logic [SLOT_W-1:0]           exp_sync_inc_slot;
+            logic                        exp_sync_dec;
+            logic [SLOT_W-1:0]           exp_sync_dec_slot;
 
             stl_hazard_ref #(
                 .SLOT_W (SLOT_W),
@@ -86,6 +106,7 @@ module stl_hazard_chk #(
                 .idle_timeout  (idle_timeout),
                 .close_timeout (close_timeout),
                 .inject_lost   (view_inject_lost),
+                .lost_stored   (lost_stored),
                 .exp_valid     (exp_valid),
                 .exp_ctx       (exp_ctx),
                 .exp_need      (exp_need),
@@ -101,15 +122,34 @@ module stl_hazard_chk #(
                 .exp_new       (exp_new),
                 .exp_entry     (exp_entry),
                 .exp_inv       (exp_inv),
-                .exp_ways      (exp_ways)
+                .exp_ways      (exp_ways),
+                .exp_chg_mask  (exp_chg_mask),
+                .exp_chg_stash (exp_chg_stash),
+                .exp_chg_state (exp_chg_state),
+                .exp_sync_added (exp_sync_added),
+                .exp_sync_removed (exp_sync_removed),
+                .exp_sync_inc  (exp_sync_inc),
+                .exp_sync_inc_slot (exp_sync_inc_slot),
+                .exp_sync_dec  (exp_sync_dec),
+                .exp_sync_dec_slot (exp_sync_dec_slot)
             );
 
             logic exp_lookup;
+            logic exp_sync;
             logic decision_same;
             logic scrub_same;
+            logic state_same;
 
             always_comb begin
                 exp_lookup    = exp_valid && !exp_ctx[`STL_CTX_SCAN];
+                exp_sync      = exp_valid && exp_ctx[`STL_CTX_SCAN] && exp_ctx[`STL_CTX_SYNC];
+                state_same    = 1'b1;
+                for (int lane = 0; lane < `STL_SQ_LANES; lane++) begin
+                    if (chg_mask[lane] &&
+                        chg_state[lane*`STL_SF_W +: `STL_SF_W] != exp_chg_state[lane*`STL_SF_W +: `STL_SF_W]) begin
+                        state_same = 1'b0;
+                    end
+                end
                 decision_same = dec_data[`STL_DEC_HIT]     == exp_hit &&
                                 dec_data[`STL_DEC_MEMBER]  == exp_member &&
                                 dec_data[`STL_DEC_STATUS]  == exp_status &&
@@ -220,8 +260,24 @@ module stl_hazard_chk #(
             selection_ready: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 exp_lookup && exp_select |-> exp_need);
 
+            // A replica may hold a key twice while it is out of sync, and a
+            // restamp keeps whatever it finds
             one_key_one_entry: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-                wb_new != '0 |-> !duplicate);
+                wb_new != '0 && !exp_sync && !exp_ctx[`STL_CTX_RESTAMP] |-> !duplicate);
+
+            // Every location whose flow state an operation changes, and no
+            // other, is reported with the state it is left in
+            changes_match_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                chg_mask == exp_chg_mask && (!chg_mask[`STL_SQ_LANES-1] || chg_stash == exp_chg_stash) &&
+                state_same);
+
+            sync_counts_match_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                sop_added == exp_sync_added && sop_removed == exp_sync_removed);
+
+            sync_live_counts: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                exp_sync |->
+                conn_inc_valid == exp_sync_inc && (!conn_inc_valid || conn_inc_slot == exp_sync_inc_slot) &&
+                conn_dec_valid == exp_sync_dec && (!conn_dec_valid || conn_dec_slot == exp_sync_dec_slot));
 
             same_flow_same_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && last_usable |->
@@ -240,6 +296,15 @@ module stl_hazard_chk #(
             flowlet_kept_next: cover property (@(posedge clk) disable iff (rst || !reset_seen)
                 dec_valid && last_new && exp_ctx[`STL_CTX_FP] == last_fp && dec_data[`STL_DEC_HIT] &&
                 exp_ctx[`STL_CTX_GAP] != '0);
+
+            sync_written: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+                exp_sync && wb_new != '0);
+
+            sync_cleared: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+                exp_sync && wb_inv != '0);
+
+            walk_reported: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+                chg_valid && chg_mask == '1);
 
             lost_way_dropped: cover property (@(posedge clk) disable iff (rst || !reset_seen)
                 (wb_inv[WAYS-1:0] & ~exp_new[WAYS-1:0]) != '0 && exp_lookup && !exp_delete);

@@ -23,6 +23,7 @@ module stl_hazard_ref #(
     input  logic [`STL_TICK_W-1:0]              idle_timeout,
     input  logic [`STL_TICK_W-1:0]              close_timeout,
     input  logic                                inject_lost,
+    input  logic [`STL_LOC_WAYS-1:0]            lost_stored,
 
     // Expected outcome, aligned with the selector outputs (L16)
     output logic                                exp_valid,
@@ -40,7 +41,16 @@ module stl_hazard_ref #(
     output logic [`STL_LOC_N-1:0]               exp_new,
     output logic [`STL_ENT_W-1:0]               exp_entry,
     output logic [`STL_LOC_N-1:0]               exp_inv,
-    output logic [`STL_LOC_WAYS*`STL_ENT_W-1:0] exp_ways
+    output logic [`STL_LOC_WAYS*`STL_ENT_W-1:0] exp_ways,
+    output logic [`STL_SQ_LANES-1:0]            exp_chg_mask,
+    output logic [`STL_STASH_W-1:0]             exp_chg_stash,
+    output logic [`STL_SQ_LANES*`STL_SF_W-1:0]  exp_chg_state,
+    output logic                                exp_sync_added,
+    output logic                                exp_sync_removed,
+    output logic                                exp_sync_inc,
+    output logic [SLOT_W-1:0]                   exp_sync_inc_slot,
+    output logic                                exp_sync_dec,
+    output logic [SLOT_W-1:0]                   exp_sync_dec_slot
 );
 
     localparam BUCKETS = 1 << BKT_W;
@@ -94,6 +104,11 @@ module stl_hazard_ref #(
     logic [TICK_W-1:0]  op_tick;
     logic [FTICK_W-1:0] op_ftick;
     logic [GAP_W-1:0]   gap;
+    logic               sync;
+    logic               walk;
+    logic               no_age;
+    logic               no_purge;
+    logic               restamp;
 
     always @(*) begin
         scan       = op_ctx[`STL_CTX_SCAN];
@@ -112,6 +127,11 @@ module stl_hazard_ref #(
         op_tick    = op_ctx[`STL_CTX_TICK];
         op_ftick   = op_ctx[`STL_CTX_FTICK];
         gap        = op_ctx[`STL_CTX_GAP];
+        sync       = op_ctx[`STL_CTX_SYNC];
+        walk       = op_ctx[`STL_CTX_WALK];
+        no_age     = op_ctx[`STL_CTX_NO_AGE];
+        no_purge   = op_ctx[`STL_CTX_NO_PURGE];
+        restamp    = op_ctx[`STL_CTX_RESTAMP];
     end
 
     // ------------------------------------------------------------------------
@@ -235,7 +255,10 @@ module stl_hazard_ref #(
     logic [LOCS-1:0]   expire;
     logic [SLOT_F-1:0] member;
     logic [TICK_W-1:0] one_age;
+    logic              retired;
 
+    // A standby's scan op removes nothing, and a restamp or a walk op with
+    // the scanner off neither ages nor closes
     always @(*) begin
         covered = {{STASH{1'b0}}, {WAYS{1'b1}}};
         covered[WAYS + scan_stash] = 1'b1;
@@ -243,10 +266,12 @@ module stl_hazard_ref #(
             one     = entry[loc*ENT_W +: ENT_W];
             member  = one[`STL_ENT_SLOT];
             one_age = age[loc*TICK_W +: TICK_W];
+            retired = !keep_map0[member[SLOT_W-1:0]] && !keep_map1[member[SLOT_W-1:0]];
             expire[loc] = usable[loc] && covered[loc] &&
-                          ((!keep_map0[member[SLOT_W-1:0]] && !keep_map1[member[SLOT_W-1:0]]) ||
-                           (one[`STL_ENT_CLOSING] && one_age >= close_timeout) ||
-                           (idle_timeout != {TICK_W{1'b0}} && one_age >= idle_timeout));
+                          ((retired && !no_purge) ||
+                           (!retired && !no_age &&
+                            ((one[`STL_ENT_CLOSING] && one_age >= close_timeout) ||
+                             (idle_timeout != {TICK_W{1'b0}} && one_age >= idle_timeout))));
         end
     end
 
@@ -294,6 +319,23 @@ module stl_hazard_ref #(
     logic [SLOT_F-1:0] dec_member;
     logic [2:0]        dec_status;
     logic [SLOT_F-1:0] sel_member;
+    logic [LOCS-1:0]   sync_loc;
+    logic [LOCS-1:0]   stamp_loc;
+
+    function automatic logic [ENT_W-1:0] stamped(input logic [ENT_W-1:0] one_entry);
+        stamped                  = one_entry;
+        stamped[`STL_ENT_TICK]   = op_tick;
+        stamped[`STL_ENT_FSTAMP] = op_ftick;
+    endfunction
+
+    always @(*) begin
+        sync_loc = {LOCS{1'b0}};
+        if (op_ctx[`STL_CTX_SYNC_STASH]) begin
+            sync_loc[WAYS + scan_stash] = 1'b1;
+        end else begin
+            sync_loc[{op_ctx[`STL_CTX_SYNC_SUB], op_ctx[`STL_CTX_SYNC_WAY]}] = 1'b1;
+        end
+    end
 
     always @(*) begin
         lookup      = op_valid && !scan;
@@ -349,12 +391,32 @@ module stl_hazard_ref #(
             new_entry = written(flowlet_pool, 1'b0, fp, sel_member, op_tick, op_ftick);
         end
 
-        // A lost way is dropped by the lookup or scan op that reads it
+        // A lost way is dropped by the lookup, scan op or sync op that reads it
         if (resolved || (op_valid && scan)) begin
             inv_loc = inv_loc | (lost & {{STASH{1'b0}}, {WAYS{1'b1}}});
         end
-        if (op_valid && scan) begin
+        if (op_valid && scan && !sync) begin
             inv_loc = inv_loc | expire;
+        end
+
+        // A sync op writes its record at its location exactly
+        stamp_loc = {LOCS{1'b0}};
+        if (op_valid && scan && sync) begin
+            if (op_ctx[`STL_CTX_SYNC_VALID]) begin
+                new_loc   = sync_loc;
+                new_entry = written(1'b0, op_ctx[`STL_CTX_SYNC_CLOSING], fp,
+                                    op_ctx[`STL_CTX_SYNC_MEMBER], op_tick, op_ftick);
+            end else begin
+                inv_loc = inv_loc | sync_loc;
+            end
+        end else if (op_valid && scan && restamp) begin
+            stamp_loc = usable & covered & ~inv_loc;
+            for (loc = WAYS; loc < LOCS; loc = loc + 1) begin
+                if (stamp_loc[loc]) begin
+                    new_loc   = {{(LOCS-1){1'b0}}, 1'b1} << loc;
+                    new_entry = stamped(entry[loc*ENT_W +: ENT_W]);
+                end
+            end
         end
         inv_loc = inv_loc & ~new_loc;
 
@@ -363,6 +425,74 @@ module stl_hazard_ref #(
         dec_status = !pvalid ? `STL_STS_NOPOOL :
                      keep_hit ? `STL_STS_HIT :
                      empty && upcnt == 13'd0 ? `STL_STS_EMPTY : op_status;
+    end
+
+    // ------------------------------------------------------------------------
+    // Flow state changes and sync counts
+    // ------------------------------------------------------------------------
+    function automatic logic [`STL_SF_W-1:0] flow_state(input logic valid, input logic [ENT_W-1:0] one_entry);
+        flow_state = '0;
+        if (valid) begin
+            flow_state[`STL_SF_VALID]   = 1'b1;
+            flow_state[`STL_SF_CLOSING] = one_entry[`STL_ENT_CLOSING];
+            flow_state[`STL_SF_FP]      = one_entry[`STL_ENT_FP];
+            flow_state[`STL_SF_MEMBER]  = one_entry[`STL_ENT_SLOT];
+        end
+    endfunction
+
+    logic [LOCS-1:0]        after_valid;
+    logic [LOCS*ENT_W-1:0]  after_entry;
+    logic [LOCS-1:0]        held;
+    logic [LOCS-1:0]        changed;
+    logic [`STL_SQ_LANES-1:0] chg_mask;
+    logic [`STL_STASH_W-1:0] chg_stash;
+    logic [`STL_SQ_LANES*`STL_SF_W-1:0] chg_state;
+    logic [ENT_W-1:0]       old_one;
+    logic [ENT_W-1:0]       new_one;
+    logic [SLOT_F-1:0]      old_member;
+    logic                   sync_held;
+
+    always @(*) begin
+        held = usable | ({{STASH{1'b0}}, lost_stored} & lost);
+        for (loc = 0; loc < LOCS; loc = loc + 1) begin
+            old_one = entry[loc*ENT_W +: ENT_W];
+            new_one = new_loc[loc] ? new_entry : old_one;
+            after_entry[loc*ENT_W +: ENT_W] = new_one;
+            after_valid[loc] = new_loc[loc] || (usable[loc] && !inv_loc[loc]);
+            changed[loc] = (held[loc] != after_valid[loc]) ||
+                           (after_valid[loc] && (!usable[loc] ||
+                                                 new_one[`STL_ENT_FP] != old_one[`STL_ENT_FP] ||
+                                                 new_one[`STL_ENT_SLOT] != old_one[`STL_ENT_SLOT] ||
+                                                 new_one[`STL_ENT_CLOSING] != old_one[`STL_ENT_CLOSING]));
+        end
+
+        chg_stash = scan_stash;
+        if (!scan) begin
+            for (loc = WAYS; loc < LOCS; loc = loc + 1) begin
+                if (changed[loc]) begin
+                    chg_stash = loc - WAYS;
+                end
+            end
+        end
+        chg_mask = {changed[WAYS + chg_stash], changed[WAYS-1:0]};
+        if (!op_valid || (scan && sync)) begin
+            chg_mask = '0;
+        end else if (scan && walk) begin
+            chg_mask = '1;
+        end
+        for (loc = 0; loc < WAYS; loc = loc + 1) begin
+            chg_state[loc*`STL_SF_W +: `STL_SF_W] = flow_state(after_valid[loc], after_entry[loc*ENT_W +: ENT_W]);
+        end
+        chg_state[WAYS*`STL_SF_W +: `STL_SF_W] = flow_state(after_valid[WAYS + chg_stash],
+                                                           after_entry[(WAYS + chg_stash)*ENT_W +: ENT_W]);
+
+        old_member = '0;
+        for (loc = 0; loc < LOCS; loc = loc + 1) begin
+            if (sync_loc[loc]) begin
+                old_member = entry[loc*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_F];
+            end
+        end
+        sync_held = |(usable & sync_loc);
     end
 
     // ------------------------------------------------------------------------
@@ -390,7 +520,24 @@ module stl_hazard_ref #(
         exp_closing <= (rule_hit || rehome) && fin && !reset_bit;
         exp_flowlet <= new_flowlet;
         exp_entry   <= new_entry;
-        exp_ways    <= entry[WAYS*ENT_W-1:0];
+        for (int way_index = 0; way_index < WAYS; way_index++) begin
+            exp_ways[way_index*ENT_W +: ENT_W] <= stamp_loc[way_index] ?
+                stamped(entry[way_index*ENT_W +: ENT_W]) : entry[way_index*ENT_W +: ENT_W];
+        end
+        exp_chg_mask  <= chg_mask;
+        exp_chg_stash <= chg_stash;
+        exp_chg_state <= chg_state;
+
+        // A sync op moves the live counts as a rehome does, a pair of one
+        // slot cancelling
+        exp_sync_added    <= op_valid && scan && sync && op_ctx[`STL_CTX_SYNC_VALID] && !sync_held;
+        exp_sync_removed  <= op_valid && scan && sync && !op_ctx[`STL_CTX_SYNC_VALID] && sync_held;
+        exp_sync_inc      <= op_valid && scan && sync && op_ctx[`STL_CTX_SYNC_VALID] &&
+                             !(sync_held && old_member == op_ctx[`STL_CTX_SYNC_MEMBER]);
+        exp_sync_dec      <= op_valid && scan && sync && sync_held &&
+                             !(op_ctx[`STL_CTX_SYNC_VALID] && old_member == op_ctx[`STL_CTX_SYNC_MEMBER]);
+        exp_sync_inc_slot <= SLOT_W'(op_ctx[`STL_CTX_SYNC_MEMBER]);
+        exp_sync_dec_slot <= old_member[SLOT_W-1:0];
     end
 
     // ------------------------------------------------------------------------
@@ -408,6 +555,12 @@ module stl_hazard_ref #(
         row_lost_a = lost[3:0];
         row_lost_b = lost[7:4];
         for (way = 0; way < 4; way = way + 1) begin
+            if (stamp_loc[way]) begin
+                row_a[way*ENT_W +: ENT_W] = stamped(row_a[way*ENT_W +: ENT_W]);
+            end
+            if (stamp_loc[4+way]) begin
+                row_b[way*ENT_W +: ENT_W] = stamped(row_b[way*ENT_W +: ENT_W]);
+            end
             if (new_loc[way]) begin
                 row_a[way*ENT_W +: ENT_W] = new_entry;
                 row_lost_a[way]           = 1'b0;

@@ -40,7 +40,21 @@ module stl_sel_chk #(
     input  logic [SLOT_W-1:0]        cnt_slot,
     input  logic [`STL_CF_W-1:0]     cnt_flags,
     input  logic                     gcnt_inserted,
-    input  logic                     gcnt_scan
+    input  logic                     gcnt_scan,
+    input  logic [3:0]               gcnt_aged,
+    input  logic [3:0]               gcnt_closed,
+    input  logic [3:0]               gcnt_purged,
+    input  logic                     gcnt_sync_added,
+    input  logic                     gcnt_sync_removed,
+    input  logic                     sop_done,
+    input  logic                     sop_added,
+    input  logic                     sop_removed,
+    input  logic                     chg_valid,
+    input  logic [`STL_SQ_LANES-1:0] chg_mask,
+    input  logic                     chg_walk,
+    input  logic                     chg_walk_first,
+    input  logic                     chg_walk_last,
+    input  logic [7:0]               chg_walk_gen
 );
 
     // First reset
@@ -150,6 +164,8 @@ module stl_sel_chk #(
     logic                       adds_member;
     logic                       removes_member;
     logic [SLOT_W-1:0]          removed_slot;
+    logic                       sync_op;
+    logic                       scan_op;
 
     always_comb begin
         op         = flight[1];
@@ -166,6 +182,8 @@ module stl_sel_chk #(
         removes_member = by_eviction || dec_data[`STL_DEC_DELETE] || dec_data[`STL_DEC_REHOME] ||
                          flowlet;
         removed_slot   = by_eviction ? SLOT_W'(ev_data[`STL_EV_SLOT]) : old_member;
+        sync_op        = op.valid && op.ctx[`STL_CTX_SCAN] && op.ctx[`STL_CTX_SYNC];
+        scan_op        = op.valid && op.ctx[`STL_CTX_SCAN] && !op.ctx[`STL_CTX_SYNC];
     end
 
     // ------------------------------------------------------------------------
@@ -219,11 +237,12 @@ module stl_sel_chk #(
     // ------------------------------------------------------------------------
     // Live count requests
     // ------------------------------------------------------------------------
+    // The requests of a sync op are checked against the table reference
     count_inc_of_new_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        conn_inc_valid |-> dec_valid && adds_member && conn_inc_slot == member[SLOT_W-1:0]);
+        conn_inc_valid |-> sync_op || (dec_valid && adds_member && conn_inc_slot == member[SLOT_W-1:0]));
 
     count_dec_of_old_member: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        conn_dec_valid |-> dec_valid && removes_member && conn_dec_slot == removed_slot);
+        conn_dec_valid |-> sync_op || (dec_valid && removes_member && conn_dec_slot == removed_slot));
 
     // A missing request is allowed only as half of a cancelled pair
     count_inc_sent: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -290,7 +309,39 @@ module stl_sel_chk #(
                         (!cnt_flags[`STL_CF_MEMBER] || cnt_slot == member[SLOT_W-1:0]))));
 
     scan_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        gcnt_scan == (op.valid && op.ctx[`STL_CTX_SCAN]));
+        gcnt_scan == scan_op);
+
+    // ------------------------------------------------------------------------
+    // Sync ops, scan modes and change reports
+    // ------------------------------------------------------------------------
+    sync_decided: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_done == (sync_op && HAS_FTAB != 0) && !(sop_added && sop_removed) &&
+        gcnt_sync_added == sop_added && gcnt_sync_removed == sop_removed &&
+        (sop_done || (!sop_added && !sop_removed)));
+
+    sync_added_needs_valid: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_added |-> op.ctx[`STL_CTX_SYNC_VALID]);
+
+    sync_removed_needs_invalid: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_removed |-> !op.ctx[`STL_CTX_SYNC_VALID]);
+
+    no_aging_when_barred: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        op.valid && op.ctx[`STL_CTX_NO_AGE] |-> gcnt_aged == '0 && gcnt_closed == '0);
+
+    no_purge_when_barred: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        op.valid && op.ctx[`STL_CTX_NO_PURGE] |-> gcnt_purged == '0);
+
+    sync_removes_nothing_else: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        sync_op |-> gcnt_aged == '0 && gcnt_closed == '0 && gcnt_purged == '0 && !gcnt_inserted);
+
+    change_per_operation: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        chg_valid == (HAS_FTAB != 0 && op.valid && !sync_op) && (chg_valid || chg_mask == '0));
+
+    walk_changes: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        chg_walk == (HAS_FTAB != 0 && scan_op && op.ctx[`STL_CTX_WALK]) &&
+        chg_walk_first == (chg_walk && op.ctx[`STL_CTX_WALK_FIRST]) &&
+        chg_walk_last == (chg_walk && op.ctx[`STL_CTX_WALK_LAST]) &&
+        (!chg_walk || (chg_mask == '1 && chg_walk_gen == op.ctx[`STL_CTX_WALK_GEN])));
 
     event_kind: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid |-> event_type inside {`STL_EVT_REHOMED, `STL_EVT_EVICTED, `STL_EVT_POOL_EMPTY,
@@ -333,5 +384,14 @@ module stl_sel_chk #(
 
     closing_marked: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         dec_valid && dec_data[`STL_DEC_CLOSING]);
+
+    sync_added: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_added);
+
+    sync_removed: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_removed);
+
+    sync_replaced: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_done && !sop_added && !sop_removed && op.ctx[`STL_CTX_SYNC_VALID]);
 
 endmodule
