@@ -44,6 +44,12 @@ rtl/stl_sel.v
 rtl/stl_sel_conn.v
 rtl/stl_sel_place.v
 rtl/stl_sel_view.v
+rtl/stl_sync.v
+rtl/stl_sync_crc.v
+rtl/stl_sync_emit.v
+rtl/stl_sync_proto.v
+rtl/stl_sync_queue.v
+rtl/stl_sync_rx.v
 rtl/stl_tel.v
 rtl/stl_tel_slot.v
 rtl/stl_tick.v

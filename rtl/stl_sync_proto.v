@@ -1,0 +1,451 @@
+// ============================================================================
+// stl_sync_proto.v : active and standby protocol state machines
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_sync_proto #(
+    parameter HAS_FTAB     = `STL_DEF_HAS_FTAB,
+    parameter DRAIN_CLOCKS = 19
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+
+    input  wire [1:0]             role,
+    input  wire                   role_write,
+    input  wire [1:0]             role_new,
+    input  wire                   walk_req,
+    input  wire [15:0]            sync_timeout,
+
+    input  wire                   rec_valid,
+    input  wire [3:0]             rec_kind,
+    input  wire [1:0]             rec_state,
+    input  wire [15:0]            rec_seq,
+    input  wire [7:0]             rec_gen,
+    input  wire [31:0]            rec_geom,
+    input  wire                   rec_crc_ok,
+    input  wire                   rec_kind_ok,
+    input  wire                   rec_range_ok,
+    input  wire                   rec_geom_ok,
+
+    input  wire                   drop,
+    input  wire                   end_loaded,
+    input  wire [15:0]            next_seq,
+    input  wire                   ecc_lost,
+    input  wire                   sop_empty,
+    input  wire                   restamp_running,
+
+    output wire [1:0]             active_state,
+    output wire [7:0]             active_gen,
+    output wire [1:0]             standby_state,
+    output wire [7:0]             standby_gen,
+    output wire [15:0]            standby_seq,
+    output wire                   refused,
+    output wire [31:0]            peer_geom,
+    output wire                   promoted,
+    output wire [1:0]             promo_state,
+    output wire                   draining,
+
+    output wire                   sop_push,
+    output wire                   status_now,
+    output wire                   lookup_hold,
+    output wire [1:0]             scan_mode,
+    output wire                   walk_start,
+    output wire [7:0]             walk_gen,
+    output wire                   walk_abort,
+
+    output wire [`STL_SCNT-1:0]   count_pulse,
+
+    output wire                   rec_event,
+    output wire [3:0]             rec_event_cause,
+    output wire                   state_event,
+    output wire [3:0]             state_event_cause,
+    output wire [15:0]            state_event_seq,
+    output wire [3:0]             state_event_kind,
+    output wire [1:0]             event_role,
+    output wire [1:0]             event_state,
+    output wire [7:0]             event_gen
+);
+
+    // ------------------------------------------------------------------------
+    // State registers
+    // ------------------------------------------------------------------------
+    reg  [1:0]  act_state_reg;
+    reg  [7:0]  act_gen_reg;
+    reg  [1:0]  sby_state_reg;
+    reg  [7:0]  sby_gen_reg;
+    reg         expect_valid_reg;
+    reg  [15:0] expect_seq_reg;
+    reg  [15:0] accepted_seq_reg;
+    reg  [15:0] timeout_left_reg;
+    reg         refused_reg;
+    reg  [31:0] peer_geom_reg;
+    reg         promoted_reg;
+    reg  [1:0]  promo_state_reg;
+    reg         draining_reg;
+    reg  [5:0]  drain_left_reg;
+    reg         restamp_reg;
+    reg         restamp_seen_reg;
+    reg         walk_start_reg;
+    reg         walk_abort_reg;
+
+    wire is_alone   = (role == `STL_ROLE_ALONE);
+    wire is_active  = (role == `STL_ROLE_ACTIVE);
+    wire is_standby = (role == `STL_ROLE_STANDBY);
+
+    wire kind_status = (rec_kind == `STL_SRK_STATUS);
+    wire kind_start  = (rec_kind == `STL_SRK_WALK_START);
+    wire kind_end    = (rec_kind == `STL_SRK_WALK_END);
+    wire kind_data   = (rec_kind == `STL_SRK_DATA);
+
+    // ------------------------------------------------------------------------
+    // Record checks in order
+    // ------------------------------------------------------------------------
+    reg       discard;
+    reg [3:0] discard_cause;
+    reg       refuse;
+
+    always @(*) begin
+        discard       = 1'b1;
+        discard_cause = `STL_SEC_UNEXPECTED;
+        refuse        = 1'b0;
+        if (HAS_FTAB == 0) begin
+            discard_cause = `STL_SEC_UNEXPECTED;
+        end else if (!rec_crc_ok) begin
+            discard_cause = `STL_SEC_BAD_CRC;
+        end else if (!rec_kind_ok) begin
+            discard_cause = `STL_SEC_BAD_KIND;
+        end else if (!rec_range_ok) begin
+            discard_cause = `STL_SEC_BAD_RANGE;
+        end else if (is_alone || refused_reg ||
+                     (is_active && !kind_status) || (is_standby && kind_status)) begin
+            discard_cause = `STL_SEC_UNEXPECTED;
+        end else if (!rec_geom_ok) begin
+            discard_cause = `STL_SEC_REFUSED;
+            refuse        = 1'b1;
+        end else begin
+            discard = 1'b0;
+        end
+        discard = discard && rec_valid;
+        refuse  = refuse && rec_valid;
+    end
+
+    wire good         = rec_valid && !discard;
+    wire good_status  = good && is_active;
+    wire good_active  = good && is_standby;
+    wire gap          = good_active && expect_valid_reg && (rec_seq != expect_seq_reg);
+
+    // WALK_END that closes the walk being followed, else discarded
+    wire end_closes   = (sby_state_reg == `STL_SS_WALK) && (sby_gen_reg == rec_gen) && !gap;
+    wire end_refused  = good_active && kind_end && !end_closes;
+
+    // ------------------------------------------------------------------------
+    // Timeout and drain timers
+    // ------------------------------------------------------------------------
+    wire timeout_fire = is_standby && (sync_timeout != 16'd0) && (timeout_left_reg == 16'd1);
+
+    // ------------------------------------------------------------------------
+    // Active side
+    // ------------------------------------------------------------------------
+    // Rules in priority order: role write, new walk, drop, WALK_END leaving,
+    // STATUS confirming the walk. Each rule sets the state and its cause.
+    wire status_out     = good_status && (rec_state == `STL_SS_OUT);
+    wire status_in_sync = good_status && (rec_state == `STL_SS_IN_SYNC);
+    wire other_walk     = (act_state_reg == `STL_SS_WALK) && (act_gen_reg != rec_gen);
+    wire walk_by_status = status_out && !other_walk;
+    wire walk_by_host   = is_active && walk_req;
+    wire enter_active   = role_write && (role_new == `STL_ROLE_ACTIVE);
+
+    reg  [1:0] act_state_next;
+    reg  [7:0] act_gen_next;
+    reg  [3:0] act_cause;
+    reg        act_walk_start;
+    reg        act_walk_abort;
+    reg        act_walks;
+
+    always @(*) begin
+        act_state_next = act_state_reg;
+        act_gen_next   = act_gen_reg;
+        act_cause      = `STL_SEC_WALK;
+        act_walk_start = 1'b0;
+        act_walk_abort = 1'b0;
+        act_walks      = 1'b0;
+
+        if (enter_active) begin
+            act_state_next = `STL_SS_OUT;
+            act_cause      = `STL_SEC_ROLE;
+            act_walk_abort = is_active && (act_state_reg == `STL_SS_WALK);
+        end else if (is_active && (walk_by_host || walk_by_status)) begin
+            act_state_next = `STL_SS_WALK;
+            act_gen_next   = act_gen_reg + 8'd1;
+            act_cause      = walk_by_host ? `STL_SEC_WALK : `STL_SEC_STATUS;
+            act_walk_start = 1'b1;
+        end else if (is_active && (drop || refuse)) begin
+            act_state_next = `STL_SS_OUT;
+            act_cause      = drop ? `STL_SEC_DROP : `STL_SEC_REFUSED;
+            act_walk_abort = (act_state_reg == `STL_SS_WALK);
+        end else if (is_active && end_loaded) begin
+            act_state_next = `STL_SS_WAIT;
+            act_walks      = 1'b1;
+        end else if (status_in_sync && (act_state_reg == `STL_SS_WAIT) &&
+                     (rec_gen == act_gen_reg)) begin
+            act_state_next = `STL_SS_IN_SYNC;
+            act_cause      = `STL_SEC_STATUS;
+        end
+
+        // Leaving the role ends a running walk
+        if (role_write && is_active && (role_new != `STL_ROLE_ACTIVE) &&
+            (act_state_reg == `STL_SS_WALK)) begin
+            act_walk_abort = 1'b1;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Standby side
+    // ------------------------------------------------------------------------
+    // The record's own rule comes first. ECC loss and timeout then take the
+    // state out whatever the record did, and a role write overrides both.
+    wire enter_standby = role_write && (role_new == `STL_ROLE_STANDBY);
+
+    reg  [1:0] sby_state_next;
+    reg  [7:0] sby_gen_next;
+    reg  [3:0] sby_cause;
+    reg        sby_walks;
+
+    always @(*) begin
+        sby_state_next = sby_state_reg;
+        sby_gen_next   = sby_gen_reg;
+        sby_cause      = `STL_SEC_WALK;
+        sby_walks      = 1'b0;
+
+        if (good_active) begin
+            if (gap) begin
+                sby_state_next = `STL_SS_OUT;
+                sby_cause      = `STL_SEC_GAP;
+            end
+            if (kind_start) begin
+                sby_state_next = `STL_SS_WALK;
+                sby_gen_next   = rec_gen;
+                sby_cause      = `STL_SEC_WALK;
+            end else if (kind_end) begin
+                if (end_closes) begin
+                    sby_state_next = `STL_SS_IN_SYNC;
+                    sby_walks      = 1'b1;
+                end
+            end else if (!gap) begin
+                if ((sby_state_reg == `STL_SS_WALK) && (rec_state != `STL_SS_WALK)) begin
+                    sby_state_next = `STL_SS_OUT;
+                    sby_cause      = `STL_SEC_PEER_STATE;
+                end else if ((sby_state_reg == `STL_SS_IN_SYNC) && (rec_state == `STL_SS_OUT)) begin
+                    sby_state_next = `STL_SS_OUT;
+                    sby_cause      = `STL_SEC_PEER_STATE;
+                end
+            end
+        end
+
+        if (is_standby && refuse) begin
+            sby_state_next = `STL_SS_OUT;
+            sby_cause      = `STL_SEC_REFUSED;
+        end
+        if (is_standby && timeout_fire) begin
+            sby_state_next = `STL_SS_OUT;
+            sby_cause      = `STL_SEC_TIMEOUT;
+        end
+        if (is_standby && ecc_lost) begin
+            sby_state_next = `STL_SS_OUT;
+            sby_cause      = `STL_SEC_ECC_LOST;
+        end
+
+        if (enter_standby) begin
+            sby_state_next = `STL_SS_OUT;
+            sby_cause      = `STL_SEC_ROLE;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Protocol registers
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (rst) begin
+            act_state_reg  <= `STL_SS_OUT;
+            act_gen_reg    <= 8'd0;
+            sby_state_reg  <= `STL_SS_OUT;
+            sby_gen_reg    <= 8'd0;
+            walk_start_reg <= 1'b0;
+            walk_abort_reg <= 1'b0;
+        end else begin
+            act_state_reg  <= act_state_next;
+            act_gen_reg    <= act_gen_next;
+            sby_state_reg  <= sby_state_next;
+            sby_gen_reg    <= sby_gen_next;
+            walk_start_reg <= act_walk_start;
+            walk_abort_reg <= act_walk_abort;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst || enter_standby) begin
+            expect_valid_reg <= 1'b0;
+        end else if (good_active) begin
+            expect_valid_reg <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            expect_seq_reg   <= 16'd0;
+            accepted_seq_reg <= 16'd0;
+        end else if (good_active) begin
+            expect_seq_reg   <= rec_seq + 16'd1;
+            accepted_seq_reg <= rec_seq;
+        end
+    end
+
+    // Counts down from the register value and fires once at one
+    always @(posedge clk) begin
+        if (rst || !is_standby || enter_standby || good_active) begin
+            timeout_left_reg <= sync_timeout;
+        end else if (timeout_left_reg != 16'd0) begin
+            timeout_left_reg <= timeout_left_reg - 16'd1;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Peer refusal
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (rst || role_write) begin
+            refused_reg <= 1'b0;
+        end else if (refuse) begin
+            refused_reg <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            peer_geom_reg <= 32'd0;
+        end else if (refuse) begin
+            peer_geom_reg <= rec_geom;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Promotion, drain and restamp
+    // ------------------------------------------------------------------------
+    wire promote = role_write && is_standby && (role_new == `STL_ROLE_ACTIVE);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            promoted_reg    <= 1'b0;
+            promo_state_reg <= `STL_SS_OUT;
+        end else if (promote) begin
+            promoted_reg    <= 1'b1;
+            promo_state_reg <= sby_state_reg;
+        end else if (role_write) begin
+            promoted_reg    <= 1'b0;
+        end
+    end
+
+    // The drain waits for the sync op FIFO to empty, then for the last op
+    // taken from it to leave the pipeline
+    always @(posedge clk) begin
+        if (rst || (role_write && !promote)) begin
+            draining_reg   <= 1'b0;
+            drain_left_reg <= 6'd0;
+        end else if (promote) begin
+            draining_reg   <= 1'b1;
+            drain_left_reg <= DRAIN_CLOCKS[5:0];
+        end else if (draining_reg) begin
+            if (!sop_empty) begin
+                drain_left_reg <= DRAIN_CLOCKS[5:0];
+            end else if (drain_left_reg != 6'd0) begin
+                drain_left_reg <= drain_left_reg - 6'd1;
+            end else begin
+                draining_reg <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst || (role_write && !promote)) begin
+            restamp_reg      <= 1'b0;
+            restamp_seen_reg <= 1'b0;
+        end else if (promote) begin
+            restamp_reg      <= 1'b1;
+            restamp_seen_reg <= 1'b0;
+        end else if (restamp_reg) begin
+            if (restamp_running) begin
+                restamp_seen_reg <= 1'b1;
+            end else if (restamp_seen_reg) begin
+                restamp_reg <= 1'b0;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Events and counts
+    // ------------------------------------------------------------------------
+    wire act_moved = is_active && ((act_state_next != act_state_reg) || act_walk_start);
+    wire sby_moved = is_standby && ((sby_state_next != sby_state_reg) || (sby_gen_next != sby_gen_reg));
+
+    wire role_event = role_write;
+
+    assign rec_event       = discard || end_refused;
+    assign rec_event_cause = discard ? discard_cause : `STL_SEC_UNEXPECTED;
+
+    assign state_event       = role_event || act_moved || sby_moved;
+    assign state_event_cause = role_event ? `STL_SEC_ROLE :
+                               is_active  ? act_cause : sby_cause;
+    assign state_event_seq   = (is_standby && good_active) ? rec_seq :
+                               is_standby ? expect_seq_reg : next_seq;
+    assign state_event_kind  = (rec_valid && !discard && !timeout_fire && !ecc_lost) ? rec_kind : 4'd0;
+
+    wire [1:0] role_after = role_write ? role_new : role;
+
+    assign event_role  = role_after;
+    assign event_state = (role_after == `STL_ROLE_ACTIVE)  ? act_state_next :
+                         (role_after == `STL_ROLE_STANDBY) ? sby_state_next : `STL_SS_OUT;
+    assign event_gen   = (role_after == `STL_ROLE_STANDBY) ? sby_gen_next : act_gen_next;
+
+    reg [`STL_SCNT-1:0] pulse;
+
+    always @(*) begin
+        pulse = {`STL_SCNT{1'b0}};
+        pulse[`STL_SCNT_APPLIED]    = sop_push;
+        pulse[`STL_SCNT_BAD_CRC]    = discard && (discard_cause == `STL_SEC_BAD_CRC);
+        pulse[`STL_SCNT_BAD_KIND]   = discard && (discard_cause == `STL_SEC_BAD_KIND);
+        pulse[`STL_SCNT_BAD_RANGE]  = discard && (discard_cause == `STL_SEC_BAD_RANGE);
+        pulse[`STL_SCNT_UNEXPECTED] = (discard && ((discard_cause == `STL_SEC_UNEXPECTED) ||
+                                                   (discard_cause == `STL_SEC_REFUSED))) ||
+                                      end_refused;
+        pulse[`STL_SCNT_GAPS]       = gap;
+        pulse[`STL_SCNT_WALKS]      = act_walks || sby_walks;
+        pulse[`STL_SCNT_TIMEOUTS]   = timeout_fire;
+    end
+
+    assign count_pulse = pulse;
+
+    // ------------------------------------------------------------------------
+    // Outputs
+    // ------------------------------------------------------------------------
+    assign sop_push      = good_active && kind_data;
+    assign status_now    = enter_standby || (sby_moved && !role_write);
+
+    assign active_state  = act_state_reg;
+    assign active_gen    = act_gen_reg;
+    assign standby_state = sby_state_reg;
+    assign standby_gen   = sby_gen_reg;
+    assign standby_seq   = accepted_seq_reg;
+    assign refused       = refused_reg;
+    assign peer_geom     = peer_geom_reg;
+    assign promoted      = promoted_reg;
+    assign promo_state   = promo_state_reg;
+    assign draining      = draining_reg;
+
+    assign lookup_hold   = is_standby || draining_reg;
+    assign scan_mode     = is_standby  ? 2'd1 :
+                           restamp_reg ? 2'd2 : 2'd0;
+    assign walk_start    = walk_start_reg;
+    assign walk_gen      = act_gen_reg;
+    assign walk_abort    = walk_abort_reg;
+
+endmodule
