@@ -335,7 +335,7 @@ module stl_sync_queue #(
     localparam STAGE_DEPTH_W = 2;
 
     wire [STAGE_DEPTH_W:0] stage_count;
-    wire                   unused_stage_ready;
+    wire                   stage_in_ready;
     wire [STAGE_W-1:0]     stage_head;
 
     assign stage_ready = ({{(STAGE_DEPTH_W){1'b0}}, read_valid_reg} + stage_count) <
@@ -348,13 +348,15 @@ module stl_sync_queue #(
         .clk     (clk),
         .rst     (rst || flush),
         .s_valid (read_valid_reg),
-        .s_ready (unused_stage_ready),
+        .s_ready (stage_in_ready),
         .s_data  ({read_item_reg, read_lane_reg, read_gen_reg, read_entry}),
         .m_valid (head_valid),
         .m_ready (head_pop),
         .m_data  (stage_head),
         .count   (stage_count)
     );
+
+    wire unused_stage = &{1'b0, stage_in_ready};
 
     assign head_item  = stage_head[STAGE_W-1 -: 2];
     assign head_lane  = stage_head[STAGE_W-3 -: 4];

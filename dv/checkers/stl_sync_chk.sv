@@ -1,0 +1,135 @@
+// ============================================================================
+// stl_sync_chk.sv : assertions of the state sync unit ports
+// ============================================================================
+`include "stl_defs.vh"
+
+module stl_sync_chk #(
+    parameter HAS_FTAB = `STL_DEF_HAS_FTAB
+) (
+    input  logic                         clk,
+    input  logic                         rst,
+    input  logic                         init_done,
+    input  logic [1:0]                   role,
+    input  logic                         m_sync_tvalid,
+    input  logic                         m_sync_tready,
+    input  logic [`STL_SYNC_W-1:0]       m_sync_tdata,
+    input  logic                         s_sync_tvalid,
+    input  logic                         s_sync_tready,
+    input  logic                         sop_valid,
+    input  logic                         sop_ready,
+    input  logic [`STL_SOP_W-1:0]        sop_data,
+    input  logic                         ev_valid,
+    input  logic                         ev_ready,
+    input  logic [`STL_EV_W-1:0]         ev_data,
+    input  logic                         lookup_hold,
+    input  logic [1:0]                   scan_mode,
+    input  logic                         walk_start,
+    input  logic                         walk_abort,
+    input  logic [`STL_SCNT*32-1:0]      scnt_flat
+);
+
+    // First reset
+    logic reset_seen;
+
+    stl_chk_reset_seen u_reset_seen (
+        .clk  (clk),
+        .rst  (rst),
+        .seen (reset_seen)
+    );
+
+    // ------------------------------------------------------------------------
+    // Reference CRC, one bit a step
+    // ------------------------------------------------------------------------
+    function automatic logic [15:0] record_crc(input logic [`STL_SR_BODY_W-1:0] body);
+        logic [15:0] crc;
+        logic        top;
+        crc = `STL_SYNC_CRC_INIT;
+        for (int i = `STL_SR_BODY_W - 1; i >= 0; i--) begin
+            top = crc[15];
+            crc = {crc[14:0], 1'b0};
+            if (top ^ body[i]) begin
+                crc = crc ^ `STL_SYNC_CRC_POLY;
+            end
+        end
+        return crc;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Record stream out
+    // ------------------------------------------------------------------------
+    sync_out_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_sync_tvalid && !m_sync_tready |=> m_sync_tvalid && $stable(m_sync_tdata));
+
+    sync_out_crc: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_sync_tvalid |-> m_sync_tdata[`STL_SR_CRC] == record_crc(m_sync_tdata[`STL_SR_BODY]));
+
+    sync_out_reserved_zero: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_sync_tvalid |-> m_sync_tdata[175:128] == '0 && m_sync_tdata[7:6] == 2'b00);
+
+    sync_out_kind_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_sync_tvalid |-> m_sync_tdata[`STL_SR_KIND] inside {`STL_SRK_DATA, `STL_SRK_WALK_START,
+                                                            `STL_SRK_WALK_END, `STL_SRK_HEARTBEAT,
+                                                            `STL_SRK_STATUS});
+
+    sync_out_empty_entry: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_sync_tvalid && m_sync_tdata[`STL_SR_KIND] == `STL_SRK_DATA && !m_sync_tdata[`STL_SR_VALID] |->
+            m_sync_tdata[127:50] == '0);
+
+    // ------------------------------------------------------------------------
+    // Record stream in
+    // ------------------------------------------------------------------------
+    sync_in_closed_in_reset: assert property (@(posedge clk)
+        rst |-> !s_sync_tready);
+
+    sync_in_closed_in_sweep: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        !init_done |-> !s_sync_tready);
+
+    // ------------------------------------------------------------------------
+    // Sync ops and events
+    // ------------------------------------------------------------------------
+    sop_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        sop_valid && !sop_ready |=> sop_valid && $stable(sop_data));
+
+    event_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_valid && !ev_ready |=> ev_valid && $stable(ev_data));
+
+    event_low_in_reset: assert property (@(posedge clk)
+        rst |-> !ev_valid);
+
+    event_type_sync: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_valid |-> ev_data[`STL_EV_TYPE] == `STL_EVT_SYNC && ev_data[`STL_EV_W-1:52] == '0);
+
+    // ------------------------------------------------------------------------
+    // Roles
+    // ------------------------------------------------------------------------
+    role_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        role != 2'd3);
+
+    standby_holds_lookups: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        role == `STL_ROLE_STANDBY |-> lookup_hold && scan_mode == 2'd1);
+
+    alone_is_quiet: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        role == `STL_ROLE_ALONE |-> !lookup_hold && !sop_valid && !walk_start);
+
+    generate
+        if (HAS_FTAB == 0) begin : g_no_ftab
+            no_role_without_table: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                role == `STL_ROLE_ALONE);
+
+            no_record_without_table: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                !m_sync_tvalid && !sop_valid && !walk_start && !walk_abort);
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Counters
+    // ------------------------------------------------------------------------
+    genvar index;
+    generate
+        for (index = 0; index < `STL_SCNT; index++) begin : g_counter
+            counter_never_falls: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                !$past(rst) |-> scnt_flat[index*32 +: 32] >= $past(scnt_flat[index*32 +: 32]));
+        end
+    endgenerate
+
+endmodule
