@@ -1025,3 +1025,51 @@ async def test_demotion(dut):
     assert field(status, 4, 2) == OUT and status == seal(status & ((1 << 176) - 1))
     assert len(bench.walk_aborts) == 1
     assert bench.status()["state"] == OUT and bench.status()["role"] == STANDBY
+
+
+@cocotb.test()
+async def test_markers_of_an_ended_walk(dut):
+    bench = await started(dut)
+    if not bench.has_ftab:
+        await refuses_roles_without_table(bench)
+        return
+    await bench.write_role(ACTIVE)
+    await bench.request_walk()
+    await bench.clocks(3)
+    dut.m_sync_tready.value = 0
+    model = ActiveModel(bench.geom)
+    first = await bench.operation(0x1FF, walk_gen=1, first=True)
+    last = await bench.operation(0x1FF, walk_gen=1, last=True)
+    await bench.clocks(10)
+
+    # Walk 2 starts while walk 1's markers wait in the queue
+    await bench.receive(seal(header(KIND_STATUS, OUT, 0, 1) | (bench.geom << 32)))
+    await bench.clocks(4)
+    assert [gen for _, gen in bench.walk_starts] == [1, 2]
+    dut.m_sync_tready.value = 1
+    await bench.clocks(40)
+
+    model.operation(0x1FF, *first, start_gen=1)
+    model.operation(0x1FF, *last)
+    records = bench.records()
+    assert len(records) == 1 + 18, [hex(field(word, 0, 4)) for word in records]
+    assert records[0] == model.expect(WALK, 0, 1)
+    for number, word in enumerate(records[1:], 1):
+        assert word == model.expect(WALK, number, 2), f"record {number}: {word:#x}"
+    assert bench.status()["state"] == WALK and bench.counter(WALKS) == 0
+
+
+@cocotb.test()
+async def test_event_fifo_full(dut):
+    bench = await started(dut)
+    dut.ev_ready.value = 0
+    for seq in range(7):
+        await bench.receive(marker(KIND_HB, OUT, seq, 0, bench.geom))
+        await bench.clocks(2)
+    await bench.clocks(6)
+    assert int(dut.ev_valid.value) == 1
+    dut.ev_ready.value = 1
+    await bench.clocks(10)
+    # The four places of the event FIFO keep the oldest events
+    assert [event["seq"] for event in bench.events] == [0, 1, 2, 3], bench.events
+    assert bench.counter(UNEXPECTED) == 7
