@@ -363,9 +363,8 @@ module stl_sync #(
             wire unused_ftab = &{1'b0, m_sync_tready, chg_valid, chg_mask, chg_bkt_a, chg_bkt_b,
                                  chg_stash, chg_state, chg_walk, chg_walk_first, chg_walk_last,
                                  chg_walk_gen, sop_ready, sop_done, walk_running,
-                                 sync_hb, sync_status_period, standby_seq, status_now,
-                                 rec_loc, rec_flow, sop_push, is_active, walk_req, rx_in_flight,
-                                 start_loaded};
+                                 sync_hb, sync_status_period, status_now, rec_loc, rec_flow,
+                                 sop_push, rx_in_flight, start_loaded};
         end
     endgenerate
 

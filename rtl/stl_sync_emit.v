@@ -226,7 +226,7 @@ module stl_sync_emit #(
         end
     end
 
-    assign m_sync_tvalid = out_valid_reg;
+    assign m_sync_tvalid = out_valid_reg && !rst;
     assign m_sync_tdata  = out_data_reg;
     assign sent          = transfer;
 

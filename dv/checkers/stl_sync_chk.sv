@@ -57,6 +57,9 @@ module stl_sync_chk #(
     // ------------------------------------------------------------------------
     // Record stream out
     // ------------------------------------------------------------------------
+    sync_out_low_in_reset: assert property (@(posedge clk)
+        rst |-> !m_sync_tvalid);
+
     sync_out_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_sync_tvalid && !m_sync_tready |=> m_sync_tvalid && $stable(m_sync_tdata));
 
