@@ -1073,3 +1073,32 @@ async def test_event_fifo_full(dut):
     # The four places of the event FIFO keep the oldest events
     assert [event["seq"] for event in bench.events] == [0, 1, 2, 3], bench.events
     assert bench.counter(UNEXPECTED) == 7
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    bench = await started(dut)
+    if not bench.has_ftab:
+        await refuses_roles_without_table(bench)
+        return
+    await bench.write_role(ACTIVE)
+    for _ in range(6):
+        await bench.operation(0x1FF)
+    await bench.clocks(80)
+    cycles = [cycle for cycle, _ in bench.sent]
+    assert len(cycles) == 54
+    assert cycles[-1] - cycles[0] == 53, "the link must carry one record a clock"
+
+    # A stall in the middle loses and repeats nothing
+    bench.sent.clear()
+    model = ActiveModel(bench.geom)
+    for number in range(6):
+        model.operation(0x1FF, *(await bench.operation(0x1FF)))
+        if number == 2:
+            dut.m_sync_tready.value = 0
+    await bench.clocks(7)
+    dut.m_sync_tready.value = 1
+    await bench.clocks(80)
+    for number, word in enumerate(bench.records()):
+        assert word == model.expect(OUT, 54 + number, 0), f"record {number}: {word:#x}"
+    assert not model.pending
