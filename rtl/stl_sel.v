@@ -521,11 +521,13 @@ module stl_sel #(
 
     // Entries with the op's ticks as stamps
     function [ENT_W-1:0] stamped;
-        input [ENT_W-1:0] one;
+        input [ENT_W-1:0]   one;
+        input [TICK_W-1:0]  last_seen;
+        input [FTICK_W-1:0] stamp;
         begin
             stamped                  = one;
-            stamped[`STL_ENT_TICK]   = op_tick;
-            stamped[`STL_ENT_FSTAMP] = op_ftick;
+            stamped[`STL_ENT_TICK]   = last_seen;
+            stamped[`STL_ENT_FSTAMP] = stamp;
         end
     endfunction
 
@@ -535,12 +537,13 @@ module stl_sel #(
     always @(*) begin
         for (location = 0; location < WAYS; location = location + 1) begin
             scrub_data[location*ENT_W +: ENT_W] = stamp_loc[location] ?
-                stamped(loc_entry[location*ENT_W +: ENT_W]) : loc_entry[location*ENT_W +: ENT_W];
+                stamped(loc_entry[location*ENT_W +: ENT_W], op_tick, op_ftick) :
+                                  loc_entry[location*ENT_W +: ENT_W];
         end
         stamp_entry = {ENT_W{1'b0}};
         for (location = WAYS; location < LOCS; location = location + 1) begin
             if (cover_loc[location]) begin
-                stamp_entry = stamped(loc_entry[location*ENT_W +: ENT_W]);
+                stamp_entry = stamped(loc_entry[location*ENT_W +: ENT_W], op_tick, op_ftick);
             end
         end
     end
