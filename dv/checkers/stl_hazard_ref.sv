@@ -500,13 +500,19 @@ module stl_hazard_ref #(
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (rst) begin
-            exp_valid <= 1'b0;
-            exp_new   <= {LOCS{1'b0}};
-            exp_inv   <= {LOCS{1'b0}};
+            exp_valid        <= 1'b0;
+            exp_new          <= {LOCS{1'b0}};
+            exp_inv          <= {LOCS{1'b0}};
+            exp_chg_mask     <= '0;
+            exp_sync_added   <= 1'b0;
+            exp_sync_removed <= 1'b0;
         end else begin
-            exp_valid <= op_valid;
-            exp_new   <= op_valid ? new_loc : {LOCS{1'b0}};
-            exp_inv   <= op_valid ? inv_loc : {LOCS{1'b0}};
+            exp_valid        <= op_valid;
+            exp_new          <= op_valid ? new_loc : {LOCS{1'b0}};
+            exp_inv          <= op_valid ? inv_loc : {LOCS{1'b0}};
+            exp_chg_mask     <= chg_mask;
+            exp_sync_added   <= op_valid && scan && sync && op_ctx[`STL_CTX_SYNC_VALID] && !sync_held;
+            exp_sync_removed <= op_valid && scan && sync && !op_ctx[`STL_CTX_SYNC_VALID] && sync_held;
         end
         exp_ctx     <= op_ctx;
         exp_need    <= op_need;
@@ -524,14 +530,11 @@ module stl_hazard_ref #(
             exp_ways[way_index*ENT_W +: ENT_W] <= stamp_loc[way_index] ?
                 stamped(entry[way_index*ENT_W +: ENT_W]) : entry[way_index*ENT_W +: ENT_W];
         end
-        exp_chg_mask  <= chg_mask;
         exp_chg_stash <= chg_stash;
         exp_chg_state <= chg_state;
 
         // A sync op moves the live counts as a rehome does, a pair of one
         // slot cancelling
-        exp_sync_added    <= op_valid && scan && sync && op_ctx[`STL_CTX_SYNC_VALID] && !sync_held;
-        exp_sync_removed  <= op_valid && scan && sync && !op_ctx[`STL_CTX_SYNC_VALID] && sync_held;
         exp_sync_inc      <= op_valid && scan && sync && op_ctx[`STL_CTX_SYNC_VALID] &&
                              !(sync_held && old_member == op_ctx[`STL_CTX_SYNC_MEMBER]);
         exp_sync_dec      <= op_valid && scan && sync && sync_held &&
