@@ -250,10 +250,9 @@ module stl_sync #(
             wire                 head_valid;
             wire                 head_pop;
             wire [1:0]           head_item;
-            wire [3:0]           head_lane;
             wire [7:0]           head_gen;
-            wire [BKT_W-1:0]     head_index;
-            wire [`STL_SF_W-1:0] head_state;
+            wire [95:0]          head_fields;
+            wire [15:0]          head_crc;
 
             stl_sync_queue #(
                 .BKT_W          (BKT_W)
@@ -280,15 +279,12 @@ module stl_sync #(
                 .head_valid     (head_valid),
                 .head_pop       (head_pop),
                 .head_item      (head_item),
-                .head_lane      (head_lane),
                 .head_gen       (head_gen),
-                .head_index     (head_index),
-                .head_state     (head_state)
+                .head_fields    (head_fields),
+                .head_crc       (head_crc)
             );
 
-            stl_sync_emit #(
-                .BKT_W              (BKT_W)
-            ) u_emit (
+            stl_sync_emit u_emit (
                 .clk                (clk),
                 .rst                (rst),
                 .role               (role_reg),
@@ -305,10 +301,9 @@ module stl_sync #(
                 .head_valid         (head_valid),
                 .head_pop           (head_pop),
                 .head_item          (head_item),
-                .head_lane          (head_lane),
                 .head_gen           (head_gen),
-                .head_index         (head_index),
-                .head_state         (head_state),
+                .head_fields        (head_fields),
+                .head_crc           (head_crc),
                 .m_sync_tvalid      (m_sync_tvalid),
                 .m_sync_tready      (m_sync_tready),
                 .m_sync_tdata       (m_sync_tdata),

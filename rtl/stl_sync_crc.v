@@ -3,7 +3,9 @@
 // ============================================================================
 `include "stl_defs.vh"
 
-module stl_sync_crc (
+module stl_sync_crc #(
+    parameter WITH_INIT = 1
+) (
     input  wire [`STL_SR_BODY_W-1:0] body,
     output wire [15:0]               crc
 );
@@ -45,7 +47,9 @@ module stl_sync_crc (
         end
     endfunction
 
-    localparam [15:0] INIT_TERM = init_term(BODY_W);
+    // Without the start value the network gives the share of its own bits,
+    // which a second network completes by XOR
+    localparam [15:0] INIT_TERM = (WITH_INIT != 0) ? init_term(BODY_W) : 16'd0;
 
     // ------------------------------------------------------------------------
     // One XOR tree per bit

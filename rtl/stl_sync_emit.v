@@ -3,9 +3,7 @@
 // ============================================================================
 `include "stl_defs.vh"
 
-module stl_sync_emit #(
-    parameter BKT_W = `STL_DEF_BKT_W
-) (
+module stl_sync_emit (
     input  wire                     clk,
     input  wire                     rst,
 
@@ -26,10 +24,9 @@ module stl_sync_emit #(
     input  wire                     head_valid,
     output wire                     head_pop,
     input  wire [1:0]               head_item,
-    input  wire [3:0]               head_lane,
     input  wire [7:0]               head_gen,
-    input  wire [BKT_W-1:0]         head_index,
-    input  wire [`STL_SF_W-1:0]     head_state,
+    input  wire [95:0]              head_fields,
+    input  wire [15:0]              head_crc,
 
     output wire                     m_sync_tvalid,
     input  wire                     m_sync_tready,
@@ -93,20 +90,25 @@ module stl_sync_emit #(
     // ------------------------------------------------------------------------
     // Sequence numbers
     // ------------------------------------------------------------------------
+    // The number after the next is kept too, so a skip costs no adder in
+    // front of the CRC network
     reg        skip_reg;
     reg [15:0] seq_next_reg;
+    reg [15:0] seq_after_reg;
     reg [15:0] last_sent_reg;
 
     wire        active_load = load_head || load_hb;
-    wire [15:0] seq_now     = seq_next_reg + {15'd0, skip_reg};
+    wire [15:0] seq_now     = skip_reg ? seq_after_reg : seq_next_reg;
 
     always @(posedge clk) begin
         if (rst) begin
-            skip_reg     <= 1'b0;
-            seq_next_reg <= 16'd0;
+            skip_reg      <= 1'b0;
+            seq_next_reg  <= 16'd0;
+            seq_after_reg <= 16'd1;
         end else begin
             if (active_load) begin
-                seq_next_reg <= seq_now + 16'd1;
+                seq_next_reg  <= seq_now + 16'd1;
+                seq_after_reg <= seq_now + 16'd2;
             end
             if (skip) begin
                 skip_reg <= 1'b1;
@@ -128,57 +130,62 @@ module stl_sync_emit #(
     assign last_sent_seq = last_sent_reg;
 
     // ------------------------------------------------------------------------
-    // Record body
+    // Record body and CRC
     // ------------------------------------------------------------------------
-    wire        lane_stash = (head_lane == 4'd8);
-    wire        entry_on   = head_state[`STL_SF_VALID];
-    wire [12:0] loc_index  = {{(13 - BKT_W){1'b0}}, head_index};
+    // The body follows the role and the queue head alone, so the link's
+    // ready and the timer compares reach only the load enable. The CRC is
+    // the share of the header bits, formed here, and the share of bits
+    // 127:32, which comes with the queue head or is the constant of the
+    // geometry word.
+    wire pick_status = !is_active;
+    wire pick_hb     = !head_valid;
+    wire pick_data   = !pick_status && !pick_hb && (head_item == ITEM_DATA);
 
-    reg [`STL_SR_BODY_W-1:0] body;
+    reg [31:0] header;
 
     always @(*) begin
-        body = {`STL_SR_BODY_W{1'b0}};
-        if (load_status) begin
-            body[`STL_SR_KIND]  = `STL_SRK_STATUS;
-            body[`STL_SR_STATE] = standby_state;
-            body[`STL_SR_SEQ]   = standby_seq;
-            body[`STL_SR_GEN]   = standby_gen;
-            body[`STL_SR_GEOM]  = geom;
+        header = 32'd0;
+        if (pick_status) begin
+            header[`STL_SR_KIND]  = `STL_SRK_STATUS;
+            header[`STL_SR_STATE] = standby_state;
+            header[`STL_SR_SEQ]   = standby_seq;
+            header[`STL_SR_GEN]   = standby_gen;
         end else begin
-            body[`STL_SR_STATE] = active_state;
-            body[`STL_SR_SEQ]   = seq_now;
-            body[`STL_SR_GEN]   = active_gen;
-            if (load_hb) begin
-                body[`STL_SR_KIND] = `STL_SRK_HEARTBEAT;
-                body[`STL_SR_GEOM] = geom;
+            header[`STL_SR_STATE] = active_state;
+            header[`STL_SR_SEQ]   = seq_now;
+            header[`STL_SR_GEN]   = active_gen;
+            if (pick_hb) begin
+                header[`STL_SR_KIND] = `STL_SRK_HEARTBEAT;
             end else if (head_item == ITEM_START) begin
-                body[`STL_SR_KIND] = `STL_SRK_WALK_START;
-                body[`STL_SR_GEN]  = head_gen;
-                body[`STL_SR_GEOM] = geom;
+                header[`STL_SR_KIND] = `STL_SRK_WALK_START;
+                header[`STL_SR_GEN]  = head_gen;
             end else if (head_item == ITEM_END) begin
-                body[`STL_SR_KIND] = `STL_SRK_WALK_END;
-                body[`STL_SR_GEN]  = head_gen;
-                body[`STL_SR_GEOM] = geom;
+                header[`STL_SR_KIND] = `STL_SRK_WALK_END;
+                header[`STL_SR_GEN]  = head_gen;
             end else begin
-                body[`STL_SR_KIND]      = `STL_SRK_DATA;
-                body[`STL_SR_LOC_STASH] = lane_stash;
-                body[`STL_SR_LOC_SUB]   = !lane_stash && head_lane[2];
-                body[`STL_SR_LOC_WAY]   = lane_stash ? 2'd0 : head_lane[1:0];
-                body[`STL_SR_LOC_INDEX] = loc_index;
-                body[`STL_SR_VALID]     = entry_on;
-                body[`STL_SR_CLOSING]   = entry_on && head_state[`STL_SF_CLOSING];
-                body[`STL_SR_MEMBER]    = head_state[`STL_SF_MEMBER] & {12{entry_on}};
-                body[`STL_SR_FP]        = head_state[`STL_SF_FP] & {64{entry_on}};
+                header[`STL_SR_KIND] = `STL_SRK_DATA;
             end
         end
     end
 
-    wire [15:0] crc;
+    wire [15:0] header_crc;
+    wire [15:0] geom_crc;
 
-    stl_sync_crc u_crc (
-        .body (body),
-        .crc  (crc)
+    stl_sync_crc u_header_crc (
+        .body ({{(`STL_SR_BODY_W - 32){1'b0}}, header}),
+        .crc  (header_crc)
     );
+
+    stl_sync_crc #(
+        .WITH_INIT (0)
+    ) u_geom_crc (
+        .body      ({{(`STL_SR_BODY_W - 64){1'b0}}, geom, 32'd0}),
+        .crc       (geom_crc)
+    );
+
+    wire [95:0]                 upper = pick_data ? head_fields : {64'd0, geom};
+    wire [15:0]                 crc   = header_crc ^ (pick_data ? head_crc : geom_crc);
+    wire [`STL_SR_BODY_W-1:0]   body  = {48'd0, upper, header};
 
     // ------------------------------------------------------------------------
     // Registers

@@ -32,10 +32,9 @@ module stl_sync_queue #(
     output wire                               head_valid,
     input  wire                               head_pop,
     output wire [1:0]                         head_item,
-    output wire [3:0]                         head_lane,
     output wire [7:0]                         head_gen,
-    output wire [BKT_W-1:0]                   head_index,
-    output wire [`STL_SF_W-1:0]               head_state
+    output wire [95:0]                        head_fields,
+    output wire [15:0]                        head_crc
 );
 
     localparam LANES     = `STL_SQ_LANES;
@@ -115,10 +114,9 @@ module stl_sync_queue #(
     // ------------------------------------------------------------------------
     // An operation enters whole or not at all, so a partly written
     // operation never reaches the link.
-    wire fits    = mask_ready && ((in_mask_reg & lane_full) == {LANES{1'b0}});
-    wire enqueue = in_valid_reg && fits;
-
-    assign drop = in_valid_reg && !fits;
+    wire fits     = mask_ready && ((in_mask_reg & lane_full) == {LANES{1'b0}});
+    wire enqueue  = in_valid_reg && fits;
+    wire drop_now = in_valid_reg && !fits;
 
     reg [3:0] mask_ones;
     integer   bit_scan;
@@ -130,7 +128,25 @@ module stl_sync_queue #(
         end
     end
 
-    assign drop_count = drop ? mask_ones : 4'd0;
+    wire [3:0] drop_count_now = drop_now ? mask_ones : 4'd0;
+
+    // A drop reaches the state machine a clock later, which keeps the lane
+    // compares out of its next-state and event logic
+    reg       drop_reg;
+    reg [3:0] drop_count_reg;
+
+    always @(posedge clk) begin
+        if (rst || flush) begin
+            drop_reg       <= 1'b0;
+            drop_count_reg <= 4'd0;
+        end else begin
+            drop_reg       <= drop_now;
+            drop_count_reg <= drop_count_now;
+        end
+    end
+
+    assign drop       = drop_reg;
+    assign drop_count = drop_count_reg;
 
     // Walk flags count only for the walk that is running now
     wire in_current = walk_active && (in_gen_reg == walk_gen);
@@ -187,6 +203,11 @@ module stl_sync_queue #(
                 assign index = in_bkt_a_reg;
             end
 
+            // An empty location is stored with zero closing, member and
+            // fingerprint, as its record carries them
+            wire [SF_W-1:0] state  = in_state_reg[lane*SF_W +: SF_W];
+            wire [SF_W-1:0] stored = state & {SF_W{state[`STL_SF_VALID]}};
+
             stl_ram_1r1w #(
                 .WIDTH   (ENTRY_W),
                 .ADDR_W  (DEPTH_W)
@@ -194,7 +215,7 @@ module stl_sync_queue #(
                 .clk     (clk),
                 .wr_en   (enqueue && in_mask_reg[lane]),
                 .wr_addr (lane_wr_reg[lane][DEPTH_W-1:0]),
-                .wr_data ({index, in_state_reg[lane*SF_W +: SF_W]}),
+                .wr_data ({index, stored}),
                 .rd_en   (lane_read[lane]),
                 .rd_addr (lane_rd_reg[lane][DEPTH_W-1:0]),
                 .rd_data (lane_data[lane])
@@ -205,9 +226,10 @@ module stl_sync_queue #(
     // ------------------------------------------------------------------------
     // Mask FIFO
     // ------------------------------------------------------------------------
-    wire               mask_valid;
+    wire               mask_fifo_valid;
+    wire [MASK_W-1:0]  mask_fifo_data;
+    wire               mask_load;
     wire               mask_pop;
-    wire [MASK_W-1:0]  mask_head;
 
     stl_fifo #(
         .WIDTH   (MASK_W),
@@ -218,16 +240,39 @@ module stl_sync_queue #(
         .s_valid (enqueue),
         .s_ready (mask_ready),
         .s_data  ({in_start, in_end, in_gen_reg, in_mask_reg}),
-        .m_valid (mask_valid),
-        .m_ready (mask_pop),
-        .m_data  (mask_head),
+        .m_valid (mask_fifo_valid),
+        .m_ready (mask_load),
+        .m_data  (mask_fifo_data),
         .count   (mask_count)
     );
 
-    wire             head_start = mask_head[MASK_W-1];
-    wire             head_end   = mask_head[MASK_W-2];
-    wire [7:0]       head_wgen  = mask_head[LANES +: 8];
-    wire [LANES-1:0] head_mask  = mask_head[LANES-1:0];
+    // The head operation sits in a register, which keeps the FIFO's read
+    // mux out of the issue path
+    reg                mask_valid_reg;
+    reg  [MASK_W-1:0]  mask_head_reg;
+
+    assign mask_load = mask_fifo_valid && (!mask_valid_reg || mask_pop);
+
+    always @(posedge clk) begin
+        if (rst || flush) begin
+            mask_valid_reg <= 1'b0;
+        end else if (mask_load) begin
+            mask_valid_reg <= 1'b1;
+        end else if (mask_pop) begin
+            mask_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (mask_load) begin
+            mask_head_reg <= mask_fifo_data;
+        end
+    end
+
+    wire             head_start = mask_head_reg[MASK_W-1];
+    wire             head_end   = mask_head_reg[MASK_W-2];
+    wire [7:0]       head_wgen  = mask_head_reg[LANES +: 8];
+    wire [LANES-1:0] head_mask  = mask_head_reg[LANES-1:0];
 
     // ------------------------------------------------------------------------
     // Issue, one item a clock
@@ -259,7 +304,7 @@ module stl_sync_queue #(
         end
     end
 
-    wire issue = mask_valid && stage_ready;
+    wire issue = mask_valid_reg && stage_ready;
 
     assign mask_pop  = issue && item_last;
     assign lane_read = (issue && (item == ITEM_DATA)) ? lowest : {LANES{1'b0}};
@@ -336,7 +381,9 @@ module stl_sync_queue #(
 
     wire [STAGE_DEPTH_W:0] stage_count;
     wire                   stage_in_ready;
-    wire [STAGE_W-1:0]     stage_head;
+    wire                   stage_valid;
+    wire                   stage_load;
+    wire [STAGE_W-1:0]     stage_data;
 
     assign stage_ready = ({{(STAGE_DEPTH_W){1'b0}}, read_valid_reg} + stage_count) <
                          (1 << STAGE_DEPTH_W);
@@ -350,18 +397,85 @@ module stl_sync_queue #(
         .s_valid (read_valid_reg),
         .s_ready (stage_in_ready),
         .s_data  ({read_item_reg, read_lane_reg, read_gen_reg, read_entry}),
-        .m_valid (head_valid),
-        .m_ready (head_pop),
-        .m_data  (stage_head),
+        .m_valid (stage_valid),
+        .m_ready (stage_load),
+        .m_data  (stage_data),
         .count   (stage_count)
     );
 
-    wire unused_stage = &{1'b0, stage_in_ready};
+    // ------------------------------------------------------------------------
+    // DATA fields and their CRC share
+    // ------------------------------------------------------------------------
+    // Bits 127:32 of a DATA record do not depend on the state or sequence
+    // number, so their share of the CRC is formed here, a stage ahead of
+    // the emitter, which adds only the share of the header.
+    wire [1:0]         stage_item  = stage_data[STAGE_W-1 -: 2];
+    wire [3:0]         stage_lane  = stage_data[STAGE_W-3 -: 4];
+    wire [7:0]         stage_gen   = stage_data[STAGE_W-7 -: 8];
+    wire [BKT_W-1:0]   stage_index = stage_data[SF_W +: BKT_W];
+    wire [SF_W-1:0]    stage_state = stage_data[SF_W-1:0];
 
-    assign head_item  = stage_head[STAGE_W-1 -: 2];
-    assign head_lane  = stage_head[STAGE_W-3 -: 4];
-    assign head_gen   = stage_head[STAGE_W-7 -: 8];
-    assign head_index = stage_head[SF_W +: BKT_W];
-    assign head_state = stage_head[SF_W-1:0];
+    wire               lane_stash  = (stage_lane == 4'd8);
+
+    reg  [`STL_SR_BODY_W-1:0] fields;
+
+    always @(*) begin
+        fields                     = {`STL_SR_BODY_W{1'b0}};
+        fields[`STL_SR_LOC_STASH]  = lane_stash;
+        fields[`STL_SR_LOC_SUB]    = !lane_stash && stage_lane[2];
+        fields[`STL_SR_LOC_WAY]    = lane_stash ? 2'd0 : stage_lane[1:0];
+        fields[`STL_SR_LOC_INDEX]  = {{(13 - BKT_W){1'b0}}, stage_index};
+        fields[`STL_SR_VALID]      = stage_state[`STL_SF_VALID];
+        fields[`STL_SR_CLOSING]    = stage_state[`STL_SF_CLOSING];
+        fields[`STL_SR_MEMBER]     = stage_state[`STL_SF_MEMBER];
+        fields[`STL_SR_FP]         = stage_state[`STL_SF_FP];
+    end
+
+    wire [15:0] fields_crc;
+
+    stl_sync_crc #(
+        .WITH_INIT (0)
+    ) u_fields_crc (
+        .body      (fields),
+        .crc       (fields_crc)
+    );
+
+    // ------------------------------------------------------------------------
+    // Head register toward the emitter
+    // ------------------------------------------------------------------------
+    reg          stage_head_valid_reg;
+    reg  [1:0]   head_item_reg;
+    reg  [7:0]   head_gen_reg;
+    reg  [95:0]  head_fields_reg;
+    reg  [15:0]  head_crc_reg;
+
+    assign stage_load = stage_valid && (!stage_head_valid_reg || head_pop);
+
+    always @(posedge clk) begin
+        if (rst || flush) begin
+            stage_head_valid_reg <= 1'b0;
+        end else if (stage_load) begin
+            stage_head_valid_reg <= 1'b1;
+        end else if (head_pop) begin
+            stage_head_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (stage_load) begin
+            head_item_reg   <= stage_item;
+            head_gen_reg    <= stage_gen;
+            head_fields_reg <= fields[127:32];
+            head_crc_reg    <= fields_crc;
+        end
+    end
+
+    wire unused_stage = &{1'b0, stage_in_ready, fields[175:128], fields[31:0]};
+
+    assign head_valid  = stage_head_valid_reg;
+    assign head_item   = head_item_reg;
+    assign head_gen    = head_gen_reg;
+    assign head_fields = head_fields_reg;
+    assign head_crc    = head_crc_reg;
 
 endmodule

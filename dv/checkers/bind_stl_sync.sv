@@ -40,8 +40,8 @@ bind stl_sync_queue stl_sync_queue_chk #(
     .in_stash    (in_stash_reg),
     .in_state    (in_state_reg),
     .enqueue     (enqueue),
-    .drop        (drop),
-    .drop_count  (drop_count),
+    .drop        (drop_now),
+    .drop_count  (drop_count_now),
     .lane_full   (lane_full),
     .mask_push   (enqueue),
     .mask_ready  (mask_ready),
@@ -50,9 +50,7 @@ bind stl_sync_queue stl_sync_queue_chk #(
     .head_valid  (head_valid),
     .head_pop    (head_pop),
     .head_item   (head_item),
-    .head_lane   (head_lane),
-    .head_index  (head_index),
-    .head_state  (head_state)
+    .head_fields (head_fields)
 );
 
 bind stl_sync_emit stl_sync_emit_chk u_sync_emit_chk (

@@ -26,9 +26,7 @@ module stl_sync_queue_chk #(
     input  logic                               head_valid,
     input  logic                               head_pop,
     input  logic [1:0]                         head_item,
-    input  logic [3:0]                         head_lane,
-    input  logic [BKT_W-1:0]                   head_index,
-    input  logic [`STL_SF_W-1:0]               head_state
+    input  logic [95:0]                        head_fields
 );
 
     localparam int LANES = `STL_SQ_LANES;
@@ -47,11 +45,25 @@ module stl_sync_queue_chk #(
     // ------------------------------------------------------------------------
     // Reference of the records in the queue
     // ------------------------------------------------------------------------
-    typedef struct packed {
-        logic [3:0]       lane;
-        logic [BKT_W-1:0] index;
-        logic [SF_W-1:0]  state;
-    } record_t;
+    // Record bits 127:32 of a DATA record, built from the operation
+    typedef logic [95:0] record_t;
+
+    function automatic record_t data_fields(input int lane, input logic [BKT_W-1:0] index,
+                                            input logic [SF_W-1:0] state);
+        logic [127:0] record = '0;
+        logic         on     = state[`STL_SF_VALID];
+        record[`STL_SR_LOC_STASH] = lane == LANES - 1;
+        record[`STL_SR_LOC_SUB]   = lane >= 4 && lane < LANES - 1;
+        record[`STL_SR_LOC_WAY]   = lane < LANES - 1 ? 2'(lane % 4) : 2'd0;
+        record[`STL_SR_LOC_INDEX] = 13'(index);
+        record[`STL_SR_VALID]     = on;
+        if (on) begin
+            record[`STL_SR_CLOSING] = state[`STL_SF_CLOSING];
+            record[`STL_SR_MEMBER]  = state[`STL_SF_MEMBER];
+            record[`STL_SR_FP]      = state[`STL_SF_FP];
+        end
+        return record[127:32];
+    endfunction
 
     record_t     expected[$];
     int unsigned offered;
@@ -77,9 +89,8 @@ module stl_sync_queue_chk #(
         end else begin
             if (head_pop && head_item == 2'd0) begin
                 record_t front;
-                front = expected.size() > 0 ? expected.pop_front() : '0;
-                order_ok <= front.lane == head_lane && front.index == head_index &&
-                            front.state == head_state;
+                front = expected.size() > 0 ? expected.pop_front() : '1;
+                order_ok <= front == head_fields;
                 sent <= sent + 1;
             end else begin
                 order_ok <= 1'b1;
@@ -87,12 +98,10 @@ module stl_sync_queue_chk #(
             if (enqueue) begin
                 for (int lane = 0; lane < LANES; lane++) begin
                     if (in_mask[lane]) begin
-                        record_t entry;
-                        entry.lane  = 4'(lane);
-                        entry.index = lane == LANES - 1 ? BKT_W'(in_stash) :
-                                      lane >= 4 ? in_bkt_b : in_bkt_a;
-                        entry.state = in_state[lane*SF_W +: SF_W];
-                        expected.push_back(entry);
+                        expected.push_back(data_fields(lane,
+                                                       lane == LANES - 1 ? BKT_W'(in_stash) :
+                                                       lane >= 4 ? in_bkt_b : in_bkt_a,
+                                                       in_state[lane*SF_W +: SF_W]));
                     end
                 end
             end
