@@ -60,8 +60,8 @@ module stl_sync_emit (
     // Heartbeat and STATUS timers
     // ------------------------------------------------------------------------
     // Both count down from the register value and fire at one, so a record
-    // follows after exactly that many clocks. A timer reloads on every record
-    // loaded, which makes the heartbeat count only clocks with the link idle.
+    // follows after exactly that many clocks. The heartbeat timer reloads on
+    // every record loaded and counts only clocks with the link idle.
     reg  [15:0] hb_left_reg;
     reg  [15:0] status_left_reg;
     reg         status_pending_reg;
