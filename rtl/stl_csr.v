@@ -99,7 +99,20 @@ module stl_csr #(
     input  wire                         win_armed,
     input  wire [2:0]                   win_ramp,
     input  wire                         win_full0,
-    input  wire                         win_full1
+    input  wire                         win_full1,
+
+    // State sync
+    output wire                         role_wr_valid,
+    output wire [1:0]                   role_wr_data,
+    output wire                         walk_req,
+    output wire [15:0]                  sync_hb,
+    output wire [15:0]                  sync_status_period,
+    output wire [15:0]                  sync_timeout,
+    output wire [15:0]                  walk_intvl,
+    input  wire [31:0]                  sync_status,
+    input  wire [31:0]                  sync_seq,
+    input  wire [31:0]                  sync_peer,
+    input  wire [`STL_SCNT*32-1:0]      scnt_flat
 );
 
     // Protection and strobes carry no meaning for this slave
@@ -195,7 +208,18 @@ module stl_csr #(
         .win_armed         (win_armed),
         .win_ramp          (win_ramp),
         .win_full0         (win_full0),
-        .win_full1         (win_full1)
+        .win_full1         (win_full1),
+        .role_wr_valid     (role_wr_valid),
+        .role_wr_data      (role_wr_data),
+        .walk_req          (walk_req),
+        .sync_hb           (sync_hb),
+        .sync_status_period (sync_status_period),
+        .sync_timeout      (sync_timeout),
+        .walk_intvl        (walk_intvl),
+        .sync_status       (sync_status),
+        .sync_seq          (sync_seq),
+        .sync_peer         (sync_peer),
+        .scnt_flat         (scnt_flat)
     );
 
     // ------------------------------------------------------------------------

@@ -94,7 +94,20 @@ module stl_csr_axil #(
     input  wire                         win_armed,
     input  wire [2:0]                   win_ramp,
     input  wire                         win_full0,
-    input  wire                         win_full1
+    input  wire                         win_full1,
+
+    // State sync
+    output reg                          role_wr_valid,
+    output reg  [1:0]                   role_wr_data,
+    output reg                          walk_req,
+    output reg  [15:0]                  sync_hb,
+    output reg  [15:0]                  sync_status_period,
+    output reg  [15:0]                  sync_timeout,
+    output reg  [15:0]                  walk_intvl,
+    input  wire [31:0]                  sync_status,
+    input  wire [31:0]                  sync_seq,
+    input  wire [31:0]                  sync_peer,
+    input  wire [`STL_SCNT*32-1:0]      scnt_flat
 );
 
     // The flowlet tick, the forced scan slot and the connection limits need
@@ -107,6 +120,8 @@ module stl_csr_axil #(
 
     localparam [11:0] GCNT_BASE  = `STL_REG_GCNT_BASE;
     localparam [5:0]  GCNT_BLOCK = GCNT_BASE[11:6];
+    localparam [11:0] SCNT_BASE  = `STL_REG_SCNT_BASE;
+    localparam [5:0]  SCNT_BLOCK = SCNT_BASE[11:6];
 
     localparam [31:0] SLOT_W_32 = SLOT_W;
     localparam [31:0] BKT_W_32  = BKT_W;
@@ -221,9 +236,22 @@ module stl_csr_axil #(
             ecc_inject_bit_b    <= 7'd0;
             ecc_inject_double   <= 1'b0;
             cnt_select_reg      <= 16'd0;
+            role_wr_valid       <= 1'b0;
+            role_wr_data        <= `STL_ROLE_ALONE;
+            walk_req            <= 1'b0;
+            sync_hb             <= `STL_RST_SYNC_HB;
+            sync_status_period  <= `STL_RST_SYNC_STATUS_PERIOD;
+            sync_timeout        <= `STL_RST_SYNC_TIMEOUT;
+            walk_intvl          <= `STL_RST_WALK_INTVL;
         end else begin
             flowlet_restart <= HAS_FLOWLET && write_go && (write_addr == `STL_REG_FLOWLET_TICK_PERIOD);
             ramp_restart    <= HAS_CONN && write_go && (write_addr == `STL_REG_RAMP_PERIOD);
+
+            // A role write is only passed on, because the sync unit owns the
+            // role and may refuse it. Both strobes rise with bvalid.
+            role_wr_valid   <= write_go && (write_addr == `STL_REG_SYNC_ROLE);
+            walk_req        <= write_go && (write_addr == `STL_REG_SYNC_CTRL) && w_data_reg[0];
+
             if (ecc_inject_done) begin
                 ecc_inject_arm <= 1'b0;
             end
@@ -261,6 +289,11 @@ module stl_csr_axil #(
                             conn_select_reg <= w_data_reg[11:0];
                         end
                     end
+                    `STL_REG_SYNC_ROLE:   role_wr_data    <= w_data_reg[1:0];
+                    `STL_REG_SYNC_HB:     sync_hb         <= w_data_reg[15:0];
+                    `STL_REG_SYNC_STATUS_PERIOD: sync_status_period <= w_data_reg[15:0];
+                    `STL_REG_SYNC_TIMEOUT: sync_timeout   <= w_data_reg[15:0];
+                    `STL_REG_WALK_INTVL:  walk_intvl      <= w_data_reg[15:0];
                     `STL_REG_ECC_INJECT: begin
                         ecc_inject_arm    <= w_data_reg[0];
                         ecc_inject_bit_a  <= w_data_reg[14:8];
@@ -347,6 +380,11 @@ module stl_csr_axil #(
     wire        cnt_answer  = cnt_wait_reg && cnt_rd_done;
     wire        conn_answer = conn_wait_reg && win_rd_done;
     wire        read_gcnt   = (ar_addr_reg[11:6] == GCNT_BLOCK);
+    wire        read_scnt   = (ar_addr_reg[11:6] == SCNT_BLOCK);
+
+    // Sync counters padded to the 16 places of their block, which read zero
+    // past the last counter
+    wire [16*32-1:0] scnt_block = {{((16 - `STL_SCNT) * 32){1'b0}}, scnt_flat};
 
     assign s_axil_arready = !rst && !ar_full_reg;
     assign s_axil_rvalid  = !rst && rvalid_reg;
@@ -397,9 +435,20 @@ module stl_csr_axil #(
             `STL_REG_CONN_SELECT: read_value[11:0] = conn_select_reg;
             `STL_REG_RAMP_TIME:   read_value[15:0] = HAS_CONN ? ramp_time : 16'd0;
             `STL_REG_TEL_KIND:    read_value = tel_kind_count;
+            `STL_REG_SYNC_ROLE:   read_value[1:0]  = sync_status[`STL_SST_ROLE];
+            `STL_REG_SYNC_HB:     read_value[15:0] = sync_hb;
+            `STL_REG_SYNC_STATUS_PERIOD: read_value[15:0] = sync_status_period;
+            `STL_REG_SYNC_TIMEOUT: read_value[15:0] = sync_timeout;
+            `STL_REG_WALK_INTVL:  read_value[15:0] = walk_intvl;
+            `STL_REG_SYNC_STATUS: read_value = sync_status;
+            `STL_REG_SYNC_SEQ:    read_value = sync_seq;
+            `STL_REG_SYNC_PEER:   read_value = sync_peer;
             default: begin
                 if (read_gcnt) begin
                     read_value = gcnt_flat[ar_addr_reg[5:2] * `STL_CNT_W +: `STL_CNT_W];
+                end
+                if (read_scnt) begin
+                    read_value = scnt_block[ar_addr_reg[5:2] * 32 +: 32];
                 end
             end
         endcase

@@ -425,12 +425,12 @@
 `define STL_RST_PEND_SHIFT  4'd8
 `define STL_RST_TPEND_SHIFT 4'd2
 `define STL_RST_STALE_RATE  16'd16
-`define STL_RST_EVENT_MASK  7'h7E
+`define STL_RST_EVENT_MASK  8'hFE
 `define STL_RST_FLOWLET_TICK_PERIOD 32'd0
 `define STL_RST_SCAN_FORCE  16'd0
 `define STL_RST_RAMP_PERIOD 32'd65536
 
-`define STL_EVENT_MASK_W    7
+`define STL_EVENT_MASK_W    8
 
 `define STL_CS_STAGE        2:0
 `define STL_CS_RAMPING      3
