@@ -11,7 +11,10 @@ module stl_out_evq (
     input  wire [`STL_EV_W-1:0] ev0_data,
     input  wire                 ev1_valid,
     input  wire [`STL_EV_W-1:0] ev1_data,
-    input  wire [6:0]           event_mask,
+    input  wire                 ev2_valid,
+    output wire                 ev2_ready,
+    input  wire [`STL_EV_W-1:0] ev2_data,
+    input  wire [`STL_EVENT_MASK_W-1:0] event_mask,
 
     output wire                 m_event_tvalid,
     input  wire                 m_event_tready,
@@ -28,9 +31,21 @@ module stl_out_evq (
     // ------------------------------------------------------------------------
     wire [3:0] type0   = ev0_data[`STL_EV_TYPE];
     wire [3:0] type1   = ev1_data[`STL_EV_TYPE];
-    wire [7:0] type_on = {1'b0, event_mask};
-    wire       keep0   = ev0_valid && !type0[3] && type_on[type0[2:0]];
-    wire       keep1   = ev1_valid && !type1[3] && type_on[type1[2:0]];
+    wire [3:0] type2   = ev2_data[`STL_EV_TYPE];
+    wire       keep0   = ev0_valid && !type0[3] && event_mask[type0[2:0]];
+    wire       keep1   = ev1_valid && !type1[3] && event_mask[type1[2:0]];
+    wire       on2     = !type2[3] && event_mask[type2[2:0]];
+
+    // ------------------------------------------------------------------------
+    // Third source
+    // ------------------------------------------------------------------------
+    // The third source waits while the other two fill both write places.
+    // Its event is written behind theirs, which keeps a nearly full queue
+    // from dropping one of theirs in its place. A masked event is taken at
+    // once.
+    assign ev2_ready = !on2 || !(keep0 && keep1);
+
+    wire       keep2   = ev2_valid && on2 && !(keep0 && keep1);
 
     // ------------------------------------------------------------------------
     // Interleaved halves
@@ -46,9 +61,11 @@ module stl_out_evq (
     wire [`STL_EV_W-1:0] half_data  [0:1];
     wire [HALF_W:0]      half_count [0:1];
 
-    wire                 first_valid  = keep0 || keep1;
-    wire [`STL_EV_W-1:0] first_data   = keep0 ? ev0_data : ev1_data;
-    wire                 second_valid = keep0 && keep1;
+    wire                 first_valid  = keep0 || keep1 || keep2;
+    wire [`STL_EV_W-1:0] first_data   = keep0 ? ev0_data :
+                                        keep1 ? ev1_data : ev2_data;
+    wire                 second_valid = keep0 && keep1 || (keep0 || keep1) && keep2;
+    wire [`STL_EV_W-1:0] second_data  = (keep0 && keep1) ? ev1_data : ev2_data;
 
     // The output register counts against the 32 places of the queue, so a
     // half may be refused below its own depth.
@@ -65,8 +82,8 @@ module stl_out_evq (
 
     assign push[0]      = wr_sel_reg ? second_write : first_write;
     assign push[1]      = wr_sel_reg ? first_write  : second_write;
-    assign push_data[0] = wr_sel_reg ? ev1_data     : first_data;
-    assign push_data[1] = wr_sel_reg ? first_data   : ev1_data;
+    assign push_data[0] = wr_sel_reg ? second_data  : first_data;
+    assign push_data[1] = wr_sel_reg ? first_data   : second_data;
 
     // Head of the halves to the output register
     reg                  out_valid_reg;

@@ -15,6 +15,8 @@ module stl_out_gcnt (
     input  wire [3:0]                      ecc_lost,
     input  wire [3:0]                      ecc_corr,
     input  wire [3:0]                      purged,
+    input  wire                            sync_added,
+    input  wire                            sync_removed,
     input  wire                            tel_accept,
     input  wire                            tel_old,
     input  wire                            tel_unmapped,
@@ -40,8 +42,10 @@ module stl_out_gcnt (
     reg                       kind_inc_reg;
 
     wire [5:0] removed = {2'b00, aged} + {2'b00, closed} + {5'b0, reset_deleted} +
-                         {5'b0, evicted} + {2'b00, ecc_lost} + {2'b00, purged};
-    wire signed [6:0] live_step = $signed({6'd0, inserted}) - $signed({1'b0, removed});
+                         {5'b0, evicted} + {2'b00, ecc_lost} + {2'b00, purged} +
+                         {5'b0, sync_removed};
+    wire [1:0] added   = {1'b0, inserted} + {1'b0, sync_added};
+    wire signed [6:0] live_step = $signed({5'd0, added}) - $signed({1'b0, removed});
 
     always @(posedge clk) begin
         if (rst) begin
