@@ -125,6 +125,39 @@ module stl_top #(
     wire                          snap_done;
 
     // ------------------------------------------------------------------------
+    // State sync
+    // ------------------------------------------------------------------------
+    wire                          role_wr_valid;
+    wire [1:0]                    role_wr_data;
+    wire                          walk_req;
+    wire [15:0]                   sync_hb;
+    wire [15:0]                   sync_status_period;
+    wire [15:0]                   sync_timeout;
+    wire [15:0]                   walk_intvl;
+    wire [31:0]                   sync_status;
+    wire [31:0]                   sync_seq;
+    wire [31:0]                   sync_peer;
+    wire [`STL_SCNT*32-1:0]       scnt_flat;
+    wire                          sync_ev_valid;
+    wire                          sync_ev_ready;
+    wire [`STL_EV_W-1:0]          sync_ev_data;
+    wire                          gcnt_sync_added;
+    wire                          gcnt_sync_removed;
+
+    // Sync unit held idle
+    assign sync_status       = 32'd0;
+    assign sync_seq          = 32'd0;
+    assign sync_peer         = 32'd0;
+    assign scnt_flat         = {(`STL_SCNT * 32){1'b0}};
+    assign sync_ev_valid     = 1'b0;
+    assign sync_ev_data      = {`STL_EV_W{1'b0}};
+    assign gcnt_sync_added   = 1'b0;
+    assign gcnt_sync_removed = 1'b0;
+
+    wire unused_sync = &{1'b0, role_wr_valid, role_wr_data, walk_req, sync_hb, sync_status_period,
+                         sync_timeout, walk_intvl, sync_ev_ready};
+
+    // ------------------------------------------------------------------------
     // Lookup pipeline
     // ------------------------------------------------------------------------
     wire                          credit_ok;
@@ -373,7 +406,18 @@ module stl_top #(
         .win_armed         (win_armed),
         .win_ramp          (win_ramp),
         .win_full0         (win_full0),
-        .win_full1         (win_full1)
+        .win_full1         (win_full1),
+        .role_wr_valid     (role_wr_valid),
+        .role_wr_data      (role_wr_data),
+        .walk_req          (walk_req),
+        .sync_hb           (sync_hb),
+        .sync_status_period (sync_status_period),
+        .sync_timeout      (sync_timeout),
+        .walk_intvl        (walk_intvl),
+        .sync_status       (sync_status),
+        .sync_seq          (sync_seq),
+        .sync_peer         (sync_peer),
+        .scnt_flat         (scnt_flat)
     );
 
     // ------------------------------------------------------------------------
@@ -866,6 +910,9 @@ module stl_top #(
         .ev0_data          (ftab_ev_data),
         .ev1_valid         (sel_ev_valid),
         .ev1_data          (sel_ev_data),
+        .ev2_valid         (sync_ev_valid),
+        .ev2_ready         (sync_ev_ready),
+        .ev2_data          (sync_ev_data),
         .event_mask        (event_mask),
         .cnt_valid         (cnt_valid),
         .cnt_pool          (cnt_pool),
@@ -878,6 +925,8 @@ module stl_top #(
         .gcnt_evicted      (gcnt_evicted),
         .gcnt_ecc_lost     (gcnt_ecc_lost),
         .gcnt_purged       (gcnt_purged),
+        .gcnt_sync_added   (gcnt_sync_added),
+        .gcnt_sync_removed (gcnt_sync_removed),
         .gcnt_scan         (gcnt_scan),
         .ecc_corr_count    (ftab_ecc_corr_count),
         .tel_cnt_accept    (tel_cnt_accept),
