@@ -14,6 +14,7 @@ bind stl_csr stl_csr_chk #(
     .s_axil_awaddr  (s_axil_awaddr),
     .s_axil_wvalid  (s_axil_wvalid),
     .s_axil_wready  (s_axil_wready),
+    .s_axil_wdata   (s_axil_wdata),
     .s_axil_bvalid  (s_axil_bvalid),
     .s_axil_bready  (s_axil_bready),
     .s_axil_bresp   (s_axil_bresp),
@@ -34,5 +35,8 @@ bind stl_csr stl_csr_chk #(
     .cfg_valid      (cfg_valid),
     .cfg_kind       (cfg_kind),
     .cfg_addr       (cfg_addr),
-    .cfg_data       (cfg_data)
+    .cfg_data       (cfg_data),
+    .role_wr_valid  (role_wr_valid),
+    .role_wr_data   (role_wr_data),
+    .walk_req       (walk_req)
 );

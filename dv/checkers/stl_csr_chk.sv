@@ -15,6 +15,7 @@ module stl_csr_chk #(
     input  logic [`STL_AXIL_ADDR_W-1:0] s_axil_awaddr,
     input  logic                        s_axil_wvalid,
     input  logic                        s_axil_wready,
+    input  logic [31:0]                 s_axil_wdata,
     input  logic                        s_axil_bvalid,
     input  logic                        s_axil_bready,
     input  logic [1:0]                  s_axil_bresp,
@@ -35,7 +36,10 @@ module stl_csr_chk #(
     input  logic                        cfg_valid,
     input  logic [`STL_CFG_KIND_W-1:0]  cfg_kind,
     input  logic [`STL_CFG_ADDR_W-1:0]  cfg_addr,
-    input  logic [`STL_CFG_DATA_W-1:0]  cfg_data
+    input  logic [`STL_CFG_DATA_W-1:0]  cfg_data,
+    input  logic                        role_wr_valid,
+    input  logic [1:0]                  role_wr_data,
+    input  logic                        walk_req
 );
 
     // First reset
@@ -226,8 +230,66 @@ module stl_csr_chk #(
         win_waiting |-> !s_axil_rvalid);
 
     // ------------------------------------------------------------------------
+    // Sync strobes
+    // ------------------------------------------------------------------------
+    // Writes are matched to their responses in order. A response starts
+    // where bvalid rises, because the slave holds bvalid low for a clock
+    // between two responses.
+    logic [11:0] write_addresses [$];
+    logic [31:0] write_words [$];
+    logic        bvalid_past;
+    logic        response_start;
+    logic [11:0] response_addr;
+    logic [31:0] response_word;
+
+    assign response_start = s_axil_bvalid && !bvalid_past;
+    assign response_addr  = (write_addresses.size() != 0) ? write_addresses[0] : 12'hFFF;
+    assign response_word  = (write_words.size() != 0) ? write_words[0] : 32'd0;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            bvalid_past <= 1'b0;
+            write_addresses.delete();
+            write_words.delete();
+        end else begin
+            bvalid_past <= s_axil_bvalid;
+            if (response_start && write_addresses.size() != 0 && write_words.size() != 0) begin
+                void'(write_addresses.pop_front());
+                void'(write_words.pop_front());
+            end
+            if (s_axil_awvalid && s_axil_awready) begin
+                write_addresses.push_back({s_axil_awaddr[`STL_AXIL_ADDR_W-1:2], 2'b00});
+            end
+            if (s_axil_wvalid && s_axil_wready) begin
+                write_words.push_back(s_axil_wdata);
+            end
+        end
+    end
+
+    strobes_low_in_reset: assert property (@(posedge clk)
+        rst |=> !role_wr_valid && !walk_req);
+
+    response_has_write: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        response_start |-> write_addresses.size() != 0 && write_words.size() != 0);
+
+    role_strobe_per_write: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        role_wr_valid == (response_start && response_addr == `STL_REG_SYNC_ROLE));
+
+    role_value_written: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        role_wr_valid |-> role_wr_data == response_word[1:0]);
+
+    walk_strobe_per_write: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_req == (response_start && response_addr == `STL_REG_SYNC_CTRL && response_word[0]));
+
+    // ------------------------------------------------------------------------
     // Coverage
     // ------------------------------------------------------------------------
+    role_written: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        role_wr_valid);
+
+    walk_requested: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_req);
+
     queue_filled: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         queue_level == 5'd16);
 

@@ -15,6 +15,12 @@ FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK = 0x68, 0x6C, 0xD4
 EVENT_MASK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT = 0x60, 0x70, 0x74, 0x78, 0x7C
 CONN_STATE, RAMP_TIME, TEL_KIND = 0xD8, 0xDC, 0xE0
 ABSENT, UP, DRAIN, DOWN = 0, 1, 2, 3
+
+# State sync registers, 16-bit tunables with their reset values, and counters
+SYNC_ROLE, SYNC_CTRL, SYNC_STATUS, SYNC_SEQ, SYNC_PEER = 0x100, 0x104, 0x118, 0x11C, 0x120
+SYNC_TUNABLES = {0x108: ("sync_hb", 256), 0x10C: ("sync_status_period", 1024),
+                 0x110: ("sync_timeout", 4096), 0x114: ("walk_intvl", 9)}
+SCNT_BASE, SCNT = 0x140, 12
 DESC, SLOT, LIST, SRC, TSLOT, DIRTY = 1, 2, 3, 4, 5, 6
 
 
@@ -309,6 +315,8 @@ class Bench:
         self.responses = []
         self.restarts = []
         self.ramp_restarts = []
+        self.role_writes = []
+        self.walk_requests = []
         self.settles = []
         self.windows = []
         self.window_delay = 0
@@ -342,6 +350,10 @@ class Bench:
                 self.restarts.append(self.cycle)
             if int(dut.ramp_restart.value):
                 self.ramp_restarts.append(self.cycle)
+            if int(dut.role_wr_valid.value):
+                self.role_writes.append((self.cycle, int(dut.role_wr_data.value)))
+            if int(dut.walk_req.value):
+                self.walk_requests.append(self.cycle)
 
     def window_answer(self, slot):
         """Fields of a connection window answer, random but for the slot."""
@@ -404,7 +416,7 @@ class Bench:
         dut = self.dut
         for name in ("init_done", "ecc_inject_done", "cnt_rd_done", "cnt_rd_data", "snap_done",
                      "tick", "ftick", "scan_passes", "gcnt_flat", "ramp_time", "win_rd_done",
-                     "tel_kind_count"):
+                     "tel_kind_count", "sync_status", "sync_seq", "sync_peer", "scnt_flat"):
             getattr(dut, name).value = 0
         self.drive_window(dict(count=0, limit0=0, limit1=0, stage=0, ramping=0, armed=0, ramp=0,
                                full0=0, full1=0))
@@ -531,13 +543,16 @@ async def test_registers(dut):
     assert (build >> 8) & 0xF == bench.slot_w
     has_ftab = bench.model.has_ftab
     for addr, value in ((0x40, 0x10000), (0x44, 0x40), (0x48, 2), (0x4C, 0x10), (0x50, 0),
-                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0x7E), (0x64, 0), (0xFFC, 0),
+                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0xFE), (0x64, 0), (0xFFC, 0),
                         (RAMP_PERIOD, 0x10000 if has_ftab else 0), (CONN_SELECT, 0), (RAMP_TIME, 0)):
         assert await bench.read(addr) == value, hex(addr)
-    assert int(dut.event_mask.value) == 0x7E
+    assert int(dut.event_mask.value) == 0xFE
     await bench.write(EVENT_MASK, 0xFFFFFFFF)
-    assert await bench.read(EVENT_MASK) == 0x7F
-    assert int(dut.event_mask.value) == 0x7F
+    assert await bench.read(EVENT_MASK) == 0xFF
+    assert int(dut.event_mask.value) == 0xFF
+    await bench.write(EVENT_MASK, 0x80)
+    assert await bench.read(EVENT_MASK) == 0x80
+    assert int(dut.event_mask.value) == 0x80
     await bench.write(EVENT_MASK, 0x15)
     assert await bench.read(EVENT_MASK) == 0x15
     assert int(dut.event_mask.value) == 0x15
@@ -608,6 +623,96 @@ async def test_registers(dut):
             assert int(dut.ramp_period.value) == value
         bench.ramp_restarts.clear()
     assert bench.restarts == [], "flowlet restart strobe on a write of RAMP_PERIOD"
+
+
+@cocotb.test()
+async def test_sync_registers(dut):
+    """Sync tunables, role and walk strobes, and the sync unit's words and counters."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(23)
+
+    # Reset values, read back and on the ports
+    for addr, (port, reset) in SYNC_TUNABLES.items():
+        assert await bench.read(addr) == reset, f"{addr:#x} resets to {reset}"
+        assert int(getattr(dut, port).value) == reset, port
+    for addr in (SYNC_ROLE, SYNC_CTRL, SYNC_STATUS, SYNC_SEQ, SYNC_PEER):
+        assert await bench.read(addr) == 0, hex(addr)
+    for index in range(16):
+        assert await bench.read(SCNT_BASE + 4 * index) == 0, index
+    assert int(dut.role_wr_valid.value) == 0 and int(dut.walk_req.value) == 0
+
+    # Tunables keep bits 15:0 and leave each other alone
+    expect = {addr: reset for addr, (_, reset) in SYNC_TUNABLES.items()}
+    for value in [0xFFFFFFFF, 0, 0x00010009] + [rng.getrandbits(32) for _ in range(8)]:
+        addr = rng.choice(sorted(SYNC_TUNABLES))
+        await bench.write(addr, value)
+        expect[addr] = value & 0xFFFF
+        for other, (port, _) in SYNC_TUNABLES.items():
+            assert await bench.read(other) == expect[other], f"{other:#x} after {value:#x} to {addr:#x}"
+            assert int(getattr(dut, port).value) == expect[other], port
+    assert bench.role_writes == [] and bench.walk_requests == [], "strobe on a tunable write"
+
+    # A role write is passed on once, in the clock in which its response
+    # rises, and SYNC_ROLE reads the role that the sync unit reports
+    dut.sync_status.value = 0
+    for value in (1, 2, 3, 0, 0xFFFFFFFE, 0x5, rng.getrandbits(32)):
+        bench.responses.clear()
+        bench.role_writes.clear()
+        await bench.write(SYNC_ROLE, value)
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        assert len(bench.responses) == 1
+        assert bench.role_writes == [(bench.responses[0], value & 3)], (bench.role_writes, bench.responses)
+        assert await bench.read(SYNC_ROLE) == 0, "SYNC_ROLE reads the written value, not the sync unit's"
+    for _ in range(8):
+        status = rng.getrandbits(32)
+        dut.sync_status.value = status
+        assert await bench.read(SYNC_ROLE) == status & 3
+    assert bench.walk_requests == [], "walk request on a role write"
+
+    # SYNC_CTRL bit 0 requests a walk, other bits do nothing, and it reads zero
+    bench.role_writes.clear()
+    for value in (1, 0, 0xFFFFFFFE, 3, 0x80000001, 2):
+        bench.responses.clear()
+        bench.walk_requests.clear()
+        await bench.write(SYNC_CTRL, value)
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        assert len(bench.responses) == 1
+        assert bench.walk_requests == (bench.responses if value & 1 else []), (value, bench.walk_requests)
+        assert await bench.read(SYNC_CTRL) == 0
+    assert bench.role_writes == [], "role strobe on a SYNC_CTRL write"
+
+    # Status words of the sync unit, read whole and never written
+    for _ in range(6):
+        words = {SYNC_STATUS: rng.getrandbits(32), SYNC_SEQ: rng.getrandbits(32), SYNC_PEER: rng.getrandbits(32)}
+        dut.sync_status.value = words[SYNC_STATUS]
+        dut.sync_seq.value = words[SYNC_SEQ]
+        dut.sync_peer.value = words[SYNC_PEER]
+        for addr, word in words.items():
+            await bench.write(addr, ~word)
+            assert await bench.read(addr) == word, hex(addr)
+        assert await bench.read(SYNC_ROLE) == words[SYNC_STATUS] & 3
+
+    # Twelve counters at 0x140 + 4 x index, then zero to the end of the block
+    counts = [rng.getrandbits(32) for _ in range(SCNT)]
+    counts[0], counts[SCNT - 1] = 0xFFFFFFFF, 0x80000001
+    dut.scnt_flat.value = sum(count << (32 * index) for index, count in enumerate(counts))
+    for index in range(16):
+        expect_count = counts[index] if index < SCNT else 0
+        assert await bench.read(SCNT_BASE + 4 * index) == expect_count, f"sync counter {index}"
+    await bench.write(SCNT_BASE + 8, 0)
+    assert await bench.read(SCNT_BASE + 8) == counts[2], "sync counters are read-only"
+    for addr in (0x124, 0x128, 0x13C, 0x180, 0x1FC):
+        assert await bench.read(addr) == 0, f"unlisted address {addr:#x} must read zero"
+
+    # Global counters and tunables are untouched by the sync block
+    dut.gcnt_flat.value = sum((0x2000 + i) << (32 * i) for i in range(16))
+    for i in range(16):
+        assert await bench.read(0x80 + 4 * i) == 0x2000 + i
+    assert await bench.read(0x4C) == 0x10
+    assert bench.role_writes == [] and bench.walk_requests == []
 
 
 @cocotb.test()

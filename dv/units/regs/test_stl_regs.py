@@ -276,7 +276,7 @@ async def test_reset_values(dut):
                  "tick", "ftick", "scan_passes", "gcnt_flat", "s_axil_awprot", "s_axil_arprot",
                  "s_axil_wstrb", "ramp_time", "win_rd_done", "win_count", "win_limit0", "win_limit1",
                  "win_stage", "win_ramping", "win_armed", "win_ramp", "win_full0", "win_full1",
-                 "tel_kind_count"):
+                 "tel_kind_count", "sync_status", "sync_seq", "sync_peer", "scnt_flat"):
         getattr(dut, name).value = 0
     axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
 
