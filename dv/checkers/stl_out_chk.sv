@@ -19,6 +19,14 @@ module stl_out_chk (
     input  logic                  m_event_tvalid,
     input  logic                  m_event_tready,
     input  logic [`STL_EV_W-1:0]  m_event_tdata,
+    input  logic                  ev0_valid,
+    input  logic [`STL_EV_W-1:0]  ev0_data,
+    input  logic                  ev1_valid,
+    input  logic [`STL_EV_W-1:0]  ev1_data,
+    input  logic                  ev2_valid,
+    input  logic                  ev2_ready,
+    input  logic [`STL_EV_W-1:0]  ev2_data,
+    input  logic [`STL_EVENT_MASK_W-1:0] event_mask,
     input  logic [1:0]            event_drops,
     input  logic [5:0]            event_level,
     input  logic                  cnt_rd_valid,
@@ -112,7 +120,8 @@ module stl_out_chk (
     event_type_known: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_event_tvalid |-> m_event_tdata[`STL_EV_TYPE] inside {`STL_EVT_EVICTED, `STL_EVT_REHOMED,
                                                                `STL_EVT_ECC_CORR, `STL_EVT_ECC_LOST,
-                                                               `STL_EVT_POOL_EMPTY, `STL_EVT_POOL_FULL});
+                                                               `STL_EVT_POOL_EMPTY, `STL_EVT_POOL_FULL,
+                                                               `STL_EVT_SYNC});
 
     event_level_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         event_level <= EV_DEPTH);
@@ -126,6 +135,80 @@ module stl_out_chk (
     drop_only_when_full: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (event_drops == 2'd2 |-> event_level == EV_DEPTH) and
         (event_drops == 2'd1 |-> event_level >= EV_DEPTH - 1));
+
+    // ------------------------------------------------------------------------
+    // Event sources against a queue model
+    // ------------------------------------------------------------------------
+    // The model writes the enabled events of a clock in source order while
+    // the queue has places, counting the output register as one, and drops
+    // the rest. The third source counts only in a clock in which it is taken.
+    function automatic logic type_enabled(logic [`STL_EV_W-1:0] data,
+                                          logic [`STL_EVENT_MASK_W-1:0] mask);
+        logic [3:0] kind;
+        kind = data[`STL_EV_TYPE];
+        return !kind[3] && mask[kind[2:0]];
+    endfunction
+
+    logic [`STL_EV_W-1:0] model_queue [$];
+    logic                 kept0;
+    logic                 kept1;
+    logic                 on2;
+    logic                 kept2;
+    int unsigned          model_offered;
+    int unsigned          model_room;
+    int unsigned          model_drops;
+
+    assign kept0 = ev0_valid && type_enabled(ev0_data, event_mask);
+    assign kept1 = ev1_valid && type_enabled(ev1_data, event_mask);
+    assign on2   = type_enabled(ev2_data, event_mask);
+    assign kept2 = ev2_valid && ev2_ready && on2;
+
+    always_comb begin
+        model_offered = 32'(kept0) + 32'(kept1) + 32'(kept2);
+        model_room    = EV_DEPTH - model_queue.size();
+        model_drops   = (model_offered > model_room) ? model_offered - model_room : 0;
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            model_queue.delete();
+        end else begin
+            automatic int unsigned room = model_room;
+            if (m_event_tvalid && m_event_tready && model_queue.size() != 0) begin
+                void'(model_queue.pop_front());
+            end
+            if (kept0 && room != 0) begin
+                model_queue.push_back(ev0_data);
+                room--;
+            end
+            if (kept1 && room != 0) begin
+                model_queue.push_back(ev1_data);
+                room--;
+            end
+            if (kept2 && room != 0) begin
+                model_queue.push_back(ev2_data);
+            end
+        end
+    end
+
+    event_in_model_order: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_event_tvalid |-> model_queue.size() != 0 && m_event_tdata == model_queue[0]);
+
+    event_level_as_model: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        event_level == model_queue.size());
+
+    event_drops_as_model: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        event_drops == model_drops);
+
+    sync_event_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev2_valid && !ev2_ready |=> ev2_valid && $stable(ev2_data));
+
+    // A third event is taken only into a place the other two leave free
+    sync_event_behind_others: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev2_valid && ev2_ready && on2 |-> !(kept0 && kept1));
+
+    sync_event_waits_only_for_others: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev2_valid && !ev2_ready |-> on2 && kept0 && kept1);
 
     // ------------------------------------------------------------------------
     // Counter control
@@ -153,6 +236,15 @@ module stl_out_chk (
 
     decision_backpressure: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         m_decision_tvalid && !m_decision_tready);
+
+    sync_event_waited: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev2_valid && !ev2_ready);
+
+    sync_event_beside_other: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        kept2 && (kept0 || kept1));
+
+    sync_event_sent: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_event_tvalid && m_event_tready && m_event_tdata[`STL_EV_TYPE] == `STL_EVT_SYNC);
 
     pool_full_sent: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         m_event_tvalid && m_event_tready && m_event_tdata[`STL_EV_TYPE] == `STL_EVT_POOL_FULL);
