@@ -41,9 +41,9 @@ module stl_out_evq (
     // ------------------------------------------------------------------------
     // The third source waits while the other two fill both write places.
     // Its event is written behind theirs, which keeps a nearly full queue
-    // from dropping one of theirs in its place. A masked event is taken at
-    // once.
-    assign ev2_ready = !on2 || !(keep0 && keep1);
+    // from dropping one of theirs in its place. The ready ignores the third
+    // event's own type, so no path runs from its data to its ready.
+    assign ev2_ready = !(keep0 && keep1);
 
     wire       keep2   = ev2_valid && on2 && !(keep0 && keep1);
 

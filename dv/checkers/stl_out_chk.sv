@@ -208,7 +208,7 @@ module stl_out_chk (
         ev2_valid && ev2_ready && on2 |-> !(kept0 && kept1));
 
     sync_event_waits_only_for_others: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        ev2_valid && !ev2_ready |-> on2 && kept0 && kept1);
+        ev2_valid && !ev2_ready |-> kept0 && kept1);
 
     // ------------------------------------------------------------------------
     // Counter control

@@ -124,7 +124,7 @@ async def test_three_sources(dut):
             if held is not None:
                 ready = int(dut.ev2_ready.value)
                 if not ready:
-                    assert enabled(held, mask) and len(kept) == 2, "third source waits beside a free place"
+                    assert len(kept) == 2, "third source waits beside a free place"
                     waited += 1
                 else:
                     if enabled(held, mask):
