@@ -176,15 +176,17 @@ module stl_load #(
     wire [`STL_BANK_W-1:0] tel_bank     = tel_wr_slot[`STL_BANK_W-1:0];
     wire [ROW_W-1:0]       tel_row      = tel_wr_slot[SLOT_W-1:`STL_BANK_W];
 
-    // A write of one value to a slot whose flag is still set also writes
-    // zero to the other value, so the flag can clear.
+    // Both published values share one RAM word. A record write carries the
+    // telemetry unit's current value of each, so a write of either value
+    // rewrites the whole word. While the flag of a slot reset is still set,
+    // the value that the record does not publish is written as zero, so the
+    // flag can clear.
     reg  [(1<<SLOT_W)-1:0] load_zero_reg;
 
     wire                   tel_zeroed   = load_zero_reg[tel_wr_slot];
-    wire                   tel_load_wr  = tel_record && (tel_wr_load_en || (tel_wr_ecn_en && tel_zeroed));
-    wire                   tel_ecn_wr   = tel_record && (tel_wr_ecn_en || (tel_wr_load_en && tel_zeroed));
-    wire [`STL_LOAD_W-1:0] tel_load     = tel_wr_load_en ? tel_wr_load : {`STL_LOAD_W{1'b0}};
-    wire [`STL_LOAD_W-1:0] tel_ecn      = tel_wr_ecn_en ? tel_wr_ecn : {`STL_LOAD_W{1'b0}};
+    wire                   tel_pub_wr   = tel_record && (tel_wr_load_en || tel_wr_ecn_en);
+    wire [`STL_LOAD_W-1:0] tel_load     = (tel_wr_load_en || !tel_zeroed) ? tel_wr_load : {`STL_LOAD_W{1'b0}};
+    wire [`STL_LOAD_W-1:0] tel_ecn      = (tel_wr_ecn_en || !tel_zeroed) ? tel_wr_ecn : {`STL_LOAD_W{1'b0}};
 
     // ========================================================================
     // Pending retires of records
@@ -463,7 +465,7 @@ module stl_load #(
     // Value flags: a slot reset makes both values read zero until a record
     // writes one of them. A reset in the clock of the write wins.
     wire [N_SLOTS-1:0] load_zero_next = (c1_reset ? c1_vec : {N_SLOTS{1'b0}}) |
-                                        (load_zero_reg & ~(tel_load_wr ? tel_vec : {N_SLOTS{1'b0}}));
+                                        (load_zero_reg & ~(tel_pub_wr ? tel_vec : {N_SLOTS{1'b0}}));
 
     always @(posedge clk) begin
         if (rst) begin
@@ -499,8 +501,7 @@ module stl_load #(
                 assign bank_load_zero[r] = load_zero_next[r*`STL_BANKS + j];
             end
 
-            wire load_tel = tel_load_wr && (tel_bank == j);
-            wire ecn_tel  = tel_ecn_wr && (tel_bank == j);
+            wire pub_tel  = tel_pub_wr && (tel_bank == j);
             wire pend_wr  = i1_valid_reg && (i1_slot_reg[`STL_BANK_W-1:0] == j);
 
             stl_load_bank #(
@@ -525,12 +526,10 @@ module stl_load #(
                 .list_wr_en      (init_active_reg || (c1_is_list && (c1_list_bank == j))),
                 .list_wr_addr    (init_active_reg ? init_row_reg[ROW_W:0] : {c1_copy_reg, c1_list_row}),
                 .list_wr_data    (init_active_reg ? {ROW_W{1'b0}} : c1_data_reg[ROW_W-1:0]),
-                .load_wr_en      (init_active_reg || load_tel),
-                .load_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : tel_row),
-                .load_wr_data    (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_load),
-                .ecn_wr_en       (init_active_reg || ecn_tel),
-                .ecn_wr_row      (init_active_reg ? init_row_reg[ROW_W-1:0] : tel_row),
-                .ecn_wr_data     (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_ecn),
+                .pub_wr_en       (init_active_reg || pub_tel),
+                .pub_wr_row      (init_active_reg ? init_row_reg[ROW_W-1:0] : tel_row),
+                .pub_wr_load     (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_load),
+                .pub_wr_ecn      (init_active_reg ? {`STL_LOAD_W{1'b0}} : tel_ecn),
                 .pend_wr_en      (init_active_reg || pend_wr),
                 .pend_wr_row     (init_active_reg ? init_row_reg[ROW_W-1:0] : i1_slot_reg[SLOT_W-1:`STL_BANK_W]),
                 .pend_wr_data    (init_active_reg ? {`STL_PEND_ROW_W{1'b0}} : i1_row_next),
@@ -569,12 +568,10 @@ module stl_load #(
                 .init_row         (init_row_reg),
                 .mark_valid       ({clear_valid, inc_mark, cfg_mark, tel_mark}),
                 .mark_slot        ({clear_slot, i2_slot_reg, c1_slot, tel_wr_slot}),
-                .load_wr_en       (tel_load_wr),
-                .load_wr_slot     (tel_wr_slot),
-                .load_wr_data     (tel_load),
-                .ecn_wr_en        (tel_ecn_wr),
-                .ecn_wr_slot      (tel_wr_slot),
-                .ecn_wr_data      (tel_ecn),
+                .pub_wr_en        (tel_pub_wr),
+                .pub_wr_slot      (tel_wr_slot),
+                .pub_wr_load      (tel_load),
+                .pub_wr_ecn       (tel_ecn),
                 .pend_wr_en       (i1_valid_reg),
                 .pend_wr_slot     (i1_slot_reg),
                 .pend_wr_data     (i1_row_next),

@@ -29,12 +29,10 @@ module stl_load_bank #(
     input  wire                        list_wr_en,
     input  wire [ROW_W:0]              list_wr_addr,
     input  wire [ROW_W-1:0]            list_wr_data,
-    input  wire                        load_wr_en,
-    input  wire [ROW_W-1:0]            load_wr_row,
-    input  wire [`STL_LOAD_W-1:0]      load_wr_data,
-    input  wire                        ecn_wr_en,
-    input  wire [ROW_W-1:0]            ecn_wr_row,
-    input  wire [`STL_LOAD_W-1:0]      ecn_wr_data,
+    input  wire                        pub_wr_en,
+    input  wire [ROW_W-1:0]            pub_wr_row,
+    input  wire [`STL_LOAD_W-1:0]      pub_wr_load,
+    input  wire [`STL_LOAD_W-1:0]      pub_wr_ecn,
     input  wire                        pend_wr_en,
     input  wire [ROW_W-1:0]            pend_wr_row,
     input  wire [`STL_PEND_ROW_W-1:0]  pend_wr_data,
@@ -63,35 +61,24 @@ module stl_load_bank #(
     // Published depth and ECN loads
     // ------------------------------------------------------------------------
     // One zero flag covers both values of a slot reset by MEMBER_ADD
-    wire [`STL_LOAD_W-1:0] load_data;
-    wire [`STL_LOAD_W-1:0] ecn_data;
-    reg                    load_zero_reg;
+    wire [2*`STL_LOAD_W-1:0] pub_data;
+    reg                      load_zero_reg;
 
     stl_ram_1r1w #(
-        .WIDTH  (`STL_LOAD_W),
+        .WIDTH  (2 * `STL_LOAD_W),
         .ADDR_W (ROW_W)
-    ) u_load (
+    ) u_pub (
         .clk     (clk),
-        .wr_en   (load_wr_en),
-        .wr_addr (load_wr_row),
-        .wr_data (load_wr_data),
+        .wr_en   (pub_wr_en),
+        .wr_addr (pub_wr_row),
+        .wr_data ({pub_wr_ecn, pub_wr_load}),
         .rd_en   (state_rd_en),
         .rd_addr (state_rd_row),
-        .rd_data (load_data)
+        .rd_data (pub_data)
     );
 
-    stl_ram_1r1w #(
-        .WIDTH  (`STL_LOAD_W),
-        .ADDR_W (ROW_W)
-    ) u_ecn (
-        .clk     (clk),
-        .wr_en   (ecn_wr_en),
-        .wr_addr (ecn_wr_row),
-        .wr_data (ecn_wr_data),
-        .rd_en   (state_rd_en),
-        .rd_addr (state_rd_row),
-        .rd_data (ecn_data)
-    );
+    wire [`STL_LOAD_W-1:0] load_data = pub_data[0 +: `STL_LOAD_W];
+    wire [`STL_LOAD_W-1:0] ecn_data  = pub_data[`STL_LOAD_W +: `STL_LOAD_W];
 
     always @(posedge clk) begin
         if (state_rd_en) begin

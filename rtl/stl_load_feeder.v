@@ -21,12 +21,10 @@ module stl_load_feeder #(
     input  wire [MARKS*SLOT_W-1:0]     mark_slot,
 
     // State writes mirrored from the banks
-    input  wire                        load_wr_en,
-    input  wire [SLOT_W-1:0]           load_wr_slot,
-    input  wire [`STL_LOAD_W-1:0]      load_wr_data,
-    input  wire                        ecn_wr_en,
-    input  wire [SLOT_W-1:0]           ecn_wr_slot,
-    input  wire [`STL_LOAD_W-1:0]      ecn_wr_data,
+    input  wire                        pub_wr_en,
+    input  wire [SLOT_W-1:0]           pub_wr_slot,
+    input  wire [`STL_LOAD_W-1:0]      pub_wr_load,
+    input  wire [`STL_LOAD_W-1:0]      pub_wr_ecn,
     input  wire                        pend_wr_en,
     input  wire [SLOT_W-1:0]           pend_wr_slot,
     input  wire [`STL_PEND_ROW_W-1:0]  pend_wr_data,
@@ -227,8 +225,7 @@ module stl_load_feeder #(
     reg                    f1_valid_reg;
     reg  [SLOT_W-1:0]      f1_slot_reg;
 
-    wire [`STL_LOAD_W-1:0]   load_data;
-    wire [`STL_LOAD_W-1:0]   ecn_data;
+    wire [2*`STL_LOAD_W-1:0] pub_data;
     wire [`STL_PEND_ROW_W-1:0] pend_data;
     wire [`STL_WEIGHT_W-1:0] weight0_data;
     wire [`STL_WEIGHT_W-1:0] weight1_data;
@@ -242,31 +239,22 @@ module stl_load_feeder #(
     wire [SLOT_W-1:0]      sent_wr_slot;
     wire [SENT_W-1:0]      sent_wr_data;
 
+    // Published depth and ECN loads in one word
     stl_ram_1r1w #(
-        .WIDTH  (`STL_LOAD_W),
+        .WIDTH  (2 * `STL_LOAD_W),
         .ADDR_W (SLOT_W)
-    ) u_load (
+    ) u_pub (
         .clk     (clk),
-        .wr_en   (init_active || load_wr_en),
-        .wr_addr (init_active ? init_row[SLOT_W-1:0] : load_wr_slot),
-        .wr_data (init_active ? {`STL_LOAD_W{1'b0}} : load_wr_data),
+        .wr_en   (init_active || pub_wr_en),
+        .wr_addr (init_active ? init_row[SLOT_W-1:0] : pub_wr_slot),
+        .wr_data (init_active ? {(2*`STL_LOAD_W){1'b0}} : {pub_wr_ecn, pub_wr_load}),
         .rd_en   (f1_valid_reg),
         .rd_addr (f1_slot_reg),
-        .rd_data (load_data)
+        .rd_data (pub_data)
     );
 
-    stl_ram_1r1w #(
-        .WIDTH  (`STL_LOAD_W),
-        .ADDR_W (SLOT_W)
-    ) u_ecn (
-        .clk     (clk),
-        .wr_en   (init_active || ecn_wr_en),
-        .wr_addr (init_active ? init_row[SLOT_W-1:0] : ecn_wr_slot),
-        .wr_data (init_active ? {`STL_LOAD_W{1'b0}} : ecn_wr_data),
-        .rd_en   (f1_valid_reg),
-        .rd_addr (f1_slot_reg),
-        .rd_data (ecn_data)
-    );
+    wire [`STL_LOAD_W-1:0]   load_data = pub_data[0 +: `STL_LOAD_W];
+    wire [`STL_LOAD_W-1:0]   ecn_data  = pub_data[`STL_LOAD_W +: `STL_LOAD_W];
 
     stl_ram_1r1w #(
         .WIDTH  (`STL_PEND_ROW_W),

@@ -380,7 +380,9 @@ module stl_tel_slot #(
     // set by a sweep step and cleared by a slot reset lands in the order of
     // this pipeline. A stale write carries the mark in its enable bit, set
     // by a sweep step and clear for a slot reset. A record write carries
-    // the pending clear only together with its retire.
+    // the pending clear only together with its retire. Every record write
+    // carries both current published values, whichever enable is set,
+    // because the load unit keeps the two in one RAM word.
     wire [OUT_DEPTH_W:0] out_count;
     wire                 out_space;
     wire [OUT_W-1:0]     out_data;
