@@ -45,6 +45,7 @@ rtl/stl_sel_conn.v
 rtl/stl_sel_place.v
 rtl/stl_sel_view.v
 rtl/stl_tel.v
+rtl/stl_tel_avg.v
 rtl/stl_tel_slot.v
 rtl/stl_tick.v
 rtl/stl_top.v

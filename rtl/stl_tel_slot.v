@@ -141,14 +141,10 @@ module stl_tel_slot #(
     reg  [`STL_LOAD_W-1:0]      u3_sample_reg;
     reg  [`STL_STAMP_W-1:0]     u3_now_reg;
     reg  [STATE_W-1:0]          u3_state_reg;
-    reg  [`STL_EWMA_W:0]        u3_depth_diff_reg;
-    reg  [`STL_EWMA_W:0]        u3_ecn_diff_reg;
     reg  [`STL_STAMP_W-1:0]     u3_age_reg;
     reg  [3:0]                  u3_alpha_reg;
     reg  [3:0]                  u3_hyst_reg;
     reg  [`STL_STAMP_W-1:0]     u3_limit_reg;
-    reg                         u3_depth_rec_reg;
-    reg                         u3_ecn_rec_reg;
     reg                         u3_in_key_reg;
     reg                         u3_retires_reg;
 
@@ -156,10 +152,6 @@ module stl_tel_slot #(
     reg  [1:0]                  u4_kind_reg;
     reg  [SLOT_W-1:0]           u4_slot_reg;
     reg  [STATE_W-1:0]          u4_state_reg;
-    reg                         u4_depth_rec_reg;
-    reg                         u4_ecn_rec_reg;
-    reg                         u4_depth_reseed_reg;
-    reg                         u4_ecn_reseed_reg;
     reg                         u4_mark_reg;
     reg  [3:0]                  u4_hyst_reg;
     reg                         u4_fresh_reg;
@@ -170,11 +162,8 @@ module stl_tel_slot #(
     // Stage outputs
     // ========================================================================
 
-    // Stage 2: EWMA differences, stamp age and pool parameters
+    // Stage 2: stamp age and pool parameters
     wire [PARAM_W-1:0]       u2_params     = pool_params[u2_state_reg[ST_POOL +: POOL_W]*PARAM_W +: PARAM_W];
-    wire [`STL_EWMA_W:0]     u2_target     = {1'b0, u2_sample_reg, {`STL_EWMA_FRAC{1'b0}}};
-    wire [`STL_EWMA_W:0]     u2_depth_diff = u2_target - {1'b0, u2_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W]};
-    wire [`STL_EWMA_W:0]     u2_ecn_diff   = u2_target - {1'b0, u2_state_reg[ST_ECN_EWMA +: `STL_EWMA_W]};
     wire [`STL_STAMP_W-1:0]  u2_age        = u2_now_reg - u2_state_reg[ST_STAMP +: `STL_STAMP_W];
 
     // Key membership of the record's kind under the active settings
@@ -184,50 +173,68 @@ module stl_tel_slot #(
     wire                     u2_in_key     = u2_ecn_reg ? u2_ecn_on : u2_depth_on;
     wire                     u2_retires    = u2_ecn_reg ? (u2_ecn_on && !u2_depth_on) : u2_depth_on;
 
-    // Stage 3: new EWMAs and stale decision
-    wire [`STL_EWMA_W-1:0]   u3_target      = {u3_sample_reg, {`STL_EWMA_FRAC{1'b0}}};
-    wire [`STL_EWMA_W-1:0]   u3_depth_old   = u3_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W];
-    wire [`STL_EWMA_W-1:0]   u3_ecn_old     = u3_state_reg[ST_ECN_EWMA +: `STL_EWMA_W];
-    wire [`STL_EWMA_W:0]     u3_depth_step  = $signed(u3_depth_diff_reg) >>> u3_alpha_reg;
-    wire [`STL_EWMA_W:0]     u3_ecn_step    = $signed(u3_ecn_diff_reg) >>> u3_alpha_reg;
-    wire [`STL_EWMA_W:0]     u3_depth_sum   = {1'b0, u3_depth_old} + u3_depth_step;
-    wire [`STL_EWMA_W:0]     u3_ecn_sum     = {1'b0, u3_ecn_old} + u3_ecn_step;
-    wire                     unused_sum     = &{1'b0, u3_depth_sum[`STL_EWMA_W], u3_ecn_sum[`STL_EWMA_W]};
-
-    wire [`STL_EWMA_W-1:0]   u3_depth_ewma  = !u3_depth_rec_reg           ? u3_depth_old :
-                                              u3_state_reg[ST_DEPTH_SEED] ? u3_target :
-                                                                            u3_depth_sum[`STL_EWMA_W-1:0];
-    wire [`STL_EWMA_W-1:0]   u3_ecn_ewma    = !u3_ecn_rec_reg             ? u3_ecn_old :
-                                              u3_state_reg[ST_ECN_SEED]   ? u3_target :
-                                                                            u3_ecn_sum[`STL_EWMA_W-1:0];
-
+    // Stage 3: stale decision
     wire                     u3_expired = u3_state_reg[ST_ASSIGNED] && !u3_state_reg[ST_STALE] &&
                                           (u3_limit_reg != {`STL_STAMP_W{1'b0}}) &&
                                           (u3_age_reg > u3_limit_reg);
     wire                     u3_mark    = (u3_kind_reg == OP_SWEEP) && u3_expired;
 
-    // Stage 4: hysteresis on the published values
-    wire [`STL_LOAD_W-1:0]   u4_depth_cand = u4_state_reg[ST_DEPTH_EWMA + `STL_EWMA_FRAC +: `STL_LOAD_W];
-    wire [`STL_LOAD_W-1:0]   u4_depth_pub  = u4_state_reg[ST_DEPTH_PUB +: `STL_LOAD_W];
-    wire [`STL_LOAD_W:0]     u4_depth_up   = {1'b0, u4_depth_cand} - {1'b0, u4_depth_pub};
-    wire [`STL_LOAD_W-1:0]   u4_depth_down = u4_depth_pub - u4_depth_cand;
-    wire [`STL_LOAD_W-1:0]   u4_depth_dist = u4_depth_up[`STL_LOAD_W] ? u4_depth_down :
-                                                                         u4_depth_up[`STL_LOAD_W-1:0];
-    wire                     u4_depth_publish = u4_depth_rec_reg &&
-                                                (u4_depth_reseed_reg ||
-                                                 ((u4_depth_dist >> u4_hyst_reg) != {`STL_LOAD_W{1'b0}}));
+    // ========================================================================
+    // Depth and ECN averages
+    // ========================================================================
+    wire                     u3_depth_rec;
+    wire [`STL_EWMA_W-1:0]   u3_depth_ewma;
+    wire                     u4_depth_publish;
+    wire [`STL_LOAD_W-1:0]   u4_depth_pub;
 
-    wire [`STL_LOAD_W-1:0]   u4_ecn_cand   = u4_state_reg[ST_ECN_EWMA + `STL_EWMA_FRAC +: `STL_LOAD_W];
-    wire [`STL_LOAD_W-1:0]   u4_ecn_pub    = u4_state_reg[ST_ECN_PUB +: `STL_LOAD_W];
-    wire [`STL_LOAD_W:0]     u4_ecn_up     = {1'b0, u4_ecn_cand} - {1'b0, u4_ecn_pub};
-    wire [`STL_LOAD_W-1:0]   u4_ecn_down   = u4_ecn_pub - u4_ecn_cand;
-    wire [`STL_LOAD_W-1:0]   u4_ecn_dist   = u4_ecn_up[`STL_LOAD_W] ? u4_ecn_down :
-                                                                     u4_ecn_up[`STL_LOAD_W-1:0];
-    wire                     u4_ecn_publish = u4_ecn_rec_reg &&
-                                              (u4_ecn_reseed_reg ||
-                                               ((u4_ecn_dist >> u4_hyst_reg) != {`STL_LOAD_W{1'b0}}));
+    wire                     u3_ecn_rec;
+    wire [`STL_EWMA_W-1:0]   u3_ecn_ewma;
+    wire                     u4_ecn_publish;
+    wire [`STL_LOAD_W-1:0]   u4_ecn_pub;
 
-    // Output state of stages 3 and 4
+    stl_tel_avg u_depth_avg (
+        .clk               (clk),
+        .u2_valid          (u2_valid_reg),
+        .u2_record         (u2_record && !u2_ecn_reg),
+        .u2_sample         (u2_sample_reg),
+        .u2_ewma           (u2_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W]),
+        .u3_valid          (u3_valid_reg),
+        .u3_sample         (u3_sample_reg),
+        .u3_ewma           (u3_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W]),
+        .u3_seed           (u3_state_reg[ST_DEPTH_SEED]),
+        .u3_alpha          (u3_alpha_reg),
+        .u3_record         (u3_depth_rec),
+        .u3_ewma_next      (u3_depth_ewma),
+        .u4_ewma           (u4_state_reg[ST_DEPTH_EWMA +: `STL_EWMA_W]),
+        .u4_published      (u4_state_reg[ST_DEPTH_PUB +: `STL_LOAD_W]),
+        .u4_hyst           (u4_hyst_reg),
+        .u4_publish        (u4_depth_publish),
+        .u4_published_next (u4_depth_pub)
+    );
+
+    stl_tel_avg u_ecn_avg (
+        .clk               (clk),
+        .u2_valid          (u2_valid_reg),
+        .u2_record         (u2_record && u2_ecn_reg),
+        .u2_sample         (u2_sample_reg),
+        .u2_ewma           (u2_state_reg[ST_ECN_EWMA +: `STL_EWMA_W]),
+        .u3_valid          (u3_valid_reg),
+        .u3_sample         (u3_sample_reg),
+        .u3_ewma           (u3_state_reg[ST_ECN_EWMA +: `STL_EWMA_W]),
+        .u3_seed           (u3_state_reg[ST_ECN_SEED]),
+        .u3_alpha          (u3_alpha_reg),
+        .u3_record         (u3_ecn_rec),
+        .u3_ewma_next      (u3_ecn_ewma),
+        .u4_ewma           (u4_state_reg[ST_ECN_EWMA +: `STL_EWMA_W]),
+        .u4_published      (u4_state_reg[ST_ECN_PUB +: `STL_LOAD_W]),
+        .u4_hyst           (u4_hyst_reg),
+        .u4_publish        (u4_ecn_publish),
+        .u4_published_next (u4_ecn_pub)
+    );
+
+    // ========================================================================
+    // State out of stages 3 and 4
+    // ========================================================================
     reg  [STATE_W-1:0]       u3_out;
     reg  [STATE_W-1:0]       u4_out;
 
@@ -235,10 +242,10 @@ module stl_tel_slot #(
         u3_out = u3_state_reg;
         u3_out[ST_DEPTH_EWMA +: `STL_EWMA_W] = u3_depth_ewma;
         u3_out[ST_ECN_EWMA +: `STL_EWMA_W]   = u3_ecn_ewma;
-        if (u3_depth_rec_reg) begin
+        if (u3_depth_rec) begin
             u3_out[ST_DEPTH_SEED] = 1'b0;
         end
-        if (u3_ecn_rec_reg) begin
+        if (u3_ecn_rec) begin
             u3_out[ST_ECN_SEED] = 1'b0;
         end
         if (u3_in_key_reg) begin
@@ -258,12 +265,8 @@ module stl_tel_slot #(
 
     always @(*) begin
         u4_out = u4_state_reg;
-        if (u4_depth_publish) begin
-            u4_out[ST_DEPTH_PUB +: `STL_LOAD_W] = u4_depth_cand;
-        end
-        if (u4_ecn_publish) begin
-            u4_out[ST_ECN_PUB +: `STL_LOAD_W] = u4_ecn_cand;
-        end
+        u4_out[ST_DEPTH_PUB +: `STL_LOAD_W] = u4_depth_pub;
+        u4_out[ST_ECN_PUB +: `STL_LOAD_W]   = u4_ecn_pub;
     end
 
     // ========================================================================
@@ -327,37 +330,29 @@ module stl_tel_slot #(
         end
 
         if (u2_valid_reg) begin
-            u3_kind_reg       <= u2_kind_reg;
-            u3_slot_reg       <= u2_slot_reg;
-            u3_sample_reg     <= u2_sample_reg;
-            u3_now_reg        <= u2_now_reg;
-            u3_state_reg      <= {u2_state_reg[STATE_W-1:ST_DEPTH_PUB+PUB_W], u2_pub_fwd,
-                                  u2_state_reg[ST_DEPTH_PUB-1:0]};
-            u3_depth_diff_reg <= u2_depth_diff;
-            u3_ecn_diff_reg   <= u2_ecn_diff;
-            u3_age_reg        <= u2_age;
-            u3_alpha_reg      <= u2_ecn_reg ? u2_params[PP_ECN_ALPHA +: 4] : u2_params[PP_ALPHA +: 4];
-            u3_hyst_reg       <= u2_ecn_reg ? u2_params[PP_ECN_HYST +: 4] : u2_params[PP_HYST +: 4];
-            u3_limit_reg      <= u2_params[PP_LIMIT +: `STL_STAMP_W];
-            u3_depth_rec_reg  <= u2_record && !u2_ecn_reg;
-            u3_ecn_rec_reg    <= u2_record && u2_ecn_reg;
-            u3_in_key_reg     <= u2_record && u2_in_key;
-            u3_retires_reg    <= u2_record && u2_retires;
+            u3_kind_reg    <= u2_kind_reg;
+            u3_slot_reg    <= u2_slot_reg;
+            u3_sample_reg  <= u2_sample_reg;
+            u3_now_reg     <= u2_now_reg;
+            u3_state_reg   <= {u2_state_reg[STATE_W-1:ST_DEPTH_PUB+PUB_W], u2_pub_fwd,
+                               u2_state_reg[ST_DEPTH_PUB-1:0]};
+            u3_age_reg     <= u2_age;
+            u3_alpha_reg   <= u2_ecn_reg ? u2_params[PP_ECN_ALPHA +: 4] : u2_params[PP_ALPHA +: 4];
+            u3_hyst_reg    <= u2_ecn_reg ? u2_params[PP_ECN_HYST +: 4] : u2_params[PP_HYST +: 4];
+            u3_limit_reg   <= u2_params[PP_LIMIT +: `STL_STAMP_W];
+            u3_in_key_reg  <= u2_record && u2_in_key;
+            u3_retires_reg <= u2_record && u2_retires;
         end
 
         if (u3_valid_reg) begin
-            u4_kind_reg         <= u3_kind_reg;
-            u4_slot_reg         <= u3_slot_reg;
-            u4_state_reg        <= u3_out;
-            u4_depth_rec_reg    <= u3_depth_rec_reg;
-            u4_ecn_rec_reg      <= u3_ecn_rec_reg;
-            u4_depth_reseed_reg <= u3_state_reg[ST_DEPTH_SEED];
-            u4_ecn_reseed_reg   <= u3_state_reg[ST_ECN_SEED];
-            u4_mark_reg         <= u3_mark;
-            u4_hyst_reg         <= u3_hyst_reg;
-            u4_fresh_reg        <= u3_in_key_reg;
-            u4_retire_reg       <= u3_retires_reg;
-            u4_pclear_reg       <= u3_retires_reg && u3_state_reg[ST_PCLR];
+            u4_kind_reg   <= u3_kind_reg;
+            u4_slot_reg   <= u3_slot_reg;
+            u4_state_reg  <= u3_out;
+            u4_mark_reg   <= u3_mark;
+            u4_hyst_reg   <= u3_hyst_reg;
+            u4_fresh_reg  <= u3_in_key_reg;
+            u4_retire_reg <= u3_retires_reg;
+            u4_pclear_reg <= u3_retires_reg && u3_state_reg[ST_PCLR];
         end
 
         if (u4_valid_reg) begin
