@@ -55,7 +55,9 @@ async def test_lost_count_needs_valid(dut):
     counted = await lost_count(bench)
     assert counted == after + 1, f"ECC_LOST moved from {after} to {counted}, one expected"
 
-    # The model counts every lost way, so the counters are left out here
+    # The model also counts a lost way only while its stored valid bit reads
+    # one. The closing counter and error checks are still left out, so
+    # ECC_LOST is checked only by the counts above.
     await bench.finish(counters=False)
 
 
