@@ -52,6 +52,7 @@ rtl/stl_sync_proto.v
 rtl/stl_sync_queue.v
 rtl/stl_sync_rx.v
 rtl/stl_tel.v
+rtl/stl_tel_avg.v
 rtl/stl_tel_slot.v
 rtl/stl_tick.v
 rtl/stl_top.v
