@@ -18,7 +18,10 @@ rate or on their sum. Events (flow evicted, flow rehomed, ECC corrected, ECC
 lost, pool empty, pool full) leave on a third stream. The host
 configures the block over AXI4-Lite through a command queue. A member can be
 given a connection limit, the number of flows the table may hold for it, and a
-slow-start ramp that raises that limit in steps after the member joins.
+slow-start ramp that raises that limit in steps after the member joins. Two
+blocks can run as an active-standby pair, in which the active sends every
+change of its flow table to the standby over two more streams, so the
+standby can take over its flows (section 14).
 
 There is one clock (``clk``, 575 MHz) and one synchronous, active-high reset
 (``rst``). Every figure below is given for the default build at full size
@@ -54,6 +57,12 @@ s_tel_tdata            in      64      telemetry record (3.3)
 m_event_tvalid         out     1       event valid
 m_event_tready         in      1       event ready
 m_event_tdata          out     128     event (3.4)
+m_sync_tvalid          out     1       sync record valid
+m_sync_tready          in      1       sync record ready
+m_sync_tdata           out     192     sync record sent to the peer (14.2)
+s_sync_tvalid          in      1       sync record valid
+s_sync_tready          out     1       sync record ready
+s_sync_tdata           in      192     sync record from the peer (14.2)
 =====================  ======  ======  ==========================================
 
 The AXI4-Lite port carries the usual ``awvalid``, ``awready``, ``awaddr``,
@@ -169,7 +178,7 @@ does not use are zero.
 Bits     Field       Description
 =======  ==========  ==================================================
 3:0      type        1 EVICTED, 2 REHOMED, 3 ECC_CORR, 4 ECC_LOST, 5 POOL_EMPTY,
-                     6 POOL_FULL
+                     6 POOL_FULL, 7 SYNC
 15:8     pool        pool of the lookup (zero for events of scan ops)
 27:16    slot        EVICTED: victim's member; REHOMED: old member
 39:28    slot2       EVICTED: new flow's member; REHOMED: new member
@@ -179,15 +188,24 @@ Bits     Field       Description
 56:44    loc_index   bucket index
 127:64   fp          EVICTED and REHOMED: fingerprint of the flow named
 71:64    syndrome    ECC_CORR and ECC_LOST: SECDED syndrome (8 bits)
+19:16    cause       SYNC: cause of the event (14.8)
+21:20    role        SYNC: role of the block after the event (14.1)
+23:22    state       SYNC: protocol state after the event (14.9)
+31:24    gen         SYNC: walk generation after the event
+47:32    seq         SYNC: sequence number (14.8)
+51:48    kind        SYNC: kind of the record concerned, 0 for none
 =======  ==========  ==================================================
 
 EVICTED, ECC_CORR and ECC_LOST fill the location fields. POOL_EMPTY and
-POOL_FULL fill only the type and pool. An event type is sent only when its bit in EVENT_MASK is
+POOL_FULL fill only the type and pool, and SYNC fills the type and its own
+fields. An event type is sent only when its bit in EVENT_MASK is
 set, and a masked event is neither sent nor counted as dropped.
 
 Every event is raised when its operation is decided, so events leave in
 acceptance order of their operations. An operation raises at most one ECC
-event and at most one other event, and its ECC event goes first.
+event and at most one other event, and its ECC event goes first. SYNC events
+belong to no operation. They leave in the order in which they are raised and
+are not ordered against the events of operations.
 
 4 Registers
 ===========
@@ -222,7 +240,7 @@ Offset   Name                 Type  Reset        Description
 0x054    PEND_SHIFT           RW    0x8          sampler pending left shift, bits 3:0
 0x058    TPEND_SHIFT          RW    0x2          tree pending right shift, bits 3:0
 0x05C    STALE_RATE           RW    0x0010       least clocks between sweep steps, bits 15:0 (0 stops)
-0x060    EVENT_MASK           RW    0x7E         bit t enables event type t, bits 6:0
+0x060    EVENT_MASK           RW    0xFE         bit t enables event type t, bits 7:0
 0x064    ECC_INJECT           RW    0            error injection (4.2)
 0x068    FLOWLET_TICK_PERIOD  RW    0            clocks per flowlet tick (0 stops the flowlet tick)
 0x06C    SCAN_FORCE           RW    0            forced scan slot interval, bits 15:0 (0 never forces)
@@ -240,10 +258,34 @@ Offset   Name                 Type  Reset        Description
 0x0D8    CONN_STATE           RO    0x4          ramp state of the selected slot (4.2)
 0x0DC    RAMP_TIME            RO    0            current ramp time, bits 15:0
 0x0E0    TEL_KIND             RO    0            telemetry records dropped for kind 2 or 3 (10.1)
+0x100    SYNC_ROLE            RW    0            role of the block, bits 1:0 (14.1)
+0x104    SYNC_CTRL            WO    -            sync control (4.2)
+0x108    SYNC_HB              RW    0x0100       heartbeat interval in clocks, bits 15:0 (0 sends none)
+0x10C    SYNC_STATUS_PERIOD   RW    0x0400       standby STATUS period in clocks, bits 15:0 (0 on change only)
+0x110    SYNC_TIMEOUT         RW    0x1000       standby timeout in clocks, bits 15:0 (0 never)
+0x114    WALK_INTVL           RW    0x0009       least clocks between walk ops, bits 15:0 (below 9 acts as 9)
+0x118    SYNC_STATUS          RO    0            sync state (4.2)
+0x11C    SYNC_SEQ             RO    0            sequence numbers (4.2)
+0x120    SYNC_PEER            RO    0            geometry word of the last refused record
+0x140    SYNC_SENT            RO    0            records sent on m_sync (14.8)
+0x144    SYNC_DROPPED         RO    0            records dropped by the active
+0x148    SYNC_APPLIED         RO    0            DATA records applied as sync ops
+0x14C    SYNC_BAD_CRC         RO    0            records discarded for their CRC
+0x150    SYNC_BAD_KIND        RO    0            records discarded for their kind
+0x154    SYNC_BAD_RANGE       RO    0            DATA records discarded for their location or member
+0x158    SYNC_UNEXPECTED      RO    0            records discarded as unexpected
+0x15C    SYNC_GAPS            RO    0            sequence gaps seen by the standby
+0x160    SYNC_WALKS           RO    0            walks sent (active) or completed (standby)
+0x164    SYNC_ADDED           RO    0            sync ops that wrote a flow over an empty location
+0x168    SYNC_REMOVED         RO    0            sync ops that removed a flow
+0x16C    SYNC_TIMEOUTS        RO    0            standby timeouts
 =======  ===================  ====  ===========  ========================================
 
 Register widths narrower than 32 bits read zero in their unused bits. The
-register header ``sw/stl_regs.h`` holds the same map for software.
+sync counters at 0x140 to 0x16C are 32 bits, saturating and live, and are
+cleared only by reset. The register header ``sw/stl_regs.h`` holds the same
+map for software, with the sync counters also as indices from 0 (SYNC_SENT)
+to 11 (SYNC_TIMEOUTS) at 0x140 + 4 x index.
 
 4.2 Register fields
 -------------------
@@ -279,6 +321,18 @@ CONN_STATE   4       FULL0, the slot is full in copy 0
 CONN_STATE   5       FULL1, the slot is full in copy 1
 CONN_STATE   10:8    RAMP, ramp code of the slot's last MEMBER_ADD
 CONN_STATE   12      ARMED, the ramp waits for the commit that makes the slot up
+SYNC_CTRL    0       WALK, a write of one starts a walk at an ACTIVE block (14.4)
+SYNC_STATUS  1:0     ROLE, the role, as SYNC_ROLE reads it
+SYNC_STATUS  5:4     STATE, the protocol state (14.9), 0 at ALONE
+SYNC_STATUS  15:8    GEN, walk generation (14.9)
+SYNC_STATUS  17:16   PROMO_STATE, standby state at the last promotion (14.10)
+SYNC_STATUS  20      PROMOTED, the block has been promoted since reset
+SYNC_STATUS  21      REFUSED, a record of the peer was refused for its geometry
+SYNC_STATUS  22      WALKING, the active is sending a walk
+SYNC_STATUS  23      DRAINING, the takeover drain has not ended (14.10)
+SYNC_STATUS  24      ROLE_REFUSED, the last write of SYNC_ROLE was refused
+SYNC_SEQ     15:0    SENT, sequence number of the last record sent as active
+SYNC_SEQ     31:16   ACCEPTED, sequence number of the last record accepted as standby
 ===========  ======  ==========================================================
 
 While ARM is set, the next flow-table way write that stores a new or rehomed
@@ -288,7 +342,11 @@ The rewrite of a new flowlet (6.10) does not take the injection. Bit positions
 Stash writes are not affected. ECC_INJECT has no effect in a build without the
 flow table. In a build without the flow table FLOWLET_TICK_PERIOD,
 SCAN_FORCE, FTICK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT,
-CONN_STATE and RAMP_TIME read zero and ignore writes.
+CONN_STATE, RAMP_TIME, SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT and
+WALK_INTVL read zero and ignore writes. SYNC_ROLE reads 0 there (14.15).
+
+A write of SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT or WALK_INTVL takes
+effect within four clocks of the edge at which its write response rises.
 
 A read of CONN_COUNT, CONN_LIMIT or CONN_STATE returns the values of the slot
 named by CONN_SELECT as they stand at one clock edge between the read address
@@ -495,10 +553,14 @@ layout    19
 ========  ==========
 
 ``s_lookup_tready`` is high when the block is out of reset, the
-initialization sweep has ended, the 32-entry decision queue can hold every
-lookup in flight plus one more, and no forced scan slot (6.7) falls in the
-clock. With ``m_decision_tready`` held high and SCAN_FORCE at zero the lookup
-port never stalls. Lookups never stall for telemetry or commands.
+initialization sweep has ended, its role takes lookups, the 32-entry decision
+queue can hold every lookup in flight plus one more, and no forced scan slot
+(6.7, 14.4) falls in the clock. The role holds the port low in STANDBY,
+during the takeover drain and from a demotion on (14.10). With
+``m_decision_tready`` held high, SCAN_FORCE at zero, and the block ALONE or
+ACTIVE with no walk running, the lookup port never stalls. While a walk runs
+it costs at most one lookup slot in ``max(9, WALK_INTVL)`` clocks (14.4).
+Lookups never stall for telemetry, commands or the sync link.
 
 6.3 Decision rules
 ------------------
@@ -616,8 +678,9 @@ its ring, is taken from one version of the full maps (6.11).
 6.6 Ordering
 ------------
 
-Lookups and scan ops take effect as if they were processed one at a time in
-acceptance order, each seeing the flow table as left by every earlier one. The
+Lookups, scan ops and sync ops (14.6) take effect as if they were processed
+one at a time in acceptance order, each seeing the flow table as left by every
+earlier one. The
 places where requests meet on one resource are listed below with the outcome.
 
 ============================================  ==========================================
@@ -686,6 +749,15 @@ slot filled while the ring searches           both ring levels use the full maps
                                               is free
 ramp stage change and count change of one     both apply, and the full bits follow the
 slot at one edge                              count and the stage of that edge
+sync op and lookup or scan op on one bucket   sequential in acceptance order
+or stash entry
+two DATA records of one location, any         applied in record order, so the location
+distance                                      holds the flow state of the later one
+walk op and a later change of one of its      the record of the change follows the walk
+locations                                     op's record of that location (14.4)
+promotion with sync ops in flight             every sync op accepted before the drain
+                                              ends is decided before the first lookup
+                                              is accepted (14.10)
 ============================================  ==========================================
 
 6.7 Aging and closing
@@ -748,11 +820,31 @@ lookups a second, 94.5% of the clocks at 575 MHz, so it leaves about one clock
 in 18.3 idle. Scan ops take those clocks first. A SCAN_FORCE below 19 can
 force slots more often than the stream leaves idle, and then costs line rate.
 
+State sync adds three kinds of scan op, listed below with what each removes.
+A walk op (14.4) is paced by WALK_INTVL instead of the rules above, and while
+a walk waits for room in the record queue no scan op is issued, so the
+figures above hold only while the link has room. Every kind scrubs corrected
+ways and invalidates uncorrectable ones, counts in SCAN_OPS and takes the
+next index.
+
+=====================================  ======  ======  ====  =========
+Scan op                                PURGED  CLOSED  AGED  Stamps
+=====================================  ======  ======  ====  =========
+normal                                 yes     yes     yes   kept
+walk op, SCAN_INTVL not zero           yes     yes     yes   kept
+walk op, SCAN_INTVL zero               yes     no      no    kept
+restamp pass after promotion (14.10)   yes     no      no    rewritten
+at a STANDBY block (14.7)              no      no      no    kept
+=====================================  ======  ======  ====  =========
+
 6.8 Flow count invariant
 ------------------------
 
-The global counters satisfy INSERTED = LIVE + AGED + CLOSED + RESET + EVICTED
-+ ECC_LOST + PURGED at every clock at which no operation is in flight.
+The global counters satisfy INSERTED + SYNC_ADDED = LIVE + AGED + CLOSED +
+RESET + EVICTED + ECC_LOST + PURGED + SYNC_REMOVED at every clock at which no
+operation is in flight. SYNC_ADDED and SYNC_REMOVED count the flows that sync
+ops write and remove at a standby (14.6), and stay zero in a block that has
+never been STANDBY.
 
 6.9 Retiring slots
 ------------------
@@ -1378,16 +1470,19 @@ every register, the command queue, the streams in flight and all counters.
 While ``rst`` is high every ready and valid output of the block is low. After
 ``rst`` falls an initialization sweep writes every RAM row that matters, which
 takes at most 2^max(BKT_W, SLOT_W) + 64 clocks. STATUS.INIT_DONE is zero during
-the sweep, ``s_lookup_tready`` and ``s_tel_tready`` stay low, and queued
-commands wait. The AXI4-Lite port is served from the first clock after
+the sweep, ``s_lookup_tready``, ``s_tel_tready`` and ``s_sync_tready`` stay
+low, ``m_sync_tvalid`` stays low, and queued commands wait. The AXI4-Lite port is served from the first clock after
 ``rst`` falls. After the sweep no pool is active, every slot is absent with
 both loads, both EWMAs, both pending generations and the live count zero,
 both seed bits set, the pending-clear flag clear, no limit and stage 4, every
 pool's key settings hold their reset values (5.2), no source has a valid
 sequence number of either kind, the table and stash are empty, the ramp time
-is zero, and every register holds its reset value. A reset in mid-traffic
-drops every lookup, record, command and event in flight, and the host must
-configure the block again.
+is zero, and every register holds its reset value, so the block is ALONE.
+A reset in mid-traffic drops every lookup, record, command and event in
+flight, and the host must configure the block again.
+
+A reset of one block of an active-standby pair leaves the other block
+running. The pair recovers as 14.14 describes.
 
 12 Observation points
 =====================
@@ -1451,7 +1546,596 @@ the insertion delay of that corner (Stilton-LB Layout and Sign-off, section
 Its net reaches every control register, so synthesis leaves its buffering to
 placement.
 
-``m_decision_tdata`` and ``m_event_tdata`` are driven straight from output
-registers. ``m_decision_tvalid`` and ``m_event_tvalid`` are the valid bits of
-those registers, held low while ``rst`` is high (section 11). The event
-output register is one of the 32 places of the event queue.
+``m_decision_tdata``, ``m_event_tdata`` and ``m_sync_tdata`` are driven
+straight from output registers. ``m_decision_tvalid``, ``m_event_tvalid`` and
+``m_sync_tvalid`` are the valid bits of those registers, held low while
+``rst`` is high (section 11). The event output register is one of the 32
+places of the event queue.
+
+14 State sync
+=============
+
+14.1 Roles
+----------
+
+Two blocks, each on its own DPU, can run as a pair. The active block takes
+the lookups and sends every change of flow state in its table to the standby,
+which applies it to its own table and so keeps a replica. When the active
+fails, the host promotes the standby, and the flows keep their members. The
+flow state of a location (a way or a stash entry) is its valid bit, closing
+mark, fingerprint and member. Stamps and the flowlet mark are not sent,
+because a stamp moves on nearly every hit after a tick. Configuration,
+telemetry, pending counts, counters and events are not replicated, so the host
+writes every command and register to both blocks and telemetry reaches both.
+State sync needs the flow table.
+
+The role of a block is held in SYNC_ROLE. The roles are listed below.
+
+=======  =====  ===============================================================
+Role     Value  Behaviour
+=======  =====  ===============================================================
+ALONE    0      takes lookups, sends nothing and discards every record (reset
+                value)
+ACTIVE   1      takes lookups, sends its changes, walks and heartbeats, and
+                takes STATUS records
+STANDBY  2      holds ``s_lookup_tready`` low, applies the active's records
+                and sends STATUS records
+=======  =====  ===============================================================
+
+A write of 3, or of ACTIVE or STANDBY in a build without the flow table, is
+refused. The role is then unchanged and SYNC_STATUS.ROLE_REFUSED is set until
+the next write that is taken. Every write that is taken clears ROLE_REFUSED
+and REFUSED (14.5). A write of the role that the block already has changes
+nothing else, except that a write of STANDBY at a STANDBY block starts it
+again in OUT_OF_SYNC (14.9). A write made during the initialization sweep
+takes effect, and the sync ports start work when the sweep ends. Telemetry
+and commands work in every role.
+
+A record accepted on ``s_sync`` before the write data handshake of a
+SYNC_ROLE write is handled under the old role, one accepted from the edge at
+which the write response rises under the new role, and one accepted between
+the two under either.
+
+14.2 Records
+------------
+
+``m_sync`` and ``s_sync`` carry one 192-bit record per transfer. ``m_sync``
+of each block is connected to ``s_sync`` of the other through a transport
+that lies outside the block. The transport must deliver records in order,
+and it may lose or corrupt them. The active sends DATA, WALK_START, WALK_END
+and HEARTBEAT records, and the standby sends only STATUS records. The fields
+that every kind carries are listed below.
+
+=======  ========  ============================================================
+Bits     Field     Description
+=======  ========  ============================================================
+3:0      kind      1 DATA, 2 WALK_START, 3 WALK_END, 4 HEARTBEAT, 5 STATUS,
+                   other values unknown
+5:4      state     protocol state of the sender as the record leaves (14.9)
+7:6      reserved  zero when sent, ignored when received
+23:8     seq       records of the active: sequence number. STATUS: sequence
+                   number of the last record the standby accepted
+31:24    gen       records of the active: generation of the current or last
+                   walk (0 before any walk). STATUS: generation of the standby
+175:128  reserved  zero when sent, ignored when received
+191:176  crc       CRC-16 of bits 175:0
+=======  ========  ============================================================
+
+Bits 127:32 depend on the kind, as listed below.
+
+=======  =========  ===========  ==============================================
+Bits     Field      Kinds        Description
+=======  =========  ===========  ==============================================
+32       loc_stash  DATA         the location is a stash entry
+33       loc_sub    DATA         the location is in subtable B
+35:34    loc_way    DATA         way within the bucket
+48:36    loc_index  DATA         bucket index, or stash entry number (0 to 7)
+49       valid      DATA         the location holds a flow
+50       closing    DATA         closing mark
+62:51    member     DATA         member slot
+63       reserved   DATA         zero when sent, ignored when received
+127:64   fp         DATA         fingerprint
+63:32    geom       other kinds  geometry word of the sender
+127:64   reserved   other kinds  zero when sent, ignored when received
+=======  =========  ===========  ==============================================
+
+A DATA record of a stash entry carries zero in loc_sub and loc_way, and one
+with valid clear carries zero in closing, member and fp. The geometry word is
+the BUILD value (4.2) with bits 31:28 set to the protocol version, 1. It is
+0x180D0C0F in the default build and 0x1809080F in the layout build.
+
+The CRC has the polynomial 0x1021 and the initial value 0xFFFF, with no
+reflection and no final inversion. It takes bits 175 down to 0 of the record
+by the rule of 6.1, which makes it CRC-16/IBM-3740 over the 22 bytes of bits
+175:0, most significant byte first. A Python equivalent is ``crc = 0xFFFF;
+for i in range(175, -1, -1): top = crc >> 15; crc = (crc << 1) & 0xFFFF;
+crc ^= 0x1021 if top ^ ((body >> i) & 1) else 0``. A HEARTBEAT of the default
+build with state 0, seq 1 and gen 0 has bits 175:0 equal to
+0x180D0C0F00000104 and the CRC 0x4B7F.
+
+Each record that an ACTIVE block sends carries a sequence number one above
+that of the record it sent before, modulo 2^16, except for the skip after a
+drop (14.3). SYNC_SEQ.SENT holds the last one sent. It is zero after reset,
+so the first record carries 1, and it keeps its value across role writes.
+STATUS records take no sequence number.
+
+14.3 Record queue
+-----------------
+
+At the selector's write-back, each operation decided at an ACTIVE block
+queues one DATA record for every location whose flow state it changes,
+carrying the flow state that the operation leaves there. The records that
+each kind of operation can queue are listed below.
+
+=============================================  ================================
+Operation                                      Records
+=============================================  ================================
+lookup that inserts, with or without eviction  1, the location written
+lookup that rehomes, or starts a flowlet on    1
+another member
+RST deletion                                   1
+FIN or SYN that changes the closing mark       1
+rewrite of the stamps or flowlet mark only     none
+invalidation of a way lost to an               1 for each such way
+uncorrectable error, by a lookup or scan op
+scan op deletion (PURGED, CLOSED, AGED)        1 for each entry deleted
+scrub of a corrected way                       none
+walk op (14.4)                                 9, every location it covers
+=============================================  ================================
+
+An operation therefore queues at most nine records, at most one in each
+lane. The queue has nine lanes, one for each of ways 0 to 3 of subtable A,
+ways 0 to 3 of subtable B and the stash, and each lane holds 64 records. A
+mask FIFO of 64 places holds the lanes and walk markers of each operation
+that queues a record. The records of an operation enter in one clock. They
+leave one per transfer on ``m_sync``, in operation order, and the records of
+one operation in the lane order A ways 0 to 3, B ways 0 to 3, stash. A
+WALK_START leaves before the records of the first op of its walk, and a
+WALK_END after those of the last op.
+
+When the records of an operation do not all fit, because a lane that it
+needs or the mask FIFO is full, all of them are dropped and counted in
+SYNC_DROPPED. The walk that is running is abandoned, and the active goes to
+OUT_OF_SYNC. The first record that leaves after the drop, whichever operation
+queued it, carries a sequence number two above that of the record before it,
+so the standby sees a gap. One number is skipped however many operations are
+dropped before a record leaves. The lookup path never waits for the link.
+
+When SYNC_HB clocks have passed without a transfer on ``m_sync`` and the
+queue is empty, the active offers a HEARTBEAT within four clocks, so the
+standby sees a loss on a quiet link within a bounded time. SYNC_HB at zero
+sends no heartbeat.
+
+14.4 Walks
+----------
+
+A walk copies the flow state of every location to the standby. An ACTIVE
+block starts a walk on a write of SYNC_CTRL.WALK, which abandons any walk
+that is running, and on a STATUS record that asks for one (14.9). Each new
+walk increments the generation ``g`` modulo 256. The next scan op that the
+scanner issues is the first walk op, and the walk ends with the 2^BKT_W-th
+walk op, so it covers every bucket index of both subtables and every stash
+entry. A walk op reads and merges its locations like any scan op and queues
+all nine of them with the flow state that it leaves there. WALK_START(g)
+leaves ahead of the records of the first walk op and WALK_END(g) after those
+of the last one. Records leave in operation order, so every location is sent
+after WALK_START(g) and before the record of any later change of it.
+
+While a walk runs, the scanner is paced by ``W = max(9, WALK_INTVL)``
+instead of SCAN_INTVL and SCAN_FORCE. A walk op is issued at the first edge,
+at least ``W`` edges after the previous scan op, at which no lookup is
+accepted and the queue gate is open. A forced slot falls at edge ``e`` when a
+walk runs, the gate is open, and no scan op was issued at the ``W - 1`` edges
+before ``e``. At a forced slot ``s_lookup_tready`` is low and a walk op is
+issued, as in 6.7. The gate is open while every lane and the mask FIFO have
+at least 25 free places, which is room for the nine records of the walk op
+and for the most that the operations in flight can add. A walk therefore
+never overflows the queue, and it advances at the rate that the link leaves
+free. While the gate is closed no scan op is issued, forced or not. Walk ops
+age and close only when SCAN_INTVL is not zero (6.7). When the walk ends,
+the scanner goes back to SCAN_INTVL and SCAN_FORCE.
+
+A walk takes ``2^BKT_W x W`` clocks when the link has room, which is 73,728
+clocks at full size and 4,608 in the layout build with ``W`` at 9. Its cost
+in lookup slots is given in 6.2.
+
+A walk is abandoned by a drop (14.3) and replaced by a new walk (14.9). Walk
+ops issued before that still queue their records, which then leave as DATA
+records outside any walk. A WALK_START or WALK_END of an abandoned or
+replaced walk that has not left the queue is not sent and takes no sequence
+number. SYNC_STATUS.WALKING is set from the start of a walk until its
+WALK_END has left or a drop has abandoned it.
+
+14.5 Receiver
+-------------
+
+The receiver checks each record as it is accepted, and records take their
+protocol effect in acceptance order within a few clocks. Only the sync op of
+a DATA record waits, in a receiver FIFO of eight places. ``s_sync_tready`` is
+high from the end of the initialization sweep, except in a clock in which
+that FIFO is full or a forced scan slot of a standby falls (14.7).
+
+At an ALONE block, and at a block that has refused its peer, every record is
+discarded and counted in SYNC_UNEXPECTED with no other check. At an ACTIVE or
+STANDBY block the checks below are made in order. A record that fails check
+1 to 5 or check 7 is discarded and counted, and check 6 counts a gap and
+keeps the record.
+
+=====  ========  ==============================================  ===============
+Order  Check     Fails when                                      Counter
+=====  ========  ==============================================  ===============
+1      CRC       crc is not the CRC of bits 175:0                SYNC_BAD_CRC
+2      kind      kind is not 1 to 5                              SYNC_BAD_KIND
+3      range     a DATA record of a way has loc_index at or      SYNC_BAD_RANGE
+                 above 2^BKT_W, one of the stash has loc_index
+                 at or above 8 or loc_sub or loc_way not zero,
+                 or member is at or above 2^SLOT_W
+4      role      a record other than STATUS reaches an ACTIVE    SYNC_UNEXPECTED
+                 block, or a STATUS reaches a STANDBY block
+5      geometry  a marker, HEARTBEAT or STATUS carries a geom    SYNC_UNEXPECTED
+                 other than the block's own
+6      sequence  at a STANDBY block, seq is not the expected     SYNC_GAPS
+                 number (14.9)
+7      protocol  at a STANDBY block, a WALK_END does not end     SYNC_UNEXPECTED
+                 the walk being followed (14.9)
+=====  ========  ==============================================  ===============
+
+A record discarded by check 1, 2 or 3 is treated as lost, so the next good
+record of the active shows a gap at the standby. A record that fails check 5
+is refused. Its geometry word is kept in SYNC_PEER, SYNC_STATUS.REFUSED is
+set, and a standby goes to OUT_OF_SYNC. From then on the block discards every
+record until SYNC_ROLE is written. It still sends its own records, so the
+peer refuses it as well.
+
+14.6 Sync ops
+-------------
+
+At a STANDBY block each DATA record that passes the checks becomes a sync op,
+in every protocol state, and is counted in SYNC_APPLIED. A sync op takes the
+place of a lookup at L0, one per clock, and passes the pipeline and the
+hazard merge as a standby scan op (14.7) of index loc_index, which covers
+bucket loc_index of both subtables and stash entry loc_index mod 8. It
+produces no decision and counts in neither LOOKUPS nor SCAN_OPS. At its
+write-back it writes its location with the record's flow state, the aging
+tick and flowlet tick of its own acceptance as stamps, and the flowlet mark
+clear. A record with valid clear leaves the location empty. A way that reads
+uncorrectable is taken as empty, and its loss is counted and reported as in
+6.4. At a STANDBY block ECC_INJECT applies to the next way write of a sync op
+that stores a flow.
+
+LIVE, two sync counters and the live counts of 6.11 follow the entry that the
+sync op replaces, as listed below.
+
+=======  ==============  ====  ============  =====================================
+Record   Entry replaced  LIVE  Counter       Live counts (6.11)
+=======  ==============  ====  ============  =====================================
+valid    empty           +1    SYNC_ADDED    +1 for the record's member
+valid    valid           0     none          -1 for the old member and +1 for the
+                                             record's, none when they are equal
+invalid  valid           -1    SYNC_REMOVED  -1 for the old member
+invalid  empty           0     none          none
+=======  ==============  ====  ============  =====================================
+
+14.7 Standby scanner
+--------------------
+
+At a STANDBY block scan ops only scrub corrected ways and invalidate
+uncorrectable ones. They neither age, close nor purge, because the active's
+records carry those deletions and the standby's configuration can lag behind
+the active's. The scanner issues its scan ops by the rules of 6.7 with sync
+ops in place of lookups, so it takes clocks in which no sync op enters L0. At
+a forced slot ``s_sync_tready`` is low for that clock, no sync op enters L0,
+and a scan op is issued. With SCAN_FORCE at zero, a record in every clock
+leaves the scanner of a standby no slot. An entry that a standby loses to an
+uncorrectable error takes it to OUT_OF_SYNC (14.9), so that a walk restores
+the entry.
+
+14.8 Events and counters
+------------------------
+
+A SYNC event (type 7, fields in 3.4) reports each discarded record and each
+change of protocol state, with one of the causes listed below. A record can
+raise two events, a GAP event first and then the event of its own effect. A
+drop raises an event only when it takes the active to OUT_OF_SYNC, and later
+drops are only counted. SYNC events pass through the event queue, and when it
+is full they are dropped and counted in EVENT_DROP like any event.
+
+=====  ==========  ============================================================
+Cause  Name        Raised when
+=====  ==========  ============================================================
+1      WALK        the active starts a walk on SYNC_CTRL.WALK or sends a
+                   WALK_END, or the standby accepts a WALK_START or goes to
+                   IN_SYNC on a WALK_END
+2      BAD_CRC     a record fails check 1 (14.5)
+3      BAD_KIND    a record fails check 2
+4      BAD_RANGE   a record fails check 3
+5      UNEXPECTED  a record fails check 4 or 7, or reaches an ALONE block or
+                   a block that has refused its peer
+6      GAP         a gap takes the standby to OUT_OF_SYNC
+7      REFUSED     a record fails check 5
+8      DROP        a drop takes the active to OUT_OF_SYNC
+9      TIMEOUT     a timeout takes the standby to OUT_OF_SYNC
+10     PEER_STATE  the state field of a record takes the standby to
+                   OUT_OF_SYNC
+11     ECC_LOST    an uncorrectable error takes the standby to OUT_OF_SYNC
+12     ROLE        a write of SYNC_ROLE changes the role, or restarts a
+                   STANDBY block
+13     STATUS      a STATUS record starts a walk or takes the active to
+                   IN_SYNC
+=====  ==========  ============================================================
+
+The role, state and gen fields hold the values of the block after the event.
+The seq and kind fields hold those of the record that raised the event,
+received or sent, except that a GAP event carries the sequence number that
+the standby expected. An event that no record raised carries kind 0 and
+SYNC_SEQ.SENT, or SYNC_SEQ.ACCEPTED at a STANDBY block.
+
+The sync counters (4.1) count the items listed below.
+
+===============  ==============================================================
+Counter          Counts
+===============  ==============================================================
+SYNC_SENT        records transferred on ``m_sync``, of every kind
+SYNC_DROPPED     records dropped at the queue (14.3), and records discarded
+                 from the queue when the block leaves ACTIVE (14.10)
+SYNC_APPLIED     DATA records that became sync ops
+SYNC_BAD_CRC     records that failed check 1
+SYNC_BAD_KIND    records that failed check 2
+SYNC_BAD_RANGE   records that failed check 3
+SYNC_UNEXPECTED  records that failed check 4, 5 or 7, records that reached an
+                 ALONE block, and records that reached a block after it
+                 refused its peer
+SYNC_GAPS        gaps found by check 6, in every protocol state
+SYNC_WALKS       WALK_END records sent by an ACTIVE block, and WALK_END
+                 records that took a STANDBY block to IN_SYNC
+SYNC_ADDED       sync ops that wrote a flow over an empty location (14.6)
+SYNC_REMOVED     sync ops that left a location empty over a flow
+SYNC_TIMEOUTS    timeouts of the standby (14.9)
+===============  ==============================================================
+
+14.9 Protocol states
+--------------------
+
+Each block has a protocol state, which SYNC_STATUS.STATE reads and every
+record carries. The states are OUT_OF_SYNC (0), WALK (1), WAIT (2, active
+only) and IN_SYNC (3). The active holds the generation ``g`` of its current
+or last walk. The standby holds its own generation ``gs``, an expected
+sequence number with a valid bit, and a timer. After reset the state is
+OUT_OF_SYNC with no walk running, both generations are zero and the expected
+number is not valid. The generations are kept across role writes.
+
+The transitions of an ACTIVE block are listed below. A new walk increments
+``g``, abandons the walk that is running, if any, and starts at the scanner's
+next op (14.4). A STATUS that no row names changes nothing.
+
+===================  ============================================  =============  ======
+From                 Cause                                         To             Event
+===================  ============================================  =============  ======
+any                  a write of ACTIVE at another role             OUT_OF_SYNC,   ROLE
+                                                                   no walk
+any                  SYNC_CTRL.WALK                                WALK, new      WALK
+                                                                   walk
+OUT_OF_SYNC, WAIT,   STATUS with state OUT_OF_SYNC                 WALK, new      STATUS
+IN_SYNC                                                            walk
+WALK                 STATUS with state OUT_OF_SYNC and gen ``g``   WALK, new      STATUS
+                                                                   walk
+WALK                 STATUS with state OUT_OF_SYNC and another     no change      none
+                     gen
+WALK                 WALK_END of the walk leaves                   WAIT           WALK
+WAIT                 STATUS with state IN_SYNC and gen ``g``       IN_SYNC        STATUS
+WALK, WAIT, IN_SYNC  drop (14.3)                                   OUT_OF_SYNC    DROP
+OUT_OF_SYNC          drop                                          no change      none
+===================  ============================================  =============  ======
+
+A STATUS that asks for a walk with another generation while a walk runs was
+sent before the standby saw WALK_START(g), so it does not restart the walk.
+The state field of a record is the state of the active when the record
+leaves, so records queued before a walk started and leaving after it carry
+WALK, and so does WALK_END.
+
+At a STANDBY block every record that passes checks 1 to 5 first meets the
+sequence check. When the expected number is valid and the record's seq
+differs from it, the gap is counted, and a standby in WALK or IN_SYNC goes to
+OUT_OF_SYNC with a GAP event. The expected number then becomes seq + 1 and
+valid, SYNC_SEQ.ACCEPTED takes seq, and the timer restarts. The record then
+has the effect listed below, and a DATA record is applied (14.6) in every
+state.
+
+===============  ============================================  ================  ==========
+From             Cause                                         To                Event
+===============  ============================================  ================  ==========
+any              a write of STANDBY                            OUT_OF_SYNC,      ROLE
+                                                               expected number
+                                                               not valid
+any              WALK_START(g), with or without a gap          WALK, ``gs = g``  WALK
+WALK             WALK_END(g) with ``g = gs``                   IN_SYNC           WALK
+any              any other WALK_END                            no change,        UNEXPECTED
+                                                               discarded
+WALK             DATA or HEARTBEAT whose state is not WALK     OUT_OF_SYNC       PEER_STATE
+IN_SYNC          DATA or HEARTBEAT whose state is OUT_OF_SYNC  OUT_OF_SYNC       PEER_STATE
+WALK, IN_SYNC    the timer runs out                            OUT_OF_SYNC       TIMEOUT
+WALK, IN_SYNC    a way lost to an uncorrectable error          OUT_OF_SYNC       ECC_LOST
+any              a record refused for its geometry (14.5)      OUT_OF_SYNC       REFUSED
+===============  ============================================  ================  ==========
+
+The timer restarts at every record that passes checks 1 to 5 and at a write
+of STANDBY. It runs out SYNC_TIMEOUT clocks later, within four clocks, once
+for each silence, and SYNC_TIMEOUTS counts that in every state. SYNC_TIMEOUT
+at zero never runs out.
+
+A STANDBY block sends a STATUS when it becomes STANDBY, at every change of its
+protocol state, and when SYNC_STATUS_PERIOD clocks have passed since it last
+offered one. With SYNC_STATUS_PERIOD at zero it sends one only on a change. A
+STATUS is offered within four clocks of its cause and carries the state,
+``gs``, SYNC_SEQ.ACCEPTED and the geometry word as they stand when it is
+offered. A STATUS that falls due while another is offered is sent after it.
+
+14.10 Takeover
+--------------
+
+The host promotes a standby by writing ACTIVE to SYNC_ROLE. SYNC_STATUS
+takes the standby's protocol state into PROMO_STATE and sets PROMOTED, and
+both keep their values until the next promotion or reset. Records follow the
+rule of 14.1, so DATA records accepted from the edge at which the write
+response rises are discarded as unexpected. The sync ops already in the
+receiver FIFO and in the pipeline are decided first, while
+SYNC_STATUS.DRAINING is set, and only then can ``s_lookup_tready`` rise. It
+rises within 40 clocks of the edge at which the write response rises, unless
+another condition of 6.2 holds it low. The block is then ACTIVE in
+OUT_OF_SYNC with no walk running, and ``g`` takes the value of ``gs``. A
+write of ALONE at a STANDBY block is a promotion as well, after which the
+block runs alone.
+
+The first pass of the scanner after a promotion, the next 2^BKT_W scan ops,
+walk ops included, is a restamp pass. Each of its ops rewrites both stamps of
+every valid entry that it covers with the op's ticks and clears its flowlet
+mark, and it neither ages nor closes. A flow whose stamps were written by sync
+ops is therefore not aged before IDLE_TMO ticks after the pass has reached
+it. The pass
+follows the pacing of 6.7, or of 14.4 while a walk runs, so it does not
+advance while SCAN_INTVL is zero and no walk runs. Entries written by sync
+ops carry no flowlet mark, so the first hit of a flow in a flowlet pool
+keeps its member (6.10, rule 2).
+
+A write of STANDBY at an ACTIVE block demotes it. ``s_lookup_tready`` is low
+from the edge at which the write response rises, the lookups accepted before
+it are decided, and the changes decided after it are not queued. The record
+queue is discarded, except for a record that is already offered on
+``m_sync``, which stays until it is transferred, and the discarded records
+count in SYNC_DROPPED. The block is then a standby in OUT_OF_SYNC and sends a
+STATUS, so the new active walks to it. A write of ALONE at an ACTIVE block
+discards the queue in the same way and keeps taking lookups. A write of
+STANDBY at an ALONE block stops the lookups as a demotion does.
+
+14.11 Host procedures
+---------------------
+
+To start a pair, the host configures both blocks, writes ACTIVE to the
+active and then STANDBY to the standby. The standby's first STATUS starts a
+walk, and the standby is IN_SYNC once the walk has been applied. Records that
+the active sends before the write of STANDBY reach an ALONE block and count
+as unexpected there. In the other order the first STATUS reaches an ALONE
+block and is lost, so the walk waits for the next periodic STATUS, or for a
+write of SYNC_CTRL.WALK at the active.
+
+Every command and register write goes to the active first and then to the
+standby. Retirement (6.9) follows the scan passes of each block, and the scan
+ops of a standby never purge, so a standby can take a MEMBER_ADD of a slot
+whose old entries the active's purge records have not yet removed there. A
+standby promoted while such records are still in the active's queue or on
+the link holds those entries. While the slot stays down their flows rehome on
+their next packet and the scanner of the new active purges the rest, but once
+the slot has been added again on the standby they hit the new member. To
+avoid this, the host writes a MEMBER_ADD of a retired slot to the standby
+only when the standby is IN_SYNC and its SYNC_SEQ.ACCEPTED has reached, by
+serial-number comparison, the SYNC_SEQ.SENT that the active reads after its
+own MEMBER_ADD has ended.
+
+The protocol stays live and sees every loss only with the settings below.
+
+* SYNC_HB is not zero and, with the link's delay, well below SYNC_TIMEOUT.
+  Otherwise a quiet link runs the standby's timer out and starts walk after
+  walk.
+* SYNC_TIMEOUT is not zero. The active sends at most one record per clock,
+  so a run of 65,536 lost records, which the 16-bit sequence numbers cannot
+  show, lasts longer than the largest timeout. With SYNC_HB and SYNC_TIMEOUT
+  both zero the loss of the last records before a quiet spell is never seen,
+  and the standby can stay IN_SYNC while the tables differ.
+* SYNC_STATUS_PERIOD is not zero on a link that can lose records. A lost
+  STATUS is sent again only by the period, so with a period of zero a lost
+  STATUS, or a lost WALK_START whose WALK_END the standby then discards,
+  leaves the pair out of sync until the host writes SYNC_CTRL.WALK.
+
+When the active fails, the host reads SYNC_STATUS of the standby, promotes it
+and sends the lookups to it. The promise of 14.12 holds only when PROMO_STATE
+reads IN_SYNC. A block that was reset must not return as ACTIVE while its peer holds
+the replica, because its table is empty after the sweep and a walk would copy
+that to the peer. It returns as STANDBY under the new active.
+
+14.12 Invariants
+----------------
+
+The pair keeps the invariants below.
+
+1. While the standby is IN_SYNC and the active is WAIT or IN_SYNC, at every
+   clock at which no operation is in flight in either block, the active's
+   queue is empty and every record that it sent has been applied, both
+   tables hold the same flow state at every location.
+2. Every record that the active queues is sent once, in operation order, or
+   counted in SYNC_DROPPED. A drop at the queue is followed by a gap in the
+   sequence numbers (14.3). Records discarded at a role write are followed,
+   if the block becomes ACTIVE again, by records whose state is OUT_OF_SYNC.
+3. A standby promoted in IN_SYNC gives every flow whose changes were all
+   applied the member that the active gave it, while that member stays up,
+   both blocks hold the same configuration, and no purge record of a retired
+   slot was in flight (14.11).
+4. The flow count invariant of 6.8 holds in each block.
+
+A standby promoted in another state can hold an old entry of a flow beside a
+newer one, so it makes no such promise. For example, a flow in way 1 of its
+bucket in subtable A is deleted by a RST whose record is lost, and it is then
+inserted again in way 0 of its bucket in subtable B, whose record is applied.
+After the promotion the old entry is matched first. The host reads
+PROMO_STATE to know which case holds.
+
+14.13 Rates and power
+---------------------
+
+The link carries at most one record per clock in each direction, and a
+standby applies up to one DATA record per clock, less its forced scan slots.
+The active sends at most one record per clock in all, walks included, and a
+walk takes the rate that the changes leave. The mission's mix (a lookup in
+every clock, one new flow in four, each aged later) makes two records for
+each new flow, one for its insert and one for its deletion, or about one
+record in two clocks. A walk in that mix has about half of the link, so it
+issues about one walk op in 18 clocks and takes about ``2^BKT_W x 18``
+clocks (147,456 at full size), within the slot cost of 6.2.
+
+In ALONE no register of the sync logic changes while no record arrives. An
+ACTIVE block writes its queue only for changes of flow state and for walk
+ops, and a STANDBY block writes its table only for sync ops and its own scan
+ops.
+
+14.14 Reset of one block
+------------------------
+
+A reset of one block returns it to ALONE, clears its queue, receiver,
+protocol state, generation, sequence numbers and sync counters, and empties
+its table (section 11). Records already on the link still reach the other
+block, which sees the reset only as a loss or a silence.
+
+When the active is reset, in mid-traffic or in mid-walk, the standby applies
+every record that left the active before the reset and then receives none.
+It goes to OUT_OF_SYNC when its timer runs out, unless it already was, and
+the host promotes it (14.11). If the host instead makes the reset block
+ACTIVE again and gives up the replica, every record of that block carries
+OUT_OF_SYNC until its next walk, so the standby leaves IN_SYNC at the first
+one even when its sequence number is the expected one. The standby's STATUS
+then starts a walk of generation 1, and the standby is IN_SYNC once that walk
+has been applied. A STATUS sent by the standby before it saw the new
+WALK_START can carry an old generation equal to that of the new walk, and
+then restarts the walk once.
+
+When the standby is reset, the active's records meet ``s_sync_tready`` low
+during the reset and the sweep, so the link holds or loses them, and the
+active's queue can fill and drop. Once the host has written STANDBY to the
+reset block, its STATUS in OUT_OF_SYNC with generation 0 starts a walk at
+once, unless a walk that it has not seen is running. That walk then ends, the
+standby discards its WALK_END as unexpected, and the next periodic STATUS
+starts a new walk. Without losses the standby is IN_SYNC within two walks,
+one SYNC_STATUS_PERIOD and the link's delays after the write of STANDBY.
+
+14.15 Minimal build
+-------------------
+
+A build without the flow table has both sync ports. SYNC_ROLE reads 0, the
+block stays ALONE, and writes of ACTIVE and STANDBY are refused (14.1). Every
+record on ``s_sync`` is accepted from the end of the initialization sweep,
+discarded and counted in SYNC_UNEXPECTED with a SYNC event, and
+``m_sync_tvalid`` is never high.
+
+14.16 Model check
+-----------------
+
+The protocol rules above were model-checked in Murphi, and the results and
+the rules decided by the models are given in Stilton-LB Formal Proofs.
