@@ -47,6 +47,28 @@
 #define STL_REG_CONN_STATE      0x0D8u
 #define STL_REG_RAMP_TIME       0x0DCu
 #define STL_REG_TEL_KIND        0x0E0u
+#define STL_REG_SYNC_ROLE       0x100u
+#define STL_REG_SYNC_CTRL       0x104u
+#define STL_REG_SYNC_HB         0x108u
+#define STL_REG_SYNC_STATUS_PERIOD 0x10Cu
+#define STL_REG_SYNC_TIMEOUT    0x110u
+#define STL_REG_WALK_INTVL      0x114u
+#define STL_REG_SYNC_STATUS     0x118u
+#define STL_REG_SYNC_SEQ        0x11Cu
+#define STL_REG_SYNC_PEER       0x120u
+#define STL_REG_SYNC_SENT       0x140u
+#define STL_REG_SYNC_DROPPED    0x144u
+#define STL_REG_SYNC_APPLIED    0x148u
+#define STL_REG_SYNC_BAD_CRC    0x14Cu
+#define STL_REG_SYNC_BAD_KIND   0x150u
+#define STL_REG_SYNC_BAD_RANGE  0x154u
+#define STL_REG_SYNC_UNEXPECTED 0x158u
+#define STL_REG_SYNC_GAPS       0x15Cu
+#define STL_REG_SYNC_WALKS      0x160u
+#define STL_REG_SYNC_ADDED      0x164u
+#define STL_REG_SYNC_REMOVED    0x168u
+#define STL_REG_SYNC_TIMEOUTS   0x16Cu
+#define STL_REG_SCNT(index)     (STL_REG_SYNC_SENT + 4u * (unsigned)(index))
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -61,10 +83,15 @@
 #define STL_RST_PEND_SHIFT      0x8u
 #define STL_RST_TPEND_SHIFT     0x2u
 #define STL_RST_STALE_RATE      0x0010u
-#define STL_RST_EVENT_MASK      0x7Eu
+#define STL_RST_EVENT_MASK      0xFEu
 #define STL_RST_FLOWLET_TICK_PERIOD 0x0u
 #define STL_RST_SCAN_FORCE      0x0u
 #define STL_RST_RAMP_PERIOD     0x00010000u
+#define STL_RST_SYNC_ROLE       0x0u
+#define STL_RST_SYNC_HB         0x0100u
+#define STL_RST_SYNC_STATUS_PERIOD 0x0400u
+#define STL_RST_SYNC_TIMEOUT    0x1000u
+#define STL_RST_WALK_INTVL      0x0009u
 
 /* ----------------------------------------------------------------------------
  * Register fields
@@ -132,6 +159,33 @@
 #define STL_CONN_STATE_RAMP_MASK        0x00000700u
 #define STL_CONN_STATE_ARMED_SHIFT      12
 #define STL_CONN_STATE_ARMED_MASK       0x00001000u
+
+#define STL_SYNC_CTRL_WALK_SHIFT        0
+#define STL_SYNC_CTRL_WALK_MASK         0x00000001u
+
+#define STL_SYNC_STATUS_ROLE_SHIFT      0
+#define STL_SYNC_STATUS_ROLE_MASK       0x00000003u
+#define STL_SYNC_STATUS_STATE_SHIFT     4
+#define STL_SYNC_STATUS_STATE_MASK      0x00000030u
+#define STL_SYNC_STATUS_GEN_SHIFT       8
+#define STL_SYNC_STATUS_GEN_MASK        0x0000FF00u
+#define STL_SYNC_STATUS_PROMO_STATE_SHIFT 16
+#define STL_SYNC_STATUS_PROMO_STATE_MASK  0x00030000u
+#define STL_SYNC_STATUS_PROMOTED_SHIFT  20
+#define STL_SYNC_STATUS_PROMOTED_MASK   0x00100000u
+#define STL_SYNC_STATUS_REFUSED_SHIFT   21
+#define STL_SYNC_STATUS_REFUSED_MASK    0x00200000u
+#define STL_SYNC_STATUS_WALKING_SHIFT   22
+#define STL_SYNC_STATUS_WALKING_MASK    0x00400000u
+#define STL_SYNC_STATUS_DRAINING_SHIFT  23
+#define STL_SYNC_STATUS_DRAINING_MASK   0x00800000u
+#define STL_SYNC_STATUS_ROLE_REFUSED_SHIFT 24
+#define STL_SYNC_STATUS_ROLE_REFUSED_MASK  0x01000000u
+
+#define STL_SYNC_SEQ_SENT_SHIFT         0
+#define STL_SYNC_SEQ_SENT_MASK          0x0000FFFFu
+#define STL_SYNC_SEQ_ACCEPTED_SHIFT     16
+#define STL_SYNC_SEQ_ACCEPTED_MASK      0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
  * Commands (CMD_HI:CMD_LO)
@@ -268,6 +322,7 @@
 #define STL_EVT_ECC_LOST                4u
 #define STL_EVT_POOL_EMPTY              5u
 #define STL_EVT_POOL_FULL               6u
+#define STL_EVT_SYNC                    7u
 
 /* ----------------------------------------------------------------------------
  * Global counters (GCNT index)
@@ -304,5 +359,119 @@
 #define STL_CNT_POOL_EMPTY              7u
 #define STL_CNT_POOL_FLOWLT             8u
 #define STL_CNT_POOL_LIMIT              9u
+
+/* ----------------------------------------------------------------------------
+ * Sync roles (SYNC_ROLE) and protocol states (SYNC_STATUS.STATE, record state)
+ * ----------------------------------------------------------------------------
+ */
+#define STL_ROLE_ALONE                  0u
+#define STL_ROLE_ACTIVE                 1u
+#define STL_ROLE_STANDBY                2u
+
+#define STL_SS_OUT                      0u
+#define STL_SS_WALK                     1u
+#define STL_SS_WAIT                     2u
+#define STL_SS_IN_SYNC                  3u
+
+/* ----------------------------------------------------------------------------
+ * Sync counters (index i at STL_REG_SCNT(i))
+ * ----------------------------------------------------------------------------
+ */
+#define STL_SCNT_SENT                   0u
+#define STL_SCNT_DROPPED                1u
+#define STL_SCNT_APPLIED                2u
+#define STL_SCNT_BAD_CRC                3u
+#define STL_SCNT_BAD_KIND               4u
+#define STL_SCNT_BAD_RANGE              5u
+#define STL_SCNT_UNEXPECTED             6u
+#define STL_SCNT_GAPS                   7u
+#define STL_SCNT_WALKS                  8u
+#define STL_SCNT_ADDED                  9u
+#define STL_SCNT_REMOVED                10u
+#define STL_SCNT_TIMEOUTS               11u
+#define STL_SCNT_COUNT                  12u
+
+/* ----------------------------------------------------------------------------
+ * Sync record (m_sync_tdata, s_sync_tdata), 64-bit words 0 to 2
+ * ----------------------------------------------------------------------------
+ */
+#define STL_SR_WORDS                    3u
+
+#define STL_SR_KIND_SHIFT               0
+#define STL_SR_KIND_MASK                0x000000000000000Full
+#define STL_SR_STATE_SHIFT              4
+#define STL_SR_STATE_MASK               0x0000000000000030ull
+#define STL_SR_SEQ_SHIFT                8
+#define STL_SR_SEQ_MASK                 0x0000000000FFFF00ull
+#define STL_SR_GEN_SHIFT                24
+#define STL_SR_GEN_MASK                 0x00000000FF000000ull
+#define STL_SR_LOC_STASH_SHIFT          32
+#define STL_SR_LOC_STASH_MASK           0x0000000100000000ull
+#define STL_SR_LOC_SUB_SHIFT            33
+#define STL_SR_LOC_SUB_MASK             0x0000000200000000ull
+#define STL_SR_LOC_WAY_SHIFT            34
+#define STL_SR_LOC_WAY_MASK             0x0000000C00000000ull
+#define STL_SR_LOC_INDEX_SHIFT          36
+#define STL_SR_LOC_INDEX_MASK           0x0001FFF000000000ull
+#define STL_SR_VALID_SHIFT              49
+#define STL_SR_VALID_MASK               0x0002000000000000ull
+#define STL_SR_CLOSING_SHIFT            50
+#define STL_SR_CLOSING_MASK             0x0004000000000000ull
+#define STL_SR_MEMBER_SHIFT             51
+#define STL_SR_MEMBER_MASK              0x7FF8000000000000ull
+#define STL_SR_GEOM_SHIFT               32
+#define STL_SR_GEOM_MASK                0xFFFFFFFF00000000ull
+
+/* The fingerprint fills word 1, and the CRC sits at the top of word 2 */
+#define STL_SR_FP_WORD                  1u
+#define STL_SR_CRC_WORD                 2u
+#define STL_SR_CRC_SHIFT                48
+#define STL_SR_CRC_MASK                 0xFFFF000000000000ull
+
+#define STL_SRK_DATA                    1u
+#define STL_SRK_WALK_START              2u
+#define STL_SRK_WALK_END                3u
+#define STL_SRK_HEARTBEAT               4u
+#define STL_SRK_STATUS                  5u
+
+/* CRC-16 over bits 175:0, most significant bit first */
+#define STL_SR_CRC_POLY                 0x1021u
+#define STL_SR_CRC_INIT                 0xFFFFu
+#define STL_SR_CRC_BITS                 176u
+
+/* Geometry word: BUILD with the protocol version in bits 31:28 */
+#define STL_SR_VERSION                  1u
+#define STL_SR_VERSION_SHIFT            28
+
+/* ----------------------------------------------------------------------------
+ * SYNC event (type STL_EVT_SYNC), fields of event bits 63:0
+ * ----------------------------------------------------------------------------
+ */
+#define STL_EV_SYNC_CAUSE_SHIFT         16
+#define STL_EV_SYNC_CAUSE_MASK          0x00000000000F0000ull
+#define STL_EV_SYNC_ROLE_SHIFT          20
+#define STL_EV_SYNC_ROLE_MASK           0x0000000000300000ull
+#define STL_EV_SYNC_STATE_SHIFT         22
+#define STL_EV_SYNC_STATE_MASK          0x0000000000C00000ull
+#define STL_EV_SYNC_GEN_SHIFT           24
+#define STL_EV_SYNC_GEN_MASK            0x00000000FF000000ull
+#define STL_EV_SYNC_SEQ_SHIFT           32
+#define STL_EV_SYNC_SEQ_MASK            0x0000FFFF00000000ull
+#define STL_EV_SYNC_KIND_SHIFT          48
+#define STL_EV_SYNC_KIND_MASK           0x000F000000000000ull
+
+#define STL_SEC_WALK                    1u
+#define STL_SEC_BAD_CRC                 2u
+#define STL_SEC_BAD_KIND                3u
+#define STL_SEC_BAD_RANGE               4u
+#define STL_SEC_UNEXPECTED              5u
+#define STL_SEC_GAP                     6u
+#define STL_SEC_REFUSED                 7u
+#define STL_SEC_DROP                    8u
+#define STL_SEC_TIMEOUT                 9u
+#define STL_SEC_PEER_STATE              10u
+#define STL_SEC_ECC_LOST                11u
+#define STL_SEC_ROLE                    12u
+#define STL_SEC_STATUS                  13u
 
 #endif
