@@ -35,6 +35,11 @@ kind of cases before its RTL, which gave E1 to E7 of section 3. Their fixes
 were made in the plan before the specification was written, and each is part
 of the specification. E4 needs no change to the stage count.
 
+The plan of the active-standby state sync was taken through the same kind of
+cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
+in the plan before the specification was written, and each is part of the
+specification.
+
 2 Findings
 ==========
 
@@ -524,3 +529,84 @@ Section numbers refer to Stilton-LB Interface Specification.
        both settings until the re-key ends and the bound after which every
        root is the argmin of the new key.
      - ``test_ecn_key.test_key_switch_4096``
+
+4 State sync findings
+=====================
+
+The findings of the state sync are listed below in the form of section 2.
+Section numbers refer to Stilton-LB Interface Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The host commits a new member 301 on the active a few microseconds
+       before the standby. The active inserts flow F on 301 and the standby
+       applies it. The standby's scanner reaches F before its own commit,
+       finds 301 absent in both copies and purges F. The standby stays
+       IN_SYNC, and after a takeover F misses and can get another member.
+     - high
+     - Scan ops of a standby only scrub and invalidate uncorrectable ways,
+       and aging, closing and purge reach it only as the active's records.
+       The host configures the active first, and the specification states
+       what a standby promoted while purge records of a retired slot are in
+       flight can hold and when the host may add the slot again there (14.7,
+       14.11).
+     - ``test_sync_review.test_h1_standby_commit_lag``
+   * - H2
+     - The standby is IN_SYNC at sequence number s. The host writes ALONE
+       and then ACTIVE to the active within SYNC_TIMEOUT, and flow F rehomes
+       between the two writes. The next record carries s + 1, so the standby
+       stays IN_SYNC with F's old member. A reset of the active whose
+       restarted numbers reach s + 1 does the same.
+     - high
+     - Every record of the active carries its protocol state, which is
+       OUT_OF_SYNC after reset and after a write of ACTIVE until the next
+       walk, and such a record takes a standby out of IN_SYNC (14.9).
+     - ``test_sync_review.test_h2_alone_active_round_trip``,
+       ``test_sync_review.test_h2_active_reset_aligned``
+   * - H3
+     - F sits in way 1 of its bucket in subtable A. A RST deletes it and the
+       record is lost, so the standby goes OUT_OF_SYNC. F opens again and is
+       inserted in way 0 of its bucket in subtable B, and the standby applies
+       that record. The active fails before the walk reaches the bucket in A.
+       After the promotion F matches its old entry first and goes to its old
+       member.
+     - high
+     - The affinity promise is made only for a standby promoted in IN_SYNC,
+       for every flow whose changes were all applied. PROMO_STATE keeps the
+       state at promotion for the host (14.10, 14.12).
+     - ``test_sync_review.test_h3_promotion_out_of_sync``
+   * - H4
+     - Stamps move on nearly every hit after a tick, and in a flowlet pool on
+       most hits, so sending them makes about one record per lookup. Scan
+       ops that age several entries add more, the queue fills, records are
+       dropped and a walk never finds room while the load lasts.
+     - high
+     - Only changes of the valid bit, fingerprint, member and closing mark
+       send records. A sync op writes the standby's own ticks and clears the
+       flowlet mark, and the first scanner pass after a promotion restamps
+       every valid entry and neither ages nor closes. The records of each
+       operation and the rate that the link carries beside a walk are stated
+       (14.3, 14.10, 14.13).
+     - ``test_sync_traffic.test_record_rate``,
+       ``test_sync_takeover.test_no_early_aging``
+   * - H5
+     - With SCAN_FORCE at zero and a lookup in every clock a walk op never
+       gets a slot, so the standby stays out of sync while the load lasts. At
+       a standby, sync ops can fill every clock and starve its scanner.
+     - medium
+     - While a walk runs the scanner takes a slot at least every
+       ``max(9, WALK_INTVL)`` clocks and forces one when needed, and that cost
+       is stated beside the no-stall target, which holds with no walk
+       running. The scanner of a standby takes clocks with no sync op and
+       forces slots by holding ``s_sync_tready`` low as SCAN_FORCE sets
+       (6.2, 14.4, 14.7).
+     - ``test_sync_traffic.test_walk_under_load``,
+       ``test_sync_review.test_h5_standby_scan_ops``
