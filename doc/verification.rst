@@ -157,8 +157,8 @@ with ``flowlet=1`` is taken as proof that its entry was still present.
 --------------
 
 The requirements rest on three invariants. Connection limits add two more,
-I4 and I5, and the ECN load key adds I6 to I8. The tests that check them carry
-their names in the test table of section 3.
+I4 and I5, the ECN load key adds I6 to I8, and state sync adds I9 to I11. The
+tests that check them carry their names in the test tables of section 3.
 
 ====  ========================================================================
 Name  Invariant
@@ -192,7 +192,72 @@ I7    A record out of the key of its slot's pool changes only the average,
 I8    Every lookup's sampler key is formed with exactly one key setting,
       that of the lookup's epoch, whatever commits run while it is in
       flight (sections 6.6 and 7.3).
+I9    While the standby is IN_SYNC and the active is WAIT or IN_SYNC, both
+      tables hold the same flow state at every location at every quiet point
+      at which every record sent has been applied (section 14.12).
+I10   Every record that the active queues is sent once, in operation order,
+      or counted in SYNC_DROPPED, and a drop at the queue is followed by a
+      gap in the sequence numbers (section 14.3).
+I11   A standby promoted in IN_SYNC gives every flow whose changes were all
+      applied the member that the active gave it, while that member stays up
+      (section 14.12).
 ====  ========================================================================
+
+1.5 Two-block testbench
+-----------------------
+
+The state sync tests run two blocks, A and B, of one build in a testbench
+wrapper that holds two ``stl_top`` instances and brings out every port of
+both. Each block has its own environment, scoreboard and model, as in 1.1.
+The sync ports do not meet in the wrapper. A Python link model takes every
+record transferred on one block's ``m_sync`` and offers it on the other
+block's ``s_sync`` in order, after a delay set for each direction. Each
+direction holds a set number of records and holds ``m_sync_tready`` low while
+it is full, so a receiver that stalls backs up into the sender's queue, and a
+test can also hold ``m_sync_tready`` low itself. The link drops, corrupts or
+alters records on a schedule that the test gives by record number, or at
+random on a fixed seed. A corrupted record has one bit inverted, so its CRC
+fails. An altered record has its kind, location, member or geometry word
+rewritten and its CRC computed again, so it reaches the later checks. The
+link logs each record with the edges at which it was sent and accepted and
+what was done to it.
+
+The model of each block has a sync part written from the Stilton-LB Interface
+Specification, section 14. For an ACTIVE block it forms the expected record
+stream from the operations that the scoreboard applies: the records of each
+operation in lane order with the flow state that it leaves, the markers of
+each walk, and the state, generation and sequence number of every record,
+whose CRC it computes with its own implementation. It follows the queue
+occupancy from the operations and the transfers that it sees, so it predicts
+each drop and the skip after it. Every record on ``m_sync`` is compared with
+the next expected one in every field. Heartbeats are checked against
+SYNC_HB, and STATUS records against their causes and SYNC_STATUS_PERIOD,
+within the four clocks that the specification allows. For a STANDBY block
+the model runs the checks and transitions of the specification on every
+record that the link delivers, keeps a replica of the table that the sync ops
+write, and predicts the sync counters, the SYNC events, SYNC_STATUS,
+SYNC_SEQ, LIVE and the live counts. Walk ops are placed in acceptance order
+like the scan ops of the scan stream (1.2), at the edges that take no lookup
+while a walk runs, and each covers index SCAN_OPS mod 2^BKT_W.
+
+The table of a block cannot be read at the ports, so a test compares it with
+the model by a dump. With lookups held off, the block is made ACTIVE if it is
+not, SYNC_CTRL.WALK is written, and the nine records of each walk op give the
+flow state of every location, which must equal the model's. The link keeps
+these records from the other block. A dump of a standby is a promotion, so it
+comes at the end of a test or as the takeover that the test checks. After a
+promotion the model takes the replica as the table of the new active, so
+every later decision checks the replica too, and a hit on a flow whose
+changes were all applied must keep the member that the old active gave it
+(I11).
+
+Where the specification allows a window, the model accepts every outcome that
+the window allows and logs the one taken. The windows are a record accepted
+between the write data handshake and the write response of a SYNC_ROLE write,
+the takeover drain of up to 40 clocks, the four clocks of the timers, and
+whether an operation decided within a few clocks of a lane filling or
+emptying finds room, because the specification does not give the clock at
+which the records of an operation reach the queue.
 
 2 Running
 =========
@@ -1467,6 +1532,111 @@ is always placed on one of the same two paths, and the keys only choose
 between them. Every decision is checked against the model, ECN records
 included, and a gap is refused with UNSUPPORTED.
 
+3.12 State sync tests
+---------------------
+
+The state sync tests run on the two-block testbench of 1.5, except for the
+minimal build test, which needs one block, and the unit test of stl_sync.
+They run in the layout build, where a walk takes 4,608 clocks, unless the
+table names another build. Review findings are named H1 to H5 as in the
+Stilton-LB Design Review Findings, and sections as in the Stilton-LB Interface
+Specification. The modules are listed below with what each checks.
+
+======================  =======  ==============================================  ==============
+Module                  Builds   Checks                                          Covers
+======================  =======  ==============================================  ==============
+test_sync_walk          layout   walks of an empty, a half-full and a full       14.4, 14.6,
+                                 table under lookups, every location sent once   I9, I10
+                                 between WALK_START and WALK_END, generations
+                                 and sequence numbers, walk ops exactly W
+                                 clocks apart at WALK_INTVL 9 and 20 with
+                                 forced slots, the first walk op at the
+                                 scanner's next index, aging and closing only
+                                 with SCAN_INTVL not zero and purging always,
+                                 the gate with ``m_sync_tready`` held low and
+                                 no drop, a restart on a STATUS of the running
+                                 generation and none on an older one, sync ops
+                                 over empty, valid and lost entries with LIVE,
+                                 SYNC_ADDED, SYNC_REMOVED and live counts
+test_sync_link          layout   each record kind lost once and followed by a    14.3, 14.5,
+                                 gap, a walk and IN_SYNC again, records with a   14.8, 14.9,
+                                 bad CRC, kind or range counted, reported and    14.14, reset
+                                 treated as lost, the checks of 14.5 in their
+                                 order, unexpected records in each role,
+                                 heartbeats on a quiet link and none at SYNC_HB
+                                 zero, a timeout with the link cut, a geometry
+                                 refused and cleared by a role write, a queue
+                                 overflow under a held ``m_sync_tready`` with
+                                 SYNC_DROPPED, one DROP event and the skip,
+                                 STATUS on every change and at its period, and
+                                 a reset of either block alone in mid-traffic
+                                 and in mid-walk with a register access at the
+                                 first edge after it, the pair IN_SYNC again
+                                 within the bound of 14.14
+test_sync_takeover      layout   promotion in IN_SYNC under traffic,             14.10, I11,
+                                 ``s_lookup_tready`` within 40 clocks of the     H4
+                                 write response, DATA after it unexpected, sync
+                                 ops in flight decided before the first lookup,
+                                 every flow on its old member, PROMO_STATE and
+                                 PROMOTED, no flow aged before IDLE_TMO ticks
+                                 after the restamp pass reached it and flowlet
+                                 pools keeping their members on the first hit
+                                 (``test_no_early_aging``), demotion of the old
+                                 active with the port low at once, the queue
+                                 counted in SYNC_DROPPED and the offered record
+                                 kept, a walk back to it, and ALONE written at
+                                 a standby as a promotion
+test_sync_review        layout   H1: the standby's commit of a new member lags   H1, H2, H3,
+                                 the active's across a scanner pass of the       H5
+                                 standby, both tables equal by a dump
+                                 (``test_h1_standby_commit_lag``). H2: ALONE
+                                 and ACTIVE written with a rehome between, and
+                                 a reset of the active, each with the next
+                                 sequence number equal to the standby's
+                                 expected one, the standby leaving IN_SYNC at
+                                 the first record
+                                 (``test_h2_alone_active_round_trip``,
+                                 ``test_h2_active_reset_aligned``). H3: the
+                                 lost RST and the insert in the other
+                                 subtable, PROMO_STATE OUT_OF_SYNC after the
+                                 promotion (``test_h3_promotion_out_of_sync``).
+                                 H5: a record in every clock with SCAN_FORCE
+                                 set, standby scan ops exactly M apart with
+                                 ``s_sync_tready`` low at each
+                                 (``test_h5_standby_scan_ops``)
+test_sync_traffic       default  the mission's mix of 50,000 lookups, one new    H4, H5, 6.2,
+                                 flow in four and each aged later, with the      14.13
+                                 pair IN_SYNC and the link always ready, no
+                                 stall and no drop, the record rate printed and
+                                 the tables equal by a dump
+                                 (``test_record_rate``), and a walk in the same
+                                 mix completed with at most one forced slot in
+                                 ``max(9, WALK_INTVL)`` clocks, its time
+                                 printed (``test_walk_under_load``)
+test_sync_regs          all      reset values and write masks of the sync        4.1, 4.2, 14.1
+                                 registers, SYNC_ROLE 3 refused with
+                                 ROLE_REFUSED, SYNC_CTRL ignored outside
+                                 ACTIVE, EVENT_MASK bit 7, the sync counters
+                                 at 0x140 + 4 x index, the fields of
+                                 SYNC_STATUS and SYNC_SEQ, SYNC_PEER, and the
+                                 registers that read zero without the flow
+                                 table
+test_sync_minimal       minimal  both sync ports present, the role kept ALONE,   14.15
+                                 ACTIVE and STANDBY refused, every record on
+                                 ``s_sync`` taken and counted in
+                                 SYNC_UNEXPECTED with a SYNC event,
+                                 ``m_sync_tvalid`` never high, lookups
+                                 unchanged
+======================  =======  ==============================================  ==============
+
+The unit test ``dv/units/sync/test_stl_sync.py`` drives stl_sync alone, with
+its expected values from a reference of its own written from section 14. It
+checks the lane and mask FIFO order, the drop rule and the skip, the gate at
+25 free places, the CRC against an independent implementation and the check
+value of section 14.2, the checks of 14.5 in their order, every row of both
+transition tables of 14.9, the heartbeat, STATUS and timeout timers, the
+takeover drain and the demotion.
+
 4 Cover points
 ==============
 
@@ -1538,6 +1708,24 @@ records of kind 2 and kind 3 dropped      test_dropped_kinds
 pools keyed on depth, ECN and both        test_pending_by_kind
 ECN term saturated by its gain            test_sampler_exact_saturating
 commit that switches a pool's key         test_key_switch_4096
+walk completed under traffic              test_walk_under_load
+sequence gap at the standby               test_sync_link
+record with a bad CRC                     test_sync_link
+record of an unknown kind                 test_sync_link
+DATA record out of range                  test_sync_link
+unexpected record at ALONE                test_sync_link, test_sync_minimal
+unexpected record at ACTIVE               test_sync_link
+unexpected record at STANDBY              test_sync_link
+record queue overflow drop                test_sync_link
+heartbeat on a quiet link                 test_sync_link
+standby timeout                           test_sync_link
+peer geometry refused                     test_sync_link
+promotion in IN_SYNC                      test_sync_takeover
+promotion out of sync                     test_h3_promotion_out_of_sync
+demotion of the active                    test_sync_takeover
+standby forced scan slot                  test_h5_standby_scan_ops
+restamp pass ended                        test_no_early_aging
+sync op replacing a valid entry           test_sync_walk
 ========================================  ==============================================
 
 4.1 Line and branch coverage
@@ -1621,6 +1809,10 @@ nine RAM instances (branches)
 
 5 Status
 ========
+
+The state sync tests of section 3.12 and the unit test of stl_sync are not
+in the runs below. Until they record the cover points of the state sync,
+``make coverage`` reports those points as missed.
 
 The results of ``make test`` are listed below, from one run of ``.ci/run`` in
 a clean clone with an empty HOME at commit 42be0fe. 288 tests passed and none
