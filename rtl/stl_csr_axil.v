@@ -110,10 +110,11 @@ module stl_csr_axil #(
     input  wire [`STL_SCNT*32-1:0]      scnt_flat
 );
 
-    // The flowlet tick, the forced scan slot and the connection limits need
-    // the flow table
+    // The flowlet tick, the forced scan slot, the connection limits and the
+    // sync timers need the flow table
     localparam HAS_FLOWLET = (HAS_FTAB != 0) ? 1'b1 : 1'b0;
     localparam HAS_CONN    = (HAS_FTAB != 0) ? 1'b1 : 1'b0;
+    localparam HAS_SYNC    = (HAS_FTAB != 0) ? 1'b1 : 1'b0;
 
     localparam [1:0] RESP_OKAY   = 2'b00;
     localparam [1:0] RESP_SLVERR = 2'b10;
@@ -239,10 +240,10 @@ module stl_csr_axil #(
             role_wr_valid       <= 1'b0;
             role_wr_data        <= `STL_ROLE_ALONE;
             walk_req            <= 1'b0;
-            sync_hb             <= `STL_RST_SYNC_HB;
-            sync_status_period  <= `STL_RST_SYNC_STATUS_PERIOD;
-            sync_timeout        <= `STL_RST_SYNC_TIMEOUT;
-            walk_intvl          <= `STL_RST_WALK_INTVL;
+            sync_hb             <= HAS_SYNC ? `STL_RST_SYNC_HB : 16'd0;
+            sync_status_period  <= HAS_SYNC ? `STL_RST_SYNC_STATUS_PERIOD : 16'd0;
+            sync_timeout        <= HAS_SYNC ? `STL_RST_SYNC_TIMEOUT : 16'd0;
+            walk_intvl          <= HAS_SYNC ? `STL_RST_WALK_INTVL : 16'd0;
         end else begin
             flowlet_restart <= HAS_FLOWLET && write_go && (write_addr == `STL_REG_FLOWLET_TICK_PERIOD);
             ramp_restart    <= HAS_CONN && write_go && (write_addr == `STL_REG_RAMP_PERIOD);
@@ -290,10 +291,26 @@ module stl_csr_axil #(
                         end
                     end
                     `STL_REG_SYNC_ROLE:   role_wr_data    <= w_data_reg[1:0];
-                    `STL_REG_SYNC_HB:     sync_hb         <= w_data_reg[15:0];
-                    `STL_REG_SYNC_STATUS_PERIOD: sync_status_period <= w_data_reg[15:0];
-                    `STL_REG_SYNC_TIMEOUT: sync_timeout   <= w_data_reg[15:0];
-                    `STL_REG_WALK_INTVL:  walk_intvl      <= w_data_reg[15:0];
+                    `STL_REG_SYNC_HB: begin
+                        if (HAS_SYNC) begin
+                            sync_hb <= w_data_reg[15:0];
+                        end
+                    end
+                    `STL_REG_SYNC_STATUS_PERIOD: begin
+                        if (HAS_SYNC) begin
+                            sync_status_period <= w_data_reg[15:0];
+                        end
+                    end
+                    `STL_REG_SYNC_TIMEOUT: begin
+                        if (HAS_SYNC) begin
+                            sync_timeout <= w_data_reg[15:0];
+                        end
+                    end
+                    `STL_REG_WALK_INTVL: begin
+                        if (HAS_SYNC) begin
+                            walk_intvl <= w_data_reg[15:0];
+                        end
+                    end
                     `STL_REG_ECC_INJECT: begin
                         ecc_inject_arm    <= w_data_reg[0];
                         ecc_inject_bit_a  <= w_data_reg[14:8];

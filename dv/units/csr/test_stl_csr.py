@@ -631,9 +631,12 @@ async def test_sync_registers(dut):
     bench = Bench(dut)
     await bench.reset()
     rng = random.Random(23)
+    has_ftab = bench.model.has_ftab
 
-    # Reset values, read back and on the ports
+    # Reset values, read back and on the ports. Without the flow table the
+    # tunables read zero and ignore writes.
     for addr, (port, reset) in SYNC_TUNABLES.items():
+        reset = reset if has_ftab else 0
         assert await bench.read(addr) == reset, f"{addr:#x} resets to {reset}"
         assert int(getattr(dut, port).value) == reset, port
     for addr in (SYNC_ROLE, SYNC_CTRL, SYNC_STATUS, SYNC_SEQ, SYNC_PEER):
@@ -643,11 +646,12 @@ async def test_sync_registers(dut):
     assert int(dut.role_wr_valid.value) == 0 and int(dut.walk_req.value) == 0
 
     # Tunables keep bits 15:0 and leave each other alone
-    expect = {addr: reset for addr, (_, reset) in SYNC_TUNABLES.items()}
+    expect = {addr: (reset if has_ftab else 0) for addr, (_, reset) in SYNC_TUNABLES.items()}
     for value in [0xFFFFFFFF, 0, 0x00010009] + [rng.getrandbits(32) for _ in range(8)]:
         addr = rng.choice(sorted(SYNC_TUNABLES))
         await bench.write(addr, value)
-        expect[addr] = value & 0xFFFF
+        if has_ftab:
+            expect[addr] = value & 0xFFFF
         for other, (port, _) in SYNC_TUNABLES.items():
             assert await bench.read(other) == expect[other], f"{other:#x} after {value:#x} to {addr:#x}"
             assert int(getattr(dut, port).value) == expect[other], port
