@@ -103,8 +103,8 @@ module stl_sync_emit (
     always @(posedge clk) begin
         if (rst) begin
             skip_reg      <= 1'b0;
-            seq_next_reg  <= 16'd0;
-            seq_after_reg <= 16'd1;
+            seq_next_reg  <= 16'd1;
+            seq_after_reg <= 16'd2;
         end else begin
             if (active_load) begin
                 seq_next_reg  <= seq_now + 16'd1;
