@@ -170,6 +170,9 @@ module stl_sync #(
     wire [SCNT-1:0] count_pulse;
     wire            rec_event;
     wire [3:0]      rec_event_cause;
+    wire [15:0]     rec_event_seq;
+    wire [1:0]      rec_event_state;
+    wire [7:0]      rec_event_gen;
     wire            state_event;
     wire [3:0]      state_event_cause;
     wire [15:0]     state_event_seq;
@@ -210,6 +213,7 @@ module stl_sync #(
         .drop              (drop),
         .end_loaded        (end_loaded),
         .next_seq          (next_seq),
+        .last_sent_seq     (last_sent_seq),
         .ecc_lost          (ecc_lost),
         .sop_empty         (sop_empty),
         .restamp_running   (restamp_running),
@@ -233,6 +237,9 @@ module stl_sync #(
         .count_pulse       (count_pulse),
         .rec_event         (rec_event),
         .rec_event_cause   (rec_event_cause),
+        .rec_event_seq     (rec_event_seq),
+        .rec_event_state   (rec_event_state),
+        .rec_event_gen     (rec_event_gen),
         .state_event       (state_event),
         .state_event_cause (state_event_cause),
         .state_event_seq   (state_event_seq),
@@ -452,8 +459,8 @@ module stl_sync #(
     reg  [EVQ_W-1:0] ev_in1_data_reg;
 
     // {kind, seq, gen, state, role, cause}
-    wire [EVQ_W-1:0] rec_event_word   = {rec_kind, rec_seq, event_gen, event_state, event_role,
-                                         rec_event_cause};
+    wire [EVQ_W-1:0] rec_event_word   = {rec_kind, rec_event_seq, rec_event_gen, rec_event_state,
+                                         event_role, rec_event_cause};
     wire [EVQ_W-1:0] state_event_word = {state_event_kind, state_event_seq, event_gen,
                                          event_state, event_role, state_event_cause};
 

@@ -30,6 +30,7 @@ module stl_sync_proto #(
     input  wire                   drop,
     input  wire                   end_loaded,
     input  wire [15:0]            next_seq,
+    input  wire [15:0]            last_sent_seq,
     input  wire                   ecc_lost,
     input  wire                   sop_empty,
     input  wire                   restamp_running,
@@ -57,6 +58,9 @@ module stl_sync_proto #(
 
     output wire                   rec_event,
     output wire [3:0]             rec_event_cause,
+    output wire [15:0]            rec_event_seq,
+    output wire [1:0]             rec_event_state,
+    output wire [7:0]             rec_event_gen,
     output wire                   state_event,
     output wire [3:0]             state_event_cause,
     output wire [15:0]            state_event_seq,
@@ -108,7 +112,7 @@ module stl_sync_proto #(
         discard       = 1'b1;
         discard_cause = `STL_SEC_UNEXPECTED;
         refuse        = 1'b0;
-        if (HAS_FTAB == 0) begin
+        if ((HAS_FTAB == 0) || is_alone || refused_reg) begin
             discard_cause = `STL_SEC_UNEXPECTED;
         end else if (!rec_crc_ok) begin
             discard_cause = `STL_SEC_BAD_CRC;
@@ -116,8 +120,7 @@ module stl_sync_proto #(
             discard_cause = `STL_SEC_BAD_KIND;
         end else if (!rec_range_ok) begin
             discard_cause = `STL_SEC_BAD_RANGE;
-        end else if (is_alone || refused_reg ||
-                     (is_active && !kind_status) || (is_standby && kind_status)) begin
+        end else if ((is_active && !kind_status) || (is_standby && kind_status)) begin
             discard_cause = `STL_SEC_UNEXPECTED;
         end else if (!rec_geom_ok) begin
             discard_cause = `STL_SEC_REFUSED;
@@ -133,9 +136,13 @@ module stl_sync_proto #(
     wire good_status  = good && is_active;
     wire good_active  = good && is_standby;
     wire gap          = good_active && expect_valid_reg && (rec_seq != expect_seq_reg);
+    wire gap_out      = gap && (sby_state_reg != `STL_SS_OUT);
+
+    // A gap takes effect before the record's own rule
+    wire [1:0] gap_state = gap ? `STL_SS_OUT : sby_state_reg;
 
     // WALK_END that closes the walk being followed, else discarded
-    wire end_closes   = (sby_state_reg == `STL_SS_WALK) && (sby_gen_reg == rec_gen) && !gap;
+    wire end_closes   = (gap_state == `STL_SS_WALK) && (sby_gen_reg == rec_gen);
     wire end_refused  = good_active && kind_end && !end_closes;
 
     // ------------------------------------------------------------------------
@@ -153,7 +160,9 @@ module stl_sync_proto #(
     wire other_walk     = (act_state_reg == `STL_SS_WALK) && (act_gen_reg != rec_gen);
     wire walk_by_status = status_out && !other_walk;
     wire walk_by_host   = is_active && walk_req;
-    wire enter_active   = role_write && (role_new == `STL_ROLE_ACTIVE);
+    wire role_change    = role_write && (role_new != role);
+    wire promote        = role_change && is_standby;
+    wire enter_active   = role_write && (role_new == `STL_ROLE_ACTIVE) && !is_active;
 
     reg  [1:0] act_state_next;
     reg  [7:0] act_gen_next;
@@ -173,15 +182,14 @@ module stl_sync_proto #(
         if (enter_active) begin
             act_state_next = `STL_SS_OUT;
             act_cause      = `STL_SEC_ROLE;
-            act_walk_abort = is_active && (act_state_reg == `STL_SS_WALK);
         end else if (is_active && (walk_by_host || walk_by_status)) begin
             act_state_next = `STL_SS_WALK;
             act_gen_next   = act_gen_reg + 8'd1;
             act_cause      = walk_by_host ? `STL_SEC_WALK : `STL_SEC_STATUS;
             act_walk_start = 1'b1;
-        end else if (is_active && (drop || refuse)) begin
+        end else if (is_active && drop) begin
             act_state_next = `STL_SS_OUT;
-            act_cause      = drop ? `STL_SEC_DROP : `STL_SEC_REFUSED;
+            act_cause      = `STL_SEC_DROP;
             act_walk_abort = (act_state_reg == `STL_SS_WALK);
         end else if (is_active && end_loaded) begin
             act_state_next = `STL_SS_WAIT;
@@ -193,9 +201,13 @@ module stl_sync_proto #(
         end
 
         // Leaving the role ends a running walk
-        if (role_write && is_active && (role_new != `STL_ROLE_ACTIVE) &&
-            (act_state_reg == `STL_SS_WALK)) begin
+        if (role_change && is_active && (act_state_reg == `STL_SS_WALK)) begin
             act_walk_abort = 1'b1;
+        end
+
+        // The new active walks on from the standby's generation
+        if (promote) begin
+            act_gen_next = sby_gen_reg;
         end
     end
 
@@ -209,50 +221,49 @@ module stl_sync_proto #(
     reg  [1:0] sby_state_next;
     reg  [7:0] sby_gen_next;
     reg  [3:0] sby_cause;
+    reg        sby_event;
     reg        sby_walks;
 
     always @(*) begin
         sby_state_next = sby_state_reg;
         sby_gen_next   = sby_gen_reg;
         sby_cause      = `STL_SEC_WALK;
+        sby_event      = 1'b0;
         sby_walks      = 1'b0;
 
         if (good_active) begin
-            if (gap) begin
-                sby_state_next = `STL_SS_OUT;
-                sby_cause      = `STL_SEC_GAP;
-            end
+            sby_state_next = gap_state;
             if (kind_start) begin
                 sby_state_next = `STL_SS_WALK;
                 sby_gen_next   = rec_gen;
-                sby_cause      = `STL_SEC_WALK;
+                sby_event      = 1'b1;
             end else if (kind_end) begin
                 if (end_closes) begin
                     sby_state_next = `STL_SS_IN_SYNC;
+                    sby_event      = 1'b1;
                     sby_walks      = 1'b1;
                 end
-            end else if (!gap) begin
-                if ((sby_state_reg == `STL_SS_WALK) && (rec_state != `STL_SS_WALK)) begin
-                    sby_state_next = `STL_SS_OUT;
-                    sby_cause      = `STL_SEC_PEER_STATE;
-                end else if ((sby_state_reg == `STL_SS_IN_SYNC) && (rec_state == `STL_SS_OUT)) begin
-                    sby_state_next = `STL_SS_OUT;
-                    sby_cause      = `STL_SEC_PEER_STATE;
-                end
+            end else if (((gap_state == `STL_SS_WALK) && (rec_state != `STL_SS_WALK)) ||
+                         ((gap_state == `STL_SS_IN_SYNC) && (rec_state == `STL_SS_OUT))) begin
+                sby_state_next = `STL_SS_OUT;
+                sby_cause      = `STL_SEC_PEER_STATE;
+                sby_event      = 1'b1;
             end
         end
 
+        // The refusal's event is the record's own
         if (is_standby && refuse) begin
             sby_state_next = `STL_SS_OUT;
-            sby_cause      = `STL_SEC_REFUSED;
         end
-        if (is_standby && timeout_fire) begin
+        if (is_standby && timeout_fire && (sby_state_next != `STL_SS_OUT)) begin
             sby_state_next = `STL_SS_OUT;
             sby_cause      = `STL_SEC_TIMEOUT;
+            sby_event      = 1'b1;
         end
-        if (is_standby && ecc_lost) begin
+        if (is_standby && ecc_lost && (sby_state_next != `STL_SS_OUT)) begin
             sby_state_next = `STL_SS_OUT;
             sby_cause      = `STL_SEC_ECC_LOST;
+            sby_event      = 1'b1;
         end
 
         if (enter_standby) begin
@@ -331,8 +342,6 @@ module stl_sync_proto #(
     // ------------------------------------------------------------------------
     // Promotion, drain and restamp
     // ------------------------------------------------------------------------
-    wire promote = role_write && is_standby && (role_new == `STL_ROLE_ACTIVE);
-
     always @(posedge clk) begin
         if (rst) begin
             promoted_reg    <= 1'b0;
@@ -340,15 +349,13 @@ module stl_sync_proto #(
         end else if (promote) begin
             promoted_reg    <= 1'b1;
             promo_state_reg <= sby_state_reg;
-        end else if (role_write) begin
-            promoted_reg    <= 1'b0;
         end
     end
 
     // The drain waits for the sync op FIFO to empty, then for the last op
     // taken from it to leave the pipeline
     always @(posedge clk) begin
-        if (rst || (role_write && !promote)) begin
+        if (rst || (role_change && !promote)) begin
             draining_reg   <= 1'b0;
             drain_left_reg <= 6'd0;
         end else if (promote) begin
@@ -366,7 +373,7 @@ module stl_sync_proto #(
     end
 
     always @(posedge clk) begin
-        if (rst || (role_write && !promote)) begin
+        if (rst || (role_change && !promote)) begin
             restamp_reg      <= 1'b0;
             restamp_seen_reg <= 1'b0;
         end else if (promote) begin
@@ -385,21 +392,48 @@ module stl_sync_proto #(
     // Events and counts
     // ------------------------------------------------------------------------
     wire act_moved = is_active && ((act_state_next != act_state_reg) || act_walk_start);
-    wire sby_moved = is_standby && ((sby_state_next != sby_state_reg) || (sby_gen_next != sby_gen_reg));
+    wire sby_moved = is_standby && sby_event;
 
-    wire role_event = role_write;
+    // A role event needs a change of role or the restart of a standby
+    wire role_event = role_change || (enter_standby && is_standby);
 
-    assign rec_event       = discard || end_refused;
-    assign rec_event_cause = discard ? discard_cause : `STL_SEC_UNEXPECTED;
+    wire [1:0] role_after = role_change ? role_new : role;
+    wire       sby_after  = (role_after == `STL_ROLE_STANDBY);
 
-    assign state_event       = role_event || act_moved || sby_moved;
-    assign state_event_cause = role_event ? `STL_SEC_ROLE :
-                               is_active  ? act_cause : sby_cause;
-    assign state_event_seq   = (is_standby && good_active) ? rec_seq :
-                               is_standby ? expect_seq_reg : next_seq;
-    assign state_event_kind  = (rec_valid && !discard && !timeout_fire && !ecc_lost) ? rec_kind : 4'd0;
+    // Seq of an event that no record raised
+    wire [15:0] own_seq = sby_after ? accepted_seq_reg : last_sent_seq;
 
-    wire [1:0] role_after = role_write ? role_new : role;
+    // First event: the record's discard, or the gap that comes before the
+    // record's own effect. A WALK_END refused after a gap goes second.
+    wire late_refusal = gap_out && end_refused;
+
+    assign rec_event       = discard || gap_out || end_refused;
+    assign rec_event_cause = discard ? discard_cause :
+                             gap_out ? `STL_SEC_GAP : `STL_SEC_UNEXPECTED;
+    assign rec_event_seq   = (gap_out && !discard) ? expect_seq_reg : rec_seq;
+    assign rec_event_state = (gap_out && !discard) ? `STL_SS_OUT : event_state;
+    assign rec_event_gen   = (gap_out && !discard) ? sby_gen_reg : event_gen;
+
+    // Second event: role, state change or the late refusal
+    wire act_by_status = is_active && (act_cause == `STL_SEC_STATUS);
+    wire act_by_end    = is_active && (act_cause == `STL_SEC_WALK) && end_loaded && !act_walk_start;
+
+    assign state_event       = role_event || act_moved || sby_moved || late_refusal;
+    assign state_event_cause = role_event   ? `STL_SEC_ROLE :
+                               is_active    ? act_cause :
+                               late_refusal ? `STL_SEC_UNEXPECTED : sby_cause;
+    assign state_event_seq   = role_event                       ? own_seq :
+                               act_by_status                    ? rec_seq :
+                               act_by_end                       ? next_seq :
+                               is_active                        ? last_sent_seq :
+                               (good_active && (sby_cause != `STL_SEC_TIMEOUT) &&
+                                (sby_cause != `STL_SEC_ECC_LOST)) ? rec_seq : own_seq;
+    assign state_event_kind  = role_event                       ? 4'd0 :
+                               act_by_status                    ? `STL_SRK_STATUS :
+                               act_by_end                       ? `STL_SRK_WALK_END :
+                               is_active                        ? 4'd0 :
+                               (good_active && (sby_cause != `STL_SEC_TIMEOUT) &&
+                                (sby_cause != `STL_SEC_ECC_LOST)) ? rec_kind : 4'd0;
 
     assign event_role  = role_after;
     assign event_state = (role_after == `STL_ROLE_ACTIVE)  ? act_state_next :
@@ -428,7 +462,9 @@ module stl_sync_proto #(
     // Outputs
     // ------------------------------------------------------------------------
     assign sop_push      = good_active && kind_data;
-    assign status_now    = enter_standby || (sby_moved && !role_write);
+    assign status_now    = enter_standby || (is_standby && !role_change &&
+                                             ((sby_state_next != sby_state_reg) ||
+                                              (sby_gen_next != sby_gen_reg)));
 
     assign active_state  = act_state_reg;
     assign active_gen    = act_gen_reg;

@@ -21,6 +21,7 @@ bind stl_sync stl_sync_chk #(
     .ev_ready      (ev_ready),
     .ev_data       (ev_data),
     .lookup_hold   (lookup_hold),
+    .draining      (draining),
     .scan_mode     (scan_mode),
     .walk_start    (walk_start),
     .walk_abort    (walk_abort),

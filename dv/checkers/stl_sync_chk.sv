@@ -22,6 +22,7 @@ module stl_sync_chk #(
     input  logic                         ev_ready,
     input  logic [`STL_EV_W-1:0]         ev_data,
     input  logic                         lookup_hold,
+    input  logic                         draining,
     input  logic [1:0]                   scan_mode,
     input  logic                         walk_start,
     input  logic                         walk_abort,
@@ -111,8 +112,9 @@ module stl_sync_chk #(
     standby_holds_lookups: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         role == `STL_ROLE_STANDBY |-> lookup_hold && scan_mode == 2'd1);
 
+    // A standby promoted to ALONE holds lookups until its sync ops are decided
     alone_is_quiet: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        role == `STL_ROLE_ALONE |-> !lookup_hold && !sop_valid && !walk_start);
+        role == `STL_ROLE_ALONE |-> !walk_start && (draining || (!lookup_hold && !sop_valid)));
 
     generate
         if (HAS_FTAB == 0) begin : g_no_ftab

@@ -399,10 +399,15 @@ async def test_role_register(dut):
     assert int(dut.lookup_hold.value) == 1
     assert int(dut.scan_mode.value) == 1
 
+    # Leaving STANDBY for ALONE is a promotion, so lookups wait for the drain
     await bench.write_role(ALONE)
     await RisingEdge(dut.clk)
-    assert int(dut.lookup_hold.value) == 0
-    assert int(dut.scan_mode.value) == 0
+    status = bench.status()
+    assert status["promoted"] == 1 and status["draining"] == 1, status
+    assert int(dut.lookup_hold.value) == 1
+    await bench.clocks(40)
+    assert int(dut.lookup_hold.value) == 0 and bench.status()["draining"] == 0
+    assert int(dut.scan_mode.value) == 2, "no restamp pass after the promotion"
     await bench.settle()
     roles = [event for event in bench.events if event["cause"] == C_ROLE]
     assert [event["role"] for event in roles] == [ACTIVE, STANDBY, ALONE], roles
@@ -420,14 +425,10 @@ async def test_alone_discards(dut):
         await bench.operation(0x1FF)
     await bench.settle(20)
 
+    # An ALONE block makes no other check, so a bad CRC or kind is unexpected
     counts = bench.counters()
-    if bench.has_ftab:
-        assert counts[UNEXPECTED] == 1 and counts[BAD_CRC] == 1 and counts[BAD_KIND] == 1, counts
-        causes = [C_UNEXPECTED, C_BAD_CRC, C_BAD_KIND]
-    else:
-        assert counts[UNEXPECTED] == 3 and counts[BAD_CRC] == 0 and counts[BAD_KIND] == 0, counts
-        causes = [C_UNEXPECTED] * 3
-    assert [event["cause"] for event in bench.events] == causes, bench.events
+    assert counts[UNEXPECTED] == 3 and counts[BAD_CRC] == 0 and counts[BAD_KIND] == 0, counts
+    assert [event["cause"] for event in bench.events] == [C_UNEXPECTED] * 3, bench.events
     assert [event["seq"] for event in bench.events] == [5, 5, 6]
     assert [event["kind"] for event in bench.events] == [KIND_HB, KIND_HB, 9]
     assert all(event["role"] == ALONE for event in bench.events)
@@ -501,11 +502,11 @@ async def test_active_records(dut):
     assert len(model.pending) == len(records), \
         f"{len(records)} records sent, {len(model.pending)} expected"
     for number, word in enumerate(records):
-        expected = model.expect(OUT, number, 0)
+        expected = model.expect(OUT, number + 1, 0)
         assert word == expected, f"record {number}: {word:#x}, expected {expected:#x}"
     assert bench.counter(SENT) == len(records)
     assert bench.counter(DROPPED) == 0
-    assert int(dut.sync_seq.value) & 0xFFFF == len(records) - 1
+    assert int(dut.sync_seq.value) & 0xFFFF == len(records)
 
 
 @cocotb.test()
@@ -526,7 +527,7 @@ async def test_heartbeat(dut):
 
     model = ActiveModel(bench.geom)
     model.operation(0b100000001, bkt_a, bkt_b, stash, flows)
-    seq = 0
+    seq = 1
     previous_end = None
     for (cycle, word), (sent_cycle, sent_word) in zip(bench.presented, bench.sent):
         assert word == sent_word
@@ -618,7 +619,7 @@ async def test_walk_and_status(dut):
     records = bench.records()
     assert len(records) == len(states), f"{len(records)} records, {len(states)} expected"
     for number, (word, (state, gen)) in enumerate(zip(records, states)):
-        expected = model.expect(state, number, gen)
+        expected = model.expect(state, number + 1, gen)
         assert word == expected, f"record {number}: {word:#x}, expected {expected:#x}"
 
     causes = [(event["cause"], event["state"], event["gen"]) for event in bench.events]
@@ -658,7 +659,7 @@ async def test_drop_and_skip(dut):
         model.operation(0b1, bkt_a, bkt_b, stash, flows)
     # The first record was on the link before the drop, the rest follow a skip
     for number, word in enumerate(records):
-        seq = 0 if number == 0 else number + 1
+        seq = 1 if number == 0 else number + 2
         state = WALK if number == 0 else OUT
         assert word == model.expect(state, seq, 1), f"record {number}: {word:#x}"
 
@@ -668,7 +669,7 @@ async def test_drop_and_skip(dut):
     # No further skip
     await bench.operation(0b1)
     await bench.clocks(10)
-    assert field(bench.records()[-1], 8, 16) == kept + 1
+    assert field(bench.records()[-1], 8, 16) == kept + 2
     assert int(dut.walk_room.value) == 1
 
 
@@ -890,7 +891,7 @@ async def test_standby_protocol(dut):
 
     causes = [event["cause"] for event in bench.events]
     assert causes == [C_ROLE, C_WALK, C_WALK, C_GAP, C_WALK, C_PEER_STATE, C_WALK,
-                      C_UNEXPECTED, C_GAP, C_WALK, C_WALK, C_PEER_STATE, C_WALK, C_WALK,
+                      C_GAP, C_UNEXPECTED, C_WALK, C_WALK, C_PEER_STATE, C_WALK, C_WALK,
                       C_ECC_LOST], causes
     assert int(dut.sync_seq.value) >> 16 == peer.seq
 
@@ -1053,9 +1054,9 @@ async def test_markers_of_an_ended_walk(dut):
     model.operation(0x1FF, *last)
     records = bench.records()
     assert len(records) == 1 + 18, [hex(field(word, 0, 4)) for word in records]
-    assert records[0] == model.expect(WALK, 0, 1)
+    assert records[0] == model.expect(WALK, 1, 1)
     for number, word in enumerate(records[1:], 1):
-        assert word == model.expect(WALK, number, 2), f"record {number}: {word:#x}"
+        assert word == model.expect(WALK, number + 1, 2), f"record {number}: {word:#x}"
     assert bench.status()["state"] == WALK and bench.counter(WALKS) == 0
 
 
@@ -1100,5 +1101,5 @@ async def test_full_rate(dut):
     dut.m_sync_tready.value = 1
     await bench.clocks(80)
     for number, word in enumerate(bench.records()):
-        assert word == model.expect(OUT, 54 + number, 0), f"record {number}: {word:#x}"
+        assert word == model.expect(OUT, 55 + number, 0), f"record {number}: {word:#x}"
     assert not model.pending
