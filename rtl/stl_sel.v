@@ -88,6 +88,7 @@ module stl_sel #(
     output reg                                       gcnt_sync_removed,
 
     // Flow state changes at write-back
+    input  wire                                      sync_active,
     output wire                                      chg_valid,
     output wire [`STL_SQ_LANES-1:0]                  chg_mask,
     output wire [BKT_W-1:0]                          chg_bkt_a,
@@ -616,6 +617,7 @@ module stl_sel #(
         .lookup         (lookup && FTAB),
         .scan_op        (scan_op),
         .walk_op        (walk_op),
+        .sync_active    (sync_active),
         .walk_first     (v_ctx[`STL_CTX_WALK_FIRST]),
         .walk_last      (v_ctx[`STL_CTX_WALK_LAST]),
         .walk_gen       (v_ctx[`STL_CTX_WALK_GEN]),

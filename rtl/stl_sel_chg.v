@@ -13,6 +13,7 @@ module stl_sel_chg #(
     input  wire                                  lookup,
     input  wire                                  scan_op,
     input  wire                                  walk_op,
+    input  wire                                  sync_active,
     input  wire                                  walk_first,
     input  wire                                  walk_last,
     input  wire [7:0]                            walk_gen,
@@ -124,8 +125,9 @@ module stl_sel_chg #(
     // Write-back register
     // ------------------------------------------------------------------------
     // The lanes load only for an operation with records, so an operation
-    // that changes no flow state leaves them still.
-    wire op     = lookup || scan_op;
+    // that changes no flow state leaves them still. Outside ACTIVE nothing
+    // here toggles.
+    wire op     = (lookup || scan_op) && sync_active;
     wire record = op && (mask != {LANES{1'b0}});
 
     always @(posedge clk) begin
@@ -138,9 +140,9 @@ module stl_sel_chg #(
         end else begin
             chg_valid      <= op;
             chg_mask       <= op ? mask : {LANES{1'b0}};
-            chg_walk       <= walk_op;
-            chg_walk_first <= walk_op && walk_first;
-            chg_walk_last  <= walk_op && walk_last;
+            chg_walk       <= walk_op && op;
+            chg_walk_first <= walk_op && op && walk_first;
+            chg_walk_last  <= walk_op && op && walk_last;
         end
     end
 

@@ -49,6 +49,7 @@ module stl_sync #(
     input  wire                             sop_removed,
     input  wire                             ecc_lost,
     output wire                             lookup_hold,
+    output wire                             sync_active,
     output wire                             walk_start,
     output wire [7:0]                       walk_gen,
     output wire                             walk_abort,
@@ -104,6 +105,12 @@ module stl_sync #(
     end
 
     wire is_active = (role_reg == `STL_ROLE_ACTIVE);
+
+    // Change capture in the selector, open for the operations whose records
+    // the queue takes, which are those written back while ACTIVE
+    wire [1:0] role_next = role_write ? role_wr_data : role_reg;
+
+    assign sync_active = (role_next == `STL_ROLE_ACTIVE);
 
     // ------------------------------------------------------------------------
     // Receiver

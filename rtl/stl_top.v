@@ -171,6 +171,7 @@ module stl_top #(
     wire                          sop_removed;
     wire                          ecc_lost_any;
     wire                          lookup_hold;
+    wire                          sync_active;
 
     wire                          walk_start;
     wire [7:0]                    walk_gen;
@@ -743,6 +744,7 @@ module stl_top #(
         .gcnt_scan      (gcnt_scan),
         .gcnt_sync_added (gcnt_sync_added),
         .gcnt_sync_removed (gcnt_sync_removed),
+        .sync_active    (sync_active),
         .chg_valid      (chg_valid),
         .chg_mask       (chg_mask),
         .chg_bkt_a      (chg_bkt_a),
@@ -1064,6 +1066,7 @@ module stl_top #(
         .sop_removed        (sop_removed && FTAB),
         .ecc_lost           (ecc_lost_any && FTAB),
         .lookup_hold        (lookup_hold),
+        .sync_active        (sync_active),
         .walk_start         (walk_start),
         .walk_gen           (walk_gen),
         .walk_abort         (walk_abort),

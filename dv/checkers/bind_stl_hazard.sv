@@ -30,6 +30,7 @@ bind stl_sel stl_hazard_chk #(
     .dec_valid        (dec_valid),
     .dec_data         (dec_data),
     .lost_stored      (ecc_lost & way_stored),
+    .sync_active      (sync_active),
     .chg_valid        (chg_valid),
     .chg_mask         (chg_mask),
     .chg_stash        (chg_stash),

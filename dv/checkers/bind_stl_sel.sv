@@ -48,6 +48,7 @@ bind stl_sel stl_sel_chk #(
     .sop_done       (sop_done),
     .sop_added      (sop_added),
     .sop_removed    (sop_removed),
+    .sync_active    (sync_active),
     .chg_valid      (chg_valid),
     .chg_mask       (chg_mask),
     .chg_walk       (chg_walk),

@@ -31,6 +31,7 @@ module stl_hazard_chk #(
     input  logic                                dec_valid,
     input  logic [`STL_DEC_W-1:0]               dec_data,
     input  logic [`STL_LOC_WAYS-1:0]            lost_stored,
+    input  logic                                sync_active,
     input  logic                                chg_valid,
     input  logic [`STL_SQ_LANES-1:0]            chg_mask,
     input  logic [`STL_STASH_W-1:0]             chg_stash,
@@ -133,6 +134,13 @@ module stl_hazard_chk #(
                 .exp_sync_dec  (exp_sync_dec),
                 .exp_sync_dec_slot (exp_sync_dec_slot)
             );
+
+            // Changes are captured only for operations written back while ACTIVE
+            logic active_seen;
+
+            always_ff @(posedge clk) begin
+                active_seen <= !rst && sync_active;
+            end
 
             logic exp_lookup;
             logic exp_sync;
@@ -268,8 +276,8 @@ module stl_hazard_chk #(
             // Every location whose flow state an operation changes, and no
             // other, is reported with the state it is left in
             changes_match_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-                chg_mask == exp_chg_mask && (!chg_mask[`STL_SQ_LANES-1] || chg_stash == exp_chg_stash) &&
-                state_same);
+                chg_mask == (active_seen ? exp_chg_mask : '0) &&
+                (!chg_mask[`STL_SQ_LANES-1] || chg_stash == exp_chg_stash) && state_same);
 
             sync_counts_match_reference: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 sop_added == exp_sync_added && sop_removed == exp_sync_removed);

@@ -49,6 +49,7 @@ module stl_sel_chk #(
     input  logic                     sop_done,
     input  logic                     sop_added,
     input  logic                     sop_removed,
+    input  logic                     sync_active,
     input  logic                     chg_valid,
     input  logic [`STL_SQ_LANES-1:0] chg_mask,
     input  logic                     chg_walk,
@@ -334,11 +335,19 @@ module stl_sel_chk #(
     sync_removes_nothing_else: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         sync_op |-> gcnt_aged == '0 && gcnt_closed == '0 && gcnt_purged == '0 && !gcnt_inserted);
 
+    // Changes are captured only for operations written back while ACTIVE
+    logic active_seen;
+
+    always_ff @(posedge clk) begin
+        active_seen <= !rst && sync_active;
+    end
+
     change_per_operation: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        chg_valid == (HAS_FTAB != 0 && op.valid && !sync_op) && (chg_valid || chg_mask == '0));
+        chg_valid == (HAS_FTAB != 0 && op.valid && !sync_op && active_seen) &&
+        (chg_valid || chg_mask == '0));
 
     walk_changes: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        chg_walk == (HAS_FTAB != 0 && scan_op && op.ctx[`STL_CTX_WALK]) &&
+        chg_walk == (HAS_FTAB != 0 && scan_op && op.ctx[`STL_CTX_WALK] && active_seen) &&
         chg_walk_first == (chg_walk && op.ctx[`STL_CTX_WALK_FIRST]) &&
         chg_walk_last == (chg_walk && op.ctx[`STL_CTX_WALK_LAST]) &&
         (!chg_walk || (chg_mask == '1 && chg_walk_gen == op.ctx[`STL_CTX_WALK_GEN])));
