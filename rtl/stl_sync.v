@@ -189,7 +189,7 @@ module stl_sync #(
     wire [7:0]      event_gen;
 
     wire            drop;
-    wire [3:0]      drop_count;
+    wire [`STL_SQ_DEPTH_W+3:0] drop_count;
     wire            end_loaded;
     wire            start_loaded;
     wire            sent;
@@ -356,7 +356,7 @@ module stl_sync #(
         end else begin : g_no_ftab
             assign walk_room     = 1'b0;
             assign drop          = 1'b0;
-            assign drop_count    = 4'd0;
+            assign drop_count    = {(`STL_SQ_DEPTH_W + 4){1'b0}};
             assign m_sync_tvalid = 1'b0;
             assign m_sync_tdata  = {`STL_SYNC_W{1'b0}};
             assign start_loaded  = 1'b0;
@@ -380,27 +380,30 @@ module stl_sync #(
     // ------------------------------------------------------------------------
     // Counters
     // ------------------------------------------------------------------------
-    // Increments are registered first, so each counter stage holds one add
-    reg  [SCNT*4-1:0]  count_step_reg;
-    reg  [SCNT*32-1:0] count_reg;
+    // Increments are registered first, so each counter stage holds one add.
+    // A flush of the queue can drop hundreds of records at once.
+    localparam STEP_W = `STL_SQ_DEPTH_W + 4;
 
-    reg  [SCNT*4-1:0]  count_step;
-    integer            counter;
+    reg  [SCNT*STEP_W-1:0] count_step_reg;
+    reg  [SCNT*32-1:0]     count_reg;
+
+    reg  [SCNT*STEP_W-1:0] count_step;
+    integer                counter;
 
     always @(*) begin
-        count_step = {(SCNT*4){1'b0}};
+        count_step = {(SCNT*STEP_W){1'b0}};
         for (counter = 0; counter < SCNT; counter = counter + 1) begin
-            count_step[counter*4 +: 4] = {3'd0, count_pulse[counter]};
+            count_step[counter*STEP_W +: STEP_W] = {{(STEP_W - 1){1'b0}}, count_pulse[counter]};
         end
-        count_step[`STL_SCNT_SENT*4 +: 4]    = {3'd0, sent};
-        count_step[`STL_SCNT_DROPPED*4 +: 4] = drop_count;
-        count_step[`STL_SCNT_ADDED*4 +: 4]   = {3'd0, sop_added};
-        count_step[`STL_SCNT_REMOVED*4 +: 4] = {3'd0, sop_removed};
+        count_step[`STL_SCNT_SENT*STEP_W +: STEP_W]    = {{(STEP_W - 1){1'b0}}, sent};
+        count_step[`STL_SCNT_DROPPED*STEP_W +: STEP_W] = drop_count;
+        count_step[`STL_SCNT_ADDED*STEP_W +: STEP_W]   = {{(STEP_W - 1){1'b0}}, sop_added};
+        count_step[`STL_SCNT_REMOVED*STEP_W +: STEP_W] = {{(STEP_W - 1){1'b0}}, sop_removed};
     end
 
     always @(posedge clk) begin
         if (rst) begin
-            count_step_reg <= {(SCNT*4){1'b0}};
+            count_step_reg <= {(SCNT*STEP_W){1'b0}};
         end else begin
             count_step_reg <= count_step;
         end
@@ -409,13 +412,14 @@ module stl_sync #(
     genvar index;
     generate
         for (index = 0; index < SCNT; index = index + 1) begin : g_count
-            wire [32:0] sum = {1'b0, count_reg[index*32 +: 32]} +
-                              {29'd0, count_step_reg[index*4 +: 4]};
+            wire [STEP_W-1:0] step = count_step_reg[index*STEP_W +: STEP_W];
+            wire [32:0]       sum  = {1'b0, count_reg[index*32 +: 32]} +
+                                     {{(33 - STEP_W){1'b0}}, step};
 
             always @(posedge clk) begin
                 if (rst) begin
                     count_reg[index*32 +: 32] <= 32'd0;
-                end else if (count_step_reg[index*4 +: 4] != 4'd0) begin
+                end else if (step != {STEP_W{1'b0}}) begin
                     count_reg[index*32 +: 32] <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
                 end
             end

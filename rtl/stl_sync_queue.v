@@ -26,7 +26,7 @@ module stl_sync_queue #(
     input  wire [7:0]                         walk_gen,
 
     output wire                               drop,
-    output wire [3:0]                         drop_count,
+    output wire [`STL_SQ_DEPTH_W+3:0]         drop_count,
     output wire                               walk_room,
 
     output wire                               head_valid,
@@ -145,8 +145,7 @@ module stl_sync_queue #(
         end
     end
 
-    assign drop       = drop_reg;
-    assign drop_count = drop_count_reg;
+    assign drop = drop_reg;
 
     // Walk flags count only for the walk that is running now
     wire in_current = walk_active && (in_gen_reg == walk_gen);
@@ -471,6 +470,50 @@ module stl_sync_queue #(
     end
 
     wire unused_stage = &{1'b0, stage_in_ready, fields[175:128], fields[31:0]};
+
+    // ------------------------------------------------------------------------
+    // Records discarded by a flush
+    // ------------------------------------------------------------------------
+    // Every DATA record from its enqueue until the emitter takes it is held,
+    // and so is the operation in the input register when the flush starts.
+    // The total is settled two clocks into the flush and counted as dropped
+    // then, which keeps the adds in separate stages.
+    localparam HELD_W = DEPTH_W + 4;
+
+    reg              flushing_reg;
+    reg              settle_reg;
+    reg              discard_reg;
+    reg  [3:0]       held_in_reg;
+    reg              held_out_reg;
+    reg  [HELD_W-1:0] held_reg;
+
+    wire flush_start = flush && !flushing_reg;
+    wire held_enter  = (enqueue && !flush) || (flush_start && in_valid_reg);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            flushing_reg <= 1'b1;
+            settle_reg   <= 1'b0;
+            discard_reg  <= 1'b0;
+            held_in_reg  <= 4'd0;
+            held_out_reg <= 1'b0;
+            held_reg     <= {HELD_W{1'b0}};
+        end else begin
+            flushing_reg <= flush;
+            settle_reg   <= flush_start;
+            discard_reg  <= settle_reg;
+            held_in_reg  <= held_enter ? mask_ones : 4'd0;
+            held_out_reg <= !flush && head_pop && (head_item_reg == ITEM_DATA);
+            if (discard_reg) begin
+                held_reg <= {HELD_W{1'b0}};
+            end else begin
+                held_reg <= held_reg + {{(HELD_W - 4){1'b0}}, held_in_reg} -
+                            {{(HELD_W - 1){1'b0}}, held_out_reg};
+            end
+        end
+    end
+
+    assign drop_count = discard_reg ? held_reg : {{(HELD_W - 4){1'b0}}, drop_count_reg};
 
     assign head_valid  = stage_head_valid_reg;
     assign head_item   = head_item_reg;
