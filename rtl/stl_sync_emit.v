@@ -59,16 +59,17 @@ module stl_sync_emit (
     // ------------------------------------------------------------------------
     // Heartbeat and STATUS timers
     // ------------------------------------------------------------------------
-    // Both count down from the register value and fire at one, so a record
-    // follows after exactly that many clocks. The heartbeat timer reloads on
-    // every record loaded and counts only clocks with the link idle.
-    reg  [15:0] hb_left_reg;
-    reg  [15:0] status_left_reg;
+    // Both count up from one and are compared with the register as it
+    // stands, so a write in mid-silence takes effect at once. The heartbeat
+    // timer restarts on every record loaded and counts only clocks with the
+    // link idle. Both stop at the top.
+    reg  [15:0] hb_count_reg;
+    reg  [15:0] status_count_reg;
     reg         status_pending_reg;
 
-    wire hb_due     = (sync_hb != 16'd0) && (hb_left_reg <= 16'd1) && !out_valid_reg;
+    wire hb_due     = (sync_hb != 16'd0) && (hb_count_reg >= sync_hb) && !out_valid_reg;
     wire status_due = status_pending_reg ||
-                      ((sync_status_period != 16'd0) && (status_left_reg <= 16'd1));
+                      ((sync_status_period != 16'd0) && (status_count_reg >= sync_status_period));
 
     // ------------------------------------------------------------------------
     // Load choice
@@ -209,17 +210,17 @@ module stl_sync_emit (
 
     always @(posedge clk) begin
         if (rst || !is_active || load) begin
-            hb_left_reg <= sync_hb;
-        end else if (!out_valid_reg && (hb_left_reg != 16'd0)) begin
-            hb_left_reg <= hb_left_reg - 16'd1;
+            hb_count_reg <= 16'd1;
+        end else if (!out_valid_reg && (hb_count_reg != 16'hFFFF)) begin
+            hb_count_reg <= hb_count_reg + 16'd1;
         end
     end
 
     always @(posedge clk) begin
         if (rst || !is_standby || load_status) begin
-            status_left_reg <= sync_status_period;
-        end else if (status_left_reg != 16'd0) begin
-            status_left_reg <= status_left_reg - 16'd1;
+            status_count_reg <= 16'd1;
+        end else if (status_count_reg != 16'hFFFF) begin
+            status_count_reg <= status_count_reg + 16'd1;
         end
     end
 

@@ -80,7 +80,8 @@ module stl_sync_proto #(
     reg         expect_valid_reg;
     reg  [15:0] expect_seq_reg;
     reg  [15:0] accepted_seq_reg;
-    reg  [15:0] timeout_left_reg;
+    reg  [15:0] silence_reg;
+    reg         timed_out_reg;
     reg         refused_reg;
     reg  [31:0] peer_geom_reg;
     reg         promoted_reg;
@@ -148,7 +149,8 @@ module stl_sync_proto #(
     // ------------------------------------------------------------------------
     // Timeout and drain timers
     // ------------------------------------------------------------------------
-    wire timeout_fire = is_standby && (sync_timeout != 16'd0) && (timeout_left_reg == 16'd1);
+    wire timeout_fire = is_standby && (sync_timeout != 16'd0) && (silence_reg >= sync_timeout) &&
+                        !timed_out_reg;
 
     // ------------------------------------------------------------------------
     // Active side
@@ -311,12 +313,19 @@ module stl_sync_proto #(
         end
     end
 
-    // Counts down from the register value and fires once at one
+    // Counts the clocks of a silence from one and fires once, against the
+    // register as it stands
     always @(posedge clk) begin
         if (rst || !is_standby || enter_standby || good_active) begin
-            timeout_left_reg <= sync_timeout;
-        end else if (timeout_left_reg != 16'd0) begin
-            timeout_left_reg <= timeout_left_reg - 16'd1;
+            silence_reg   <= 16'd1;
+            timed_out_reg <= 1'b0;
+        end else begin
+            if (silence_reg != 16'hFFFF) begin
+                silence_reg <= silence_reg + 16'd1;
+            end
+            if (timeout_fire) begin
+                timed_out_reg <= 1'b1;
+            end
         end
     end
 
