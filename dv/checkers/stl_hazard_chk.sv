@@ -90,6 +90,7 @@ module stl_hazard_chk #(
             logic [SLOT_W-1:0]           exp_sync_inc_slot;
             logic                        exp_sync_dec;
             logic [SLOT_W-1:0]           exp_sync_dec_slot;
+            logic                        exp_twice;
 
             stl_hazard_ref #(
                 .SLOT_W (SLOT_W),
@@ -132,7 +133,8 @@ module stl_hazard_chk #(
                 .exp_sync_inc  (exp_sync_inc),
                 .exp_sync_inc_slot (exp_sync_inc_slot),
                 .exp_sync_dec  (exp_sync_dec),
-                .exp_sync_dec_slot (exp_sync_dec_slot)
+                .exp_sync_dec_slot (exp_sync_dec_slot),
+                .exp_twice     (exp_twice)
             );
 
             // Changes are captured only for operations written back while ACTIVE
@@ -268,10 +270,11 @@ module stl_hazard_chk #(
             selection_ready: assert property (@(posedge clk) disable iff (rst || !reset_seen)
                 exp_lookup && exp_select |-> exp_need);
 
-            // A replica may hold a key twice while it is out of sync, and a
-            // restamp keeps whatever it finds
+            // A replica may hold a key twice while it is out of sync, a
+            // restamp keeps whatever it finds, and a lookup of a key held
+            // twice rewrites only the first copy
             one_key_one_entry: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-                wb_new != '0 && !exp_sync && !exp_ctx[`STL_CTX_RESTAMP] |-> !duplicate);
+                wb_new != '0 && !exp_sync && !exp_ctx[`STL_CTX_RESTAMP] && !exp_twice |-> !duplicate);
 
             // Every location whose flow state an operation changes, and no
             // other, is reported with the state it is left in

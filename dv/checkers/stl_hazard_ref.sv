@@ -50,7 +50,8 @@ module stl_hazard_ref #(
     output logic                                exp_sync_inc,
     output logic [SLOT_W-1:0]                   exp_sync_inc_slot,
     output logic                                exp_sync_dec,
-    output logic [SLOT_W-1:0]                   exp_sync_dec_slot
+    output logic [SLOT_W-1:0]                   exp_sync_dec_slot,
+    output logic                                exp_twice
 );
 
     localparam BUCKETS = 1 << BKT_W;
@@ -196,10 +197,76 @@ module stl_hazard_ref #(
             end
         end
         hit        = |match;
-        hit_member = hit_entry[`STL_ENT_SLOT];
-        member_ok  = (((hit_member ^ base) >> size_log) == {SLOT_F{1'b0}}) &&
-                     (parity ? keep_map1[hit_member[SLOT_W-1:0]] :
-                               keep_map0[hit_member[SLOT_W-1:0]]);
+    end
+
+    // A standby promoted outside IN_SYNC can hold a key twice. The selector
+    // then decides on the OR of the matching entries, fields and ages, or on
+    // the entry that the operation one ahead has just written with that key,
+    // and writes the lowest match.
+    logic [LOCS-1:0]    row_mask;
+    logic [LOCS-1:0]    near_loc;
+    logic [ENT_W-1:0]   near_entry;
+    logic [ENT_W-1:0]   seen_one;
+    logic               twice;
+    logic               near;
+    logic               restamp_near;
+    logic               hit_closing;
+    logic               hit_mark;
+    logic [TICK_W-1:0]  hit_age;
+    logic [FTICK_W-1:0] hit_fage;
+
+    always @(*) begin
+        for (int l = 0; l < LOCS; l++) begin
+            if (l < 4) begin
+                row_mask[l] = (exp_ctx[`STL_CTX_BKT_A] & {BKT_W{1'b1}}) == bkt_a;
+            end else if (l < WAYS) begin
+                row_mask[l] = (exp_ctx[`STL_CTX_BKT_B] & {BKT_W{1'b1}}) == bkt_b;
+            end else begin
+                row_mask[l] = 1'b1;
+            end
+        end
+        near_loc   = exp_valid ? (exp_new & row_mask & match) : {LOCS{1'b0}};
+        near_entry = {ENT_W{1'b0}};
+        for (int l = LOCS - 1; l >= 0; l--) begin
+            if (near_loc[l]) begin
+                near_entry = entry[l*ENT_W +: ENT_W];
+            end
+        end
+        twice   = $countones(match) > 1;
+        near    = twice && (near_loc != '0) && !exp_ctx[`STL_CTX_RESTAMP];
+        restamp_near = twice && (near_loc != '0) && exp_ctx[`STL_CTX_RESTAMP];
+
+        seen_one = near ? near_entry : hit_entry;
+        hit_member  = seen_one[`STL_ENT_SLOT];
+        hit_closing = seen_one[`STL_ENT_CLOSING];
+        hit_mark    = seen_one[`STL_ENT_MARK];
+        hit_age     = op_tick - seen_one[`STL_ENT_TICK];
+        hit_fage    = op_ftick - seen_one[`STL_ENT_FSTAMP];
+        if (twice && !near) begin
+            hit_member  = {SLOT_F{1'b0}};
+            hit_closing = 1'b0;
+            hit_mark    = 1'b0;
+            hit_age     = {TICK_W{1'b0}};
+            hit_fage    = {FTICK_W{1'b0}};
+            for (int l = 0; l < LOCS; l++) begin
+                if (match[l]) begin
+                    seen_one    = entry[l*ENT_W +: ENT_W];
+                    hit_member  = hit_member | seen_one[`STL_ENT_SLOT];
+                    hit_closing = hit_closing | seen_one[`STL_ENT_CLOSING];
+                    hit_mark    = hit_mark | seen_one[`STL_ENT_MARK];
+                    hit_age     = hit_age | (op_tick - seen_one[`STL_ENT_TICK]);
+                    hit_fage    = hit_fage | (op_ftick - seen_one[`STL_ENT_FSTAMP]);
+                end
+            end
+            if (restamp_near) begin
+                hit_age  = op_tick - near_entry[`STL_ENT_TICK];
+                hit_fage = op_ftick - near_entry[`STL_ENT_FSTAMP];
+            end
+        end
+
+        member_ok = (((hit_member ^ base) >> size_log) == {SLOT_F{1'b0}}) &&
+                    (parity ? keep_map1[hit_member[SLOT_W-1:0]] :
+                              keep_map0[hit_member[SLOT_W-1:0]]);
     end
 
     // ------------------------------------------------------------------------
@@ -345,13 +412,13 @@ module stl_hazard_ref #(
         empty       = (upcnt == 13'd0) || (op_status == `STL_STS_EMPTY) ||
                       (op_status == `STL_STS_LIMIT);
         rule_hit    = resolved && hit && member_ok;
-        closing_new = fin ? 1'b1 : (syn ? 1'b0 : hit_entry[`STL_ENT_CLOSING]);
+        closing_new = fin ? 1'b1 : (syn ? 1'b0 : hit_closing);
 
         // Flowlet rules of a kept member, in order: RST, no mark, boundary
         flowlet_pool = gap != '0;
-        marked       = hit_entry[`STL_ENT_MARK];
-        flowlet_age  = op_ftick - hit_entry[`STL_ENT_FSTAMP];
-        coarse_age   = op_tick - hit_entry[`STL_ENT_TICK];
+        marked       = hit_mark;
+        flowlet_age  = hit_fage;
+        coarse_age   = hit_age;
         at_boundary  = rule_hit && flowlet_pool && !reset_bit && marked && !fin &&
                        (flowlet_age > FTICK_W'(gap) || coarse_age >= TICK_W'(2));
         new_flowlet  = at_boundary && !empty;
@@ -363,11 +430,10 @@ module stl_hazard_ref #(
         delete      = reset_bit && (rule_hit || (resolved && hit && !empty));
 
         if (flowlet_pool) begin
-            rewrite = !marked || closing_new != hit_entry[`STL_ENT_CLOSING] ||
-                      op_tick != hit_entry[`STL_ENT_TICK] || op_ftick != hit_entry[`STL_ENT_FSTAMP];
+            rewrite = !marked || closing_new != hit_closing ||
+                      hit_age != '0 || hit_fage != '0;
         end else begin
-            rewrite = marked || closing_new != hit_entry[`STL_ENT_CLOSING] ||
-                      op_tick != hit_entry[`STL_ENT_TICK];
+            rewrite = marked || closing_new != hit_closing || hit_age != '0;
         end
 
         new_loc   = {LOCS{1'b0}};
@@ -506,6 +572,7 @@ module stl_hazard_ref #(
             exp_chg_mask     <= '0;
             exp_sync_added   <= 1'b0;
             exp_sync_removed <= 1'b0;
+            exp_twice        <= 1'b0;
         end else begin
             exp_valid        <= op_valid;
             exp_new          <= op_valid ? new_loc : {LOCS{1'b0}};
@@ -513,6 +580,7 @@ module stl_hazard_ref #(
             exp_chg_mask     <= chg_mask;
             exp_sync_added   <= op_valid && scan && sync && op_ctx[`STL_CTX_SYNC_VALID] && !sync_held;
             exp_sync_removed <= op_valid && scan && sync && !op_ctx[`STL_CTX_SYNC_VALID] && sync_held;
+            exp_twice        <= op_valid && hit && twice;
         end
         exp_ctx     <= op_ctx;
         exp_need    <= op_need;
