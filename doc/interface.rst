@@ -1696,10 +1696,12 @@ WALK_END after those of the last op.
 When the records of an operation do not all fit, because a lane that it
 needs or the mask FIFO is full, all of them are dropped and counted in
 SYNC_DROPPED. The walk that is running is abandoned, and the active goes to
-OUT_OF_SYNC. The first record that leaves after the drop, whichever operation
-queued it, carries a sequence number two above that of the record before it,
-so the standby sees a gap. One number is skipped however many operations are
-dropped before a record leaves. The lookup path never waits for the link.
+OUT_OF_SYNC. The first record offered on ``m_sync`` after the drop, whichever
+operation queued it, carries a sequence number two above that of the record
+before it, so the standby sees a gap. A record that is already offered when
+the drop occurs keeps its number and leaves first. One number is skipped
+however many operations are dropped before a record is offered. The lookup
+path never waits for the link.
 
 When SYNC_HB clocks have passed without a transfer on ``m_sync`` and the
 queue is empty, the active offers a HEARTBEAT within four clocks, so the
