@@ -41,6 +41,7 @@ module stl_ingress #(
     output wire                       scan_grant,
 
     input  wire                       walk_running,
+    input  wire                       walk_slot_room,
     input  wire [15:0]                walk_intvl,
     input  wire                       lookup_hold,
 
@@ -86,8 +87,8 @@ module stl_ingress #(
     // enters force_next directly. quiet_reg saturates.
     //
     // A running walk forces its own slots at its own spacing. No slot is
-    // forced while the scanner is blocked, because a forced slot without a
-    // scan op would be forced again at every clock.
+    // forced while the scanner is blocked, or while the walk gate could
+    // close before the slot, because a forced slot must carry a scan op.
     wire force_slot;
     wire scan_take;
     wire sop_take;
@@ -110,7 +111,8 @@ module stl_ingress #(
             wire [15:0] span       = (larger > SPACING) ? larger : SPACING;
             wire        scan_force_due = armed_reg && (quiet_reg >= threshold_reg);
             wire        walk_force_due = walk_running && (quiet_reg >= walk_threshold_reg);
-            wire        force_next     = init_done && !scan_take && !scan_block &&
+            wire        slot_block     = walk_running && !walk_slot_room;
+            wire        force_next     = init_done && !scan_take && !scan_block && !slot_block &&
                                          (scan_force_due || walk_force_due);
 
             always @(posedge clk) begin
@@ -141,7 +143,8 @@ module stl_ingress #(
 
             assign force_slot = force_reg;
         end else begin : g_no_force
-            wire unused_force = &{1'b0, scan_interval, scan_force, walk_running, walk_intvl};
+            wire unused_force = &{1'b0, scan_interval, scan_force, walk_running, walk_slot_room,
+                                  walk_intvl};
 
             assign force_slot = 1'b0;
         end

@@ -54,6 +54,7 @@ module stl_sync #(
     output wire [7:0]                       walk_gen,
     output wire                             walk_abort,
     output wire                             walk_room,
+    output wire                             walk_slot_room,
     output wire [1:0]                       scan_mode,
     input  wire                             walk_running,
     input  wire                             restamp_running,
@@ -290,6 +291,7 @@ module stl_sync #(
                 .drop           (drop),
                 .drop_count     (drop_count),
                 .walk_room      (walk_room),
+                .walk_slot_room (walk_slot_room),
                 .head_valid     (head_valid),
                 .head_pop       (head_pop),
                 .head_item      (head_item),
@@ -355,6 +357,7 @@ module stl_sync #(
 
         end else begin : g_no_ftab
             assign walk_room     = 1'b0;
+            assign walk_slot_room = 1'b0;
             assign drop          = 1'b0;
             assign drop_count    = {(`STL_SQ_DEPTH_W + 4){1'b0}};
             assign m_sync_tvalid = 1'b0;

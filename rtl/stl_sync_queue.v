@@ -28,6 +28,7 @@ module stl_sync_queue #(
     output wire                               drop,
     output wire [`STL_SQ_DEPTH_W+3:0]         drop_count,
     output wire                               walk_room,
+    output wire                               walk_slot_room,
 
     output wire                               head_valid,
     input  wire                               head_pop,
@@ -173,17 +174,34 @@ module stl_sync_queue #(
     // ------------------------------------------------------------------------
     // Walk gate
     // ------------------------------------------------------------------------
+    // A forced slot is decided a clock ahead of its walk op. The slot gate
+    // leaves one place more, and a lane or the mask FIFO gains at most one
+    // entry a clock, so the walk gate is still open when the slot falls.
     reg walk_room_reg;
+    reg walk_slot_room_reg;
+
+    wire [LANES-1:0] lane_slot_room;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot_room
+            wire [DEPTH_W:0] count = lane_wr_reg[lane] - lane_rd_reg[lane];
+
+            assign lane_slot_room[lane] = (count < ROOM_MAX);
+        end
+    endgenerate
 
     always @(posedge clk) begin
         if (rst || flush) begin
-            walk_room_reg <= 1'b0;
+            walk_room_reg      <= 1'b0;
+            walk_slot_room_reg <= 1'b0;
         end else begin
-            walk_room_reg <= enable && (&lane_room) && (mask_count <= ROOM_MAX);
+            walk_room_reg      <= enable && (&lane_room) && (mask_count <= ROOM_MAX);
+            walk_slot_room_reg <= enable && (&lane_slot_room) && (mask_count < ROOM_MAX);
         end
     end
 
-    assign walk_room = walk_room_reg;
+    assign walk_room      = walk_room_reg;
+    assign walk_slot_room = walk_slot_room_reg;
 
     // ------------------------------------------------------------------------
     // Lane RAMs

@@ -177,6 +177,7 @@ module stl_top #(
     wire [7:0]                    walk_gen;
     wire                          walk_abort;
     wire                          walk_room;
+    wire                          walk_slot_room;
     wire [1:0]                    scan_mode;
     wire                          walk_running;
     wire                          restamp_running;
@@ -479,6 +480,7 @@ module stl_top #(
         .scan_block        (scan_block),
         .scan_grant        (scan_grant),
         .walk_running      (walk_running),
+        .walk_slot_room    (walk_slot_room),
         .walk_intvl        (walk_intvl),
         .lookup_hold       (lookup_hold),
         .sop_valid         (sop_valid),
@@ -1071,6 +1073,7 @@ module stl_top #(
         .walk_gen           (walk_gen),
         .walk_abort         (walk_abort),
         .walk_room          (walk_room),
+        .walk_slot_room     (walk_slot_room),
         .scan_mode          (scan_mode),
         .walk_running       (walk_running),
         .restamp_running    (restamp_running),

@@ -24,6 +24,7 @@ module stl_ingress_chk #(
     input  logic [`STL_SCAN_FLAGS_W-1:0] scan_req_flags,
     input  logic                     scan_block,
     input  logic                     walk_running,
+    input  logic                     walk_slot_room,
     input  logic [15:0]              walk_intvl,
     input  logic                     lookup_hold,
     input  logic                     sop_valid,
@@ -141,11 +142,12 @@ module stl_ingress_chk #(
     logic [15:0] walk_intvl_seen;
     logic        block_seen;
 
+    // The slot gate of a walk is decided a clock ahead with one place more
     always_ff @(posedge clk) begin
         walk_seen       <= !rst && walk_running;
-        walk_free_seen  <= !rst && walk_running && !scan_block && init_done;
+        walk_free_seen  <= !rst && walk_running && !scan_block && walk_slot_room && init_done;
         walk_intvl_seen <= walk_intvl;
-        block_seen      <= !rst && scan_block;
+        block_seen      <= !rst && (scan_block || (walk_running && !walk_slot_room));
     end
 
     wire [15:0] walk_span  = (walk_intvl > 16'(SPACING)) ? walk_intvl : 16'(SPACING);
@@ -237,8 +239,13 @@ module stl_ingress_chk #(
     forced_slot_taken: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && forced |-> !s_lookup_tready && (scan_grant || scan_block));
 
+    // A forced slot of a walk always carries its walk op
     walk_slot_taken: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        stable && walk_due |-> !s_lookup_tready && (scan_grant || scan_block));
+        stable && walk_due |-> !s_lookup_tready && scan_grant);
+
+    walk_slot_has_op: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_seen && walk_running && !s_lookup_tready && !lookup_hold && credit_ok && init_done |->
+        scan_grant);
 
     held_off_only_when_forced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && held_off |-> forced || walk_due);
