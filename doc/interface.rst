@@ -1733,7 +1733,10 @@ issued, as in 6.7. The gate is open while every lane and the mask FIFO have
 at least 25 free places, which is room for the nine records of the walk op
 and for the most that the operations in flight can add. A walk therefore
 never overflows the queue, and it advances at the rate that the link leaves
-free. While the gate is closed no scan op is issued, forced or not. Walk ops
+free. While the gate is closed no scan op is issued, forced or not. A forced
+slot is decided one clock ahead, and it falls only when every lane and the
+mask FIFO had at least 26 free places at the clock before ``e``, so that the
+gate is still open at ``e`` and the slot always carries its walk op. Walk ops
 age and close only when SCAN_INTVL is not zero (6.7). When the walk ends,
 the scanner goes back to SCAN_INTVL and SCAN_FORCE.
 
