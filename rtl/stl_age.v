@@ -20,6 +20,7 @@ module stl_age #(
     input  wire [7:0]                walk_gen,
     input  wire                      walk_abort,
     input  wire                      walk_room,
+    input  wire                      walk_slot_room,
     input  wire [1:0]                scan_mode,
     output wire                      walk_running,
     output wire                      restamp_running,
@@ -28,6 +29,7 @@ module stl_age #(
     output wire [BKT_W-1:0]          scan_req_index,
     output wire [`STL_SCAN_FLAGS_W-1:0] scan_req_flags,
     output wire                      scan_block,
+    output wire                      slot_block,
     input  wire                      scan_grant,
 
     output wire [`STL_TICK_W-1:0]    tick,
@@ -164,8 +166,10 @@ module stl_age #(
                              walk_on_reg && (walk_count_reg == {(BKT_W+1){1'b0}}),
                              walk_on_reg};
 
-    // Walk ops leave only while the queue has room for their records
+    // Walk ops leave only while the queue has room for their records, and
+    // a forced slot, decided a clock ahead, needs one place more
     assign scan_block = walk_on_reg && !walk_room;
+    assign slot_block = walk_on_reg && !walk_slot_room;
 
     // ------------------------------------------------------------------------
     // Scan requests

@@ -40,8 +40,8 @@ module stl_ingress #(
     input  wire                       scan_block,
     output wire                       scan_grant,
 
+    input  wire                       slot_block,
     input  wire                       walk_running,
-    input  wire                       walk_slot_room,
     input  wire [15:0]                walk_intvl,
     input  wire                       lookup_hold,
 
@@ -111,7 +111,6 @@ module stl_ingress #(
             wire [15:0] span       = (larger > SPACING) ? larger : SPACING;
             wire        scan_force_due = armed_reg && (quiet_reg >= threshold_reg);
             wire        walk_force_due = walk_running && (quiet_reg >= walk_threshold_reg);
-            wire        slot_block     = walk_running && !walk_slot_room;
             wire        force_next     = init_done && !scan_take && !scan_block && !slot_block &&
                                          (scan_force_due || walk_force_due);
 
@@ -143,7 +142,7 @@ module stl_ingress #(
 
             assign force_slot = force_reg;
         end else begin : g_no_force
-            wire unused_force = &{1'b0, scan_interval, scan_force, walk_running, walk_slot_room,
+            wire unused_force = &{1'b0, scan_interval, scan_force, walk_running, slot_block,
                                   walk_intvl};
 
             assign force_slot = 1'b0;

@@ -178,6 +178,7 @@ module stl_top #(
     wire                          walk_abort;
     wire                          walk_room;
     wire                          walk_slot_room;
+    wire                          slot_block;
     wire [1:0]                    scan_mode;
     wire                          walk_running;
     wire                          restamp_running;
@@ -479,8 +480,8 @@ module stl_top #(
         .scan_req_flags    (scan_req_flags),
         .scan_block        (scan_block),
         .scan_grant        (scan_grant),
+        .slot_block        (slot_block),
         .walk_running      (walk_running),
-        .walk_slot_room    (walk_slot_room),
         .walk_intvl        (walk_intvl),
         .lookup_hold       (lookup_hold),
         .sop_valid         (sop_valid),
@@ -512,6 +513,7 @@ module stl_top #(
                 .walk_gen       (walk_gen),
                 .walk_abort     (walk_abort),
                 .walk_room      (walk_room),
+                .walk_slot_room (walk_slot_room),
                 .scan_mode      (scan_mode),
                 .walk_running   (walk_running),
                 .restamp_running (restamp_running),
@@ -519,6 +521,7 @@ module stl_top #(
                 .scan_req_index (scan_req_index),
                 .scan_req_flags (scan_req_flags),
                 .scan_block     (scan_block),
+                .slot_block     (slot_block),
                 .scan_grant     (scan_grant),
                 .tick           (tick),
                 .ftick          (ftick),
@@ -586,6 +589,7 @@ module stl_top #(
             assign scan_req_index      = {BKT_W{1'b0}};
             assign scan_req_flags      = {`STL_SCAN_FLAGS_W{1'b0}};
             assign scan_block          = 1'b0;
+            assign slot_block          = 1'b0;
             assign walk_running        = 1'b0;
             assign restamp_running     = 1'b0;
             assign tick                = {`STL_TICK_W{1'b0}};
@@ -621,7 +625,8 @@ module stl_top #(
 
             wire unused_ram_valid = &{1'b0, ing_ram_valid};
             wire unused_flowlet   = &{1'b0, flowlet_tick_period, flowlet_restart};
-            wire unused_walk      = &{1'b0, walk_start, walk_gen, walk_abort, walk_room, scan_mode};
+            wire unused_walk      = &{1'b0, walk_start, walk_gen, walk_abort, walk_room, walk_slot_room,
+                                      scan_mode};
         end
     endgenerate
 

@@ -14,11 +14,13 @@ bind stl_age stl_age_chk #(
     .walk_gen        (walk_gen),
     .walk_abort      (walk_abort),
     .walk_room       (walk_room),
+    .walk_slot_room  (walk_slot_room),
     .scan_mode       (scan_mode),
     .walk_running    (walk_running),
     .restamp_running (restamp_running),
     .scan_req_valid  (scan_req_valid),
     .scan_req_flags  (scan_req_flags),
     .scan_block      (scan_block),
+    .slot_block      (slot_block),
     .scan_grant      (scan_grant)
 );

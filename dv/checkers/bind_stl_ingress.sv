@@ -23,7 +23,7 @@ bind stl_ingress stl_ingress_chk #(
     .scan_req_flags    (scan_req_flags),
     .scan_block        (scan_block),
     .walk_running      (walk_running),
-    .walk_slot_room    (walk_slot_room),
+    .slot_block        (slot_block),
     .walk_intvl        (walk_intvl),
     .lookup_hold       (lookup_hold),
     .sop_valid         (sop_valid),

@@ -15,12 +15,14 @@ module stl_age_chk #(
     input  logic [7:0]                    walk_gen,
     input  logic                          walk_abort,
     input  logic                          walk_room,
+    input  logic                          walk_slot_room,
     input  logic [1:0]                    scan_mode,
     input  logic                          walk_running,
     input  logic                          restamp_running,
     input  logic                          scan_req_valid,
     input  logic [`STL_SCAN_FLAGS_W-1:0]  scan_req_flags,
     input  logic                          scan_block,
+    input  logic                          slot_block,
     input  logic                          scan_grant
 );
 
@@ -111,7 +113,7 @@ module stl_age_chk #(
             mode_seen      <= scan_mode;
             since_grant    <= scan_grant ? 1 : (since_grant < 32'hFFFF ? since_grant + 1 : since_grant);
             settled        <= (walk_intvl != walk_intvl_seen) ? 0 : (settled < SETTLE ? settled + 1 : settled);
-            walk_free_seen <= walk_running && walk_room && init_done;
+            walk_free_seen <= walk_running && walk_slot_room && init_done;
         end
         walk_intvl_seen <= walk_intvl;
     end
@@ -130,6 +132,10 @@ module stl_age_chk #(
     blocked_without_room: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         scan_block == (walk_running && !walk_room) && (!scan_block || !scan_req_valid));
 
+    // The slot gate leaves one place more than the walk gate
+    slot_gate: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        slot_block == (walk_running && !walk_slot_room) && (!walk_slot_room || walk_room));
+
     walk_flags: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         scan_grant |->
             scan_req_flags[F_WALK] == model_walk &&
@@ -137,8 +143,8 @@ module stl_age_chk #(
             scan_req_flags[F_LAST] == (model_walk && walk_count == PASS - 1) &&
             (!model_walk || scan_req_flags[10:3] == model_gen));
 
-    // While a walk runs with room, an op leaves at least every
-    // max(9, WALK_INTVL) clocks
+    // While a walk runs with room for its forced slots, an op leaves at
+    // least every max(9, WALK_INTVL) clocks
     walk_paced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         settled >= SETTLE && walk_free_seen && walk_running && walk_room &&
         since_grant >= walk_span |-> scan_grant);

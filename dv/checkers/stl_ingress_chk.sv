@@ -24,7 +24,7 @@ module stl_ingress_chk #(
     input  logic [`STL_SCAN_FLAGS_W-1:0] scan_req_flags,
     input  logic                     scan_block,
     input  logic                     walk_running,
-    input  logic                     walk_slot_room,
+    input  logic                     slot_block,
     input  logic [15:0]              walk_intvl,
     input  logic                     lookup_hold,
     input  logic                     sop_valid,
@@ -145,9 +145,9 @@ module stl_ingress_chk #(
     // The slot gate of a walk is decided a clock ahead with one place more
     always_ff @(posedge clk) begin
         walk_seen       <= !rst && walk_running;
-        walk_free_seen  <= !rst && walk_running && !scan_block && walk_slot_room && init_done;
+        walk_free_seen  <= !rst && walk_running && !scan_block && !slot_block && init_done;
         walk_intvl_seen <= walk_intvl;
-        block_seen      <= !rst && (scan_block || (walk_running && !walk_slot_room));
+        block_seen      <= !rst && (scan_block || slot_block);
     end
 
     wire [15:0] walk_span  = (walk_intvl > 16'(SPACING)) ? walk_intvl : 16'(SPACING);

@@ -138,7 +138,7 @@ class Bench:
         dut.scan_req_flags.value = 0
         dut.scan_block.value = 0
         dut.walk_running.value = 0
-        dut.walk_slot_room.value = 1
+        dut.slot_block.value = 0
         dut.walk_intvl.value = 9
         dut.lookup_hold.value = 0
         dut.sop_valid.value = 0
