@@ -1693,6 +1693,12 @@ one operation in the lane order A ways 0 to 3, B ways 0 to 3, stash. A
 WALK_START leaves before the records of the first op of its walk, and a
 WALK_END after those of the last op.
 
+Up to six records that have left their lanes wait in the output stages, the
+offered record included, and the operation whose records are being read
+waits in a register beside the mask FIFO. They take no place in a lane or in
+the mask FIFO, so a lane can hold 70 records in all, and 65 operations can
+still have records to read, before a drop.
+
 When the records of an operation do not all fit, because a lane that it
 needs or the mask FIFO is full, all of them are dropped and counted in
 SYNC_DROPPED. The walk that is running is abandoned, and the active goes to
