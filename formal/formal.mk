@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of the tree, flow table and live counts
+# formal.mk : SymbiYosys proofs of the blocks at reduced sizes
 # ============================================================================
 
 SHELL          := /bin/bash
@@ -19,14 +19,17 @@ FORMAL_RUNS := ttree.stl_ttree.bmc \
                hazard.stl_hazard.window \
                hazard.stl_hazard.window_cover \
                hazard.stl_hazard.flowlet01 \
-               hazard.stl_hazard.flowlet11
+               hazard.stl_hazard.flowlet11 \
+               sync.stl_sync.bmc \
+               sync.stl_sync.cover
 
 # The longest tasks start first
 FORMAL_FIRST := conn.stl_conn.bmc \
                 hazard.stl_hazard.window \
                 hazard.stl_hazard.cover \
                 hazard.stl_hazard.window_cover \
-                hazard.stl_hazard.bmc
+                hazard.stl_hazard.bmc \
+                sync.stl_sync.bmc
 
 .PHONY: formal
 
