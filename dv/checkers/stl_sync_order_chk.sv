@@ -107,7 +107,8 @@ module stl_sync_order_chk #(
         return entry;
     endfunction
 
-    // Operation in the queue's input register
+    // The queue decides an operation in its input register, one clock after
+    // the offer, and reports a drop one clock after that
     logic                     decide_valid;
     logic [LANES-1:0]         decide_mask;
     logic [BKT_W-1:0]         decide_bkt_a;
@@ -118,6 +119,16 @@ module stl_sync_order_chk #(
     logic                     decide_first;
     logic                     decide_last;
     logic [7:0]               decide_gen;
+    logic                     judge_valid;
+    logic [LANES-1:0]         judge_mask;
+    logic [BKT_W-1:0]         judge_bkt_a;
+    logic [BKT_W-1:0]         judge_bkt_b;
+    logic [`STL_STASH_W-1:0]  judge_stash;
+    logic [LANES*SF_W-1:0]    judge_state;
+    logic                     judge_walk;
+    logic                     judge_first;
+    logic                     judge_last;
+    logic [7:0]               judge_gen;
 
     wire offer = active && chg_valid && (chg_mask != '0);
 
@@ -132,6 +143,16 @@ module stl_sync_order_chk #(
         decide_first <= chg_walk_first;
         decide_last  <= chg_walk_last;
         decide_gen   <= chg_walk_gen;
+        judge_valid  <= !rst && decide_valid && active;
+        judge_mask   <= decide_mask;
+        judge_bkt_a  <= decide_bkt_a;
+        judge_bkt_b  <= decide_bkt_b;
+        judge_stash  <= decide_stash;
+        judge_state  <= decide_state;
+        judge_walk   <= decide_walk;
+        judge_first  <= decide_first;
+        judge_last   <= decide_last;
+        judge_gen    <= decide_gen;
     end
 
     // ------------------------------------------------------------------------
@@ -187,6 +208,9 @@ module stl_sync_order_chk #(
     logic [255:0] walk_dropped;
     logic [3:0]   drop_step;
     logic [2:0]   discard;
+    logic         gap_due;
+    int unsigned  gap_ahead;
+    logic         gap_keep;
 
     always_comb begin
         front_valid = expected.size() > 0;
@@ -206,8 +230,13 @@ module stl_sync_order_chk #(
             walk_dropped <= '0;
             drop_step    <= '0;
             discard      <= '0;
+            gap_due      <= 1'b0;
+            gap_ahead    <= 0;
         end else begin
             if (new_data && front_valid) begin
+                if (gap_ahead != 0) begin
+                    gap_ahead <= gap_ahead - 1;
+                end
                 if (front.walk && front.op_last && front.last_of_op) begin
                     walk_done     <= 1'b1;
                     walk_done_gen <= front.gen;
@@ -227,29 +256,39 @@ module stl_sync_order_chk #(
                 end_gen  <= out_gen;
             end
 
-            drop_step <= (decide_valid && drop) ? 4'(ones(decide_mask)) : 4'd0;
-            if (decide_valid && drop && decide_walk) begin
-                walk_dropped[decide_gen] <= 1'b1;
+            // Later records of an operation dropped before the skip has left
+            gap_keep = gap_due && !(new_active && skip_due);
+            if (judge_valid && drop && !gap_keep) begin
+                gap_due   <= 1'b1;
+                gap_ahead <= expected.size();
+            end else if (!gap_keep) begin
+                gap_due <= 1'b0;
             end
-            if (decide_valid && !drop) begin
+
+            drop_step <= (judge_valid && drop) ? 4'(ones(judge_mask)) : 4'd0;
+            if (judge_valid && drop && judge_walk) begin
+                walk_dropped[judge_gen] <= 1'b1;
+            end
+            if (judge_valid && !drop) begin
                 for (int lane = 0; lane < LANES; lane++) begin
-                    if (decide_mask[lane]) begin
+                    if (judge_mask[lane]) begin
                         record_t entry;
-                        entry = make_record(lane, decide_mask, decide_bkt_a, decide_bkt_b,
-                                            decide_stash, decide_state[lane*SF_W +: SF_W]);
-                        entry.walk     = decide_walk;
-                        entry.gen      = decide_gen;
-                        entry.op_first = decide_walk && decide_first;
-                        entry.op_last  = decide_walk && decide_last;
+                        entry = make_record(lane, judge_mask, judge_bkt_a, judge_bkt_b,
+                                            judge_stash, judge_state[lane*SF_W +: SF_W]);
+                        entry.walk     = judge_walk;
+                        entry.gen      = judge_gen;
+                        entry.op_first = judge_walk && judge_first;
+                        entry.op_last  = judge_walk && judge_last;
                         expected.push_back(entry);
                     end
                 end
             end
 
             // Leaving ACTIVE discards the queue and the operation deciding now
-            discard <= {discard[1:0], !active && (expected.size() > 0 || (decide_valid && !drop))};
+            discard <= {discard[1:0], !active && (expected.size() > 0 || decide_valid)};
             if (!active) begin
                 expected.delete();
+                gap_ahead <= 0;
             end
         end
     end
@@ -262,7 +301,7 @@ module stl_sync_order_chk #(
     wire [31:0] dropped_count = scnt_flat[`STL_SCNT_DROPPED*32 +: 32];
 
     drop_needs_operation: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        drop |-> decide_valid);
+        drop |-> judge_valid);
 
     dropped_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !$past(rst) && !$past(rst, 2) && discard == '0 |->
@@ -288,6 +327,9 @@ module stl_sync_order_chk #(
 
     seq_skip_after_drop: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         new_active && seq_seen && skip_due |-> out_seq == 16'(seq_last + 2));
+
+    gap_before_later_records: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        new_data && gap_due && gap_ahead == 0 |-> skip_due);
 
     // ------------------------------------------------------------------------
     // Walk markers
