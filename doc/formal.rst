@@ -5,10 +5,11 @@ Stilton-LB Formal Proofs
 1 Proofs
 ========
 
-Three blocks are proved with SymbiYosys at small sizes: the winner tree
+Four blocks are proved with SymbiYosys at small sizes: the winner tree
 (``stl_ttree``), the flow table together with the selector's merge
-(``stl_ftab`` and ``stl_sel``), and the live count store of the connection
-limits (``stl_conn``). All three proofs are bounded model checks. Each has
+(``stl_ftab`` and ``stl_sel``), the live count store of the connection
+limits (``stl_conn``) and the record queue of the state sync unit
+(``stl_sync``). All four proofs are bounded model checks. Each has
 a cover task whose witnesses show that the bound reaches the cases it is meant
 to cover, so a pass is not vacuous.
 
@@ -27,6 +28,8 @@ Task                            Size                Mode   Depth     Engine
 ``stl_conn`` bmc                4 slots, 3-bit      bmc    20        smtbmc bitwuzla
 ``stl_conn`` ramp               4 slots, 3-bit      bmc    16        smtbmc bitwuzla
 ``stl_conn`` cover              4 slots, 3-bit      cover  20        smtbmc yices
+``stl_sync`` bmc                4 records a lane    bmc    16        smtbmc bitwuzla
+``stl_sync`` cover              4 records a lane    cover  20        smtbmc yices
 ==============================  ==================  =====  ========  ===============
 
 The target fails when any task ends in anything but PASS, including a failed
@@ -348,12 +351,205 @@ bound checker.
   from reset to keep an exact reference of the ramp time.
 * A dirty word in the clock after a MEMBER_ADD word of its slot (4.1).
 
-5 Not proved
+5 State sync record queue
+=========================
+
+5.1 Harness
+-----------
+
+The queue proof (``formal/sync``) runs the whole ``stl_sync`` unit as an
+ACTIVE block with ``BKT_W`` = 3, ``SLOT_W`` = 2, ``POOL_W`` = 1 and
+``HAS_FTAB`` = 1. The queue takes its size from the shared definitions alone,
+so the harness file ``stl_sync_size.vh`` is read right after them, in one
+compilation unit with the RTL, and redefines the two values below. The RTL
+itself is not changed.
+
+===================  =========  =====  ======================================
+Definition           Full size  Proof  Effect
+===================  =========  =====  ======================================
+``STL_SQ_DEPTH_W``   6          2      4 records a lane, 4 places in the mask
+                                       FIFO
+``STL_SQ_INFLIGHT``  24         1      walk gate margin, kept below the lane
+                                       size
+===================  =========  =====  ======================================
+
+The stage FIFO toward the emitter keeps its four places. The receiver side
+is idle, so no STATUS arrives, and walks start only on a SYNC_CTRL.WALK
+write. The harness assumes the environment below.
+
+=====================  ========================================================
+Input                  Assumption
+=====================  ========================================================
+``rst``                high in the first clock only
+SYNC_ROLE              ACTIVE written in the second clock, no later write
+operations             none before the block is ACTIVE, then any lane mask,
+                       bucket indices and stash entry in every clock
+flow state             free for the watched record, zero for every other one
+walk ops               a lane mask other than zero and the generation of a walk
+                       already started. The first op of the newest walk carries
+                       the first flag and no later op does, and no op of that
+                       walk follows the one with the last flag. Ops of older
+                       walks carry any flags
+SYNC_CTRL.WALK         any clock once the block is ACTIVE
+``m_sync_tready``      free in every clock
+SYNC_HB                free in every clock
+``s_sync_tvalid``      low
+=====================  ========================================================
+
+Walk ops are not held to the walk gate, so they can be dropped like any
+other operation, which abandons their walk. A walk ends early only by a
+drop or by a new SYNC_CTRL.WALK.
+
+5.2 Watched record
+------------------
+
+The harness numbers the operations that carry at least one lane, and watches
+one record, given by an operation number and a lane that are chosen in reset
+and held. The queue decides an operation one clock after the write-back, and
+a drop reaches the state machine, the emitter and the counters one clock
+later. The DATA records of the operations that are not dropped take
+positions in operation order, and in lane order within an operation, so the
+watched record has the position of every record of earlier operations that
+entered plus the lanes below its own. Its expected content (location and flow state fields,
+with closing, member and fingerprint zero when the entry is not valid) is
+built from the record layout of the Stilton-LB Interface Specification,
+section 14.2.
+
+Only the watched record carries a flow state, and every other record
+carries zero. The queue and the emitter move the flow state without
+branching on it, so a record that is lost, repeated, moved or taken from
+the wrong lane places a wrong word at the watched position for some choice
+of the watched record.
+
+5.3 Properties
+--------------
+
+The properties below are immediate assertions of the harness. Each one is
+also a concurrent assertion of the same name in
+``dv/checkers/stl_sync_order_chk.sv``, which is bound into every ``stl_sync``
+and keeps a reference of every record still to leave, so every simulation
+that contains the unit checks every record at full size.
+
+============================  ================================================
+Property                      Statement
+============================  ================================================
+``record_in_order``           the DATA record sent at the watched position
+                              carries the watched record's content
+``no_record_from_nothing``    no more DATA records are sent than entered
+``drop_needs_operation``      a drop happens only for an operation that the
+                              queue is deciding
+``dropped_counted``           SYNC_DROPPED rises by the records of each dropped
+                              operation, two clocks after the drop
+``data_held``                 ``m_sync_tdata`` is stable while
+                              ``m_sync_tvalid`` is high and ``m_sync_tready``
+                              is low
+``seq_one_up``                a record's seq is one above that of the record
+                              sent before it, when no drop fell between the
+                              loads of the two records
+``seq_skip_after_drop``       a record's seq is two above that of the record
+                              sent before it, when one or more drops fell
+                              between the loads of the two records
+``gap_before_later_records``  after a drop, no DATA record of a later
+                              operation leaves before the record that carries
+                              the skip
+``start_gen_rises``           each WALK_START carries a higher generation than
+                              the WALK_START before it
+``end_closes_started_walk``   a WALK_END carries the generation of the last
+                              WALK_START sent, once
+``start_before_first_op``     a WALK_START is sent after every DATA record
+                              of earlier operations and before the records of
+                              the first op of its walk
+``walk_record_after_start``   a record of a walk op that leaves while its
+                              walk runs follows the walk's WALK_START
+``end_after_walk_records``    a WALK_END follows every record of its walk, and
+                              is never sent when an op of the walk was dropped
+``end_follows_last_op``       after the last record of a walk's last op, the
+                              next record sent while the walk runs is its
+                              WALK_END
+============================  ================================================
+
+Together with the free choice of the watched record, ``record_in_order`` and
+``no_record_from_nothing`` give the sequence of DATA records sent as exactly
+the sequence of records of the operations that were not dropped. The records
+of a dropped operation take no position, so they never leave. A record
+already offered on ``m_sync`` keeps its seq when a drop falls while it waits,
+because its data must stay stable, and the skip falls on the next record
+loaded. That record may be a HEARTBEAT or a record of an operation ahead of
+the dropped one, but the standby always sees the gap before the records of
+any later operation.
+
+A record of a walk op carries the state and generation of the active when it
+is loaded, so a state of WALK with the op's generation shows that the walk
+still runs. A walk that a drop or a new walk has abandoned sends no marker,
+and its records leave as plain DATA records.
+
+5.4 Depth and results
+---------------------
+
+Reset takes step 0 and the role write step 1, so the first operation is
+offered in step 2 and decided in step 3. A depth of ``N`` checks every record
+loaded up to step ``N`` - 2. The cover task reaches the witnesses below at
+the step that SymbiYosys reports.
+
+===========================  ====  ============================================
+Witness                      Step  Case
+===========================  ====  ============================================
+``drop_seen``                10    an operation dropped
+``lane_full``                9     a full lane
+``mask_fifo_full``           10    a full mask FIFO
+``sent_after_stall``         12    a DATA record sent after a clock of
+                                   backpressure
+``watched_record_sent``      12    the watched record sent after backpressure
+``seq_skipped``              12    a record with a seq two above the one before
+``skip_after_watched_drop``  12    the skip after a drop of the watched
+                                   record's operation
+``walk_closed``              15    the WALK_END after the watched record's op,
+                                   the last op of its walk
+===========================  ====  ============================================
+
+The runs on the RTL of commit e05c309 are listed below, with the CPU time
+that SymbiYosys reports, on a shared machine.
+
+==========  =====  ======  ========
+Task        Depth  Result  CPU time
+==========  =====  ======  ========
+bmc         16     PASS    196 s
+cover       20     PASS    6 s
+==========  =====  ======  ========
+
+Step 15, the first in which a record can follow a drop and a full lane,
+took most of the bmc time, and each further step about triples it.
+
+5.5 Left out
+------------
+
+The following parts of the state sync are checked only in simulation.
+
+* Traces longer than the depth, so a queue that fills, drains and fills
+  again, and long walks. The first drop reaches the state machine in step
+  10, which leaves five steps after it.
+* The full size of 64 records a lane. The size enters the RTL only through
+  the pointer widths and the full and room compares.
+* Role writes after the first. A demotion discards the queue, and the
+  record already offered on ``m_sync`` must still leave. The bound checker
+  checks the records around a role write in simulation.
+* The walk gate and the scanner that obeys it. The harness drives walk ops
+  without the gate.
+* STATUS records, the receiver, the standby side and the events.
+* The cause of a drop. A drop is only proved to be counted and followed by
+  the skip, not to happen only when a lane or the mask FIFO is full.
+* The seq of the first record after reset, which section 14.2 gives as 1.
+  The unit sends 0.
+* The count of the records discarded at a role change, which section 14.10
+  adds to SYNC_DROPPED. The unit does not count them, so the bound checker
+  leaves SYNC_DROPPED unchecked for three clocks after such a discard.
+
+6 Not proved
 ============
 
 The following are outside the proofs.
 
-* Every proof is bounded. Traces longer than the depths of 2.4, 3 and 4 are
+* Every proof is bounded. Traces longer than the depths of 2.4, 3, 4 and 5 are
   covered only by simulation and by the concurrent assertions. Mixes of more than
   three operations are proved only when they are accepted back to back
   within four clocks, and the three operations of a window task sit at fixed
