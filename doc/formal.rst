@@ -428,45 +428,55 @@ The properties below are immediate assertions of the harness. Each one is
 also a concurrent assertion of the same name in
 ``dv/checkers/stl_sync_order_chk.sv``, which is bound into every ``stl_sync``
 and keeps a reference of every record still to leave, so every simulation
-that contains the unit checks every record at full size.
+that contains the unit checks every record at full size. The last three
+rows are the queue's own storage checks of
+``dv/checkers/stl_sync_queue_chk.sv``, which read the queue's internal
+signals, and hold the queue to its whole-or-nothing entry at every step of
+the proof.
 
-============================  ================================================
-Property                      Statement
-============================  ================================================
-``record_in_order``           the DATA record sent at the watched position
-                              carries the watched record's content
-``no_record_from_nothing``    no more DATA records are sent than entered
-``drop_needs_operation``      a drop happens only for an operation that the
-                              queue is deciding
-``dropped_counted``           SYNC_DROPPED rises by the records of each dropped
-                              operation, two clocks after the drop
-``data_held``                 ``m_sync_tdata`` is stable while
-                              ``m_sync_tvalid`` is high and ``m_sync_tready``
-                              is low
-``seq_one_up``                a record's seq is one above that of the record
-                              sent before it, when no drop fell between the
-                              loads of the two records
-``seq_skip_after_drop``       a record's seq is two above that of the record
-                              sent before it, when one or more drops fell
-                              between the loads of the two records
-``gap_before_later_records``  after a drop, no DATA record of a later
-                              operation leaves before the record that carries
-                              the skip
-``start_gen_rises``           each WALK_START carries a higher generation than
-                              the WALK_START before it
-``end_closes_started_walk``   a WALK_END carries the generation of the last
-                              WALK_START sent, once
-``start_before_first_op``     a WALK_START is sent after every DATA record
-                              of earlier operations and before the records of
-                              the first op of its walk
-``walk_record_after_start``   a record of a walk op that leaves while its
-                              walk runs follows the walk's WALK_START
-``end_after_walk_records``    a WALK_END follows every record of its walk, and
-                              is never sent when an op of the walk was dropped
-``end_follows_last_op``       after the last record of a walk's last op, the
-                              next record sent while the walk runs is its
-                              WALK_END
-============================  ================================================
+==============================  ================================================
+Property                        Statement
+==============================  ================================================
+``record_in_order``             the DATA record sent at the watched position
+                                carries the watched record's content
+``no_record_from_nothing``      no more DATA records are sent than entered
+``drop_needs_operation``        a drop happens only for an operation that the
+                                queue is deciding
+``dropped_counted``             SYNC_DROPPED rises by the records of each dropped
+                                operation, two clocks after the drop
+``data_held``                   ``m_sync_tdata`` is stable while
+                                ``m_sync_tvalid`` is high and ``m_sync_tready``
+                                is low
+``seq_one_up``                  a record's seq is one above that of the record
+                                sent before it, when no drop fell between the
+                                loads of the two records
+``seq_skip_after_drop``         a record's seq is two above that of the record
+                                sent before it, when one or more drops fell
+                                between the loads of the two records
+``gap_before_later_records``    after a drop, no DATA record of a later
+                                operation leaves before the record that carries
+                                the skip
+``start_gen_rises``             each WALK_START carries a higher generation than
+                                the WALK_START before it
+``end_closes_started_walk``     a WALK_END carries the generation of the last
+                                WALK_START sent, once
+``start_before_first_op``       a WALK_START is sent after every DATA record
+                                of earlier operations and before the records of
+                                the first op of its walk
+``walk_record_after_start``     a record of a walk op that leaves while its
+                                walk runs follows the walk's WALK_START
+``end_after_walk_records``      a WALK_END follows every record of its walk, and
+                                is never sent when an op of the walk was dropped
+``end_follows_last_op``         after the last record of a walk's last op, the
+                                next record sent while the walk runs is its
+                                WALK_END
+``no_write_to_full_lane``       an operation enters only when each of its lanes
+                                has room
+``mask_fifo_never_overflows``   an operation enters only when the mask FIFO has
+                                room
+``stage_fifo_never_overflows``  a RAM read is issued only when the stage FIFO
+                                can take it
+==============================  ================================================
 
 Together with the free choice of the watched record, ``record_in_order`` and
 ``no_record_from_nothing`` give the sequence of DATA records sent as exactly
@@ -513,12 +523,14 @@ that SymbiYosys reports, on a shared machine.
 ==========  =====  ======  ========
 Task        Depth  Result  CPU time
 ==========  =====  ======  ========
-bmc         16     PASS    196 s
+bmc         16     PASS    210 s
 cover       20     PASS    6 s
 ==========  =====  ======  ========
 
 Step 15, the first in which a record can follow a drop and a full lane,
-took most of the bmc time, and each further step about triples it.
+took most of the bmc time. Step 16 alone ran for more than eight minutes
+of CPU time without an answer, so depth 17 lies beyond the ten minutes
+that a task of ``make formal`` is kept to.
 
 5.5 Left out
 ------------

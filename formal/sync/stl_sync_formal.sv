@@ -156,6 +156,15 @@ module stl_sync_formal (
     // the offer, and reports a drop one clock after that
     wire drop = u_sync.drop;
 
+    // Queue storage
+    wire                       enqueue     = u_sync.g_ftab.u_queue.enqueue;
+    wire [`STL_SQ_LANES-1:0]   enter_mask  = u_sync.g_ftab.u_queue.in_mask_reg;
+    wire [`STL_SQ_LANES-1:0]   full_lanes  = u_sync.g_ftab.u_queue.lane_full;
+    wire                       mask_ready  = u_sync.g_ftab.u_queue.mask_ready;
+    wire [`STL_SQ_DEPTH_W:0]   mask_count  = u_sync.g_ftab.u_queue.mask_count;
+    wire                       stage_push  = u_sync.g_ftab.u_queue.read_valid_reg;
+    wire                       stage_ready = u_sync.g_ftab.u_queue.stage_in_ready;
+
     // ------------------------------------------------------------------------
     // Scanner rules
     // ------------------------------------------------------------------------
@@ -450,6 +459,11 @@ module stl_sync_formal (
                                      {{(32 - POS_W){1'b0}}, dropped_before});
             data_held: assert (!held || (m_sync_tvalid && (m_sync_tdata == held_data)));
 
+            // Queue storage, as in the queue's own checker
+            no_write_to_full_lane: assert (!enqueue || ((enter_mask & full_lanes) == {LANES{1'b0}}));
+            mask_fifo_never_overflows: assert (!enqueue || mask_ready);
+            stage_fifo_never_overflows: assert (!stage_push || stage_ready);
+
             // Order and content of DATA records
             no_record_from_nothing: assert (!data_out || (sent < queued));
             record_in_order: assert (!watch_here ||
@@ -490,11 +504,11 @@ module stl_sync_formal (
     always @(posedge clk) begin
         if (started && !rst) begin
             drop_seen: cover (drop);
-            lane_full: cover (u_sync.g_ftab.u_queue.lane_full != {LANES{1'b0}});
+            lane_full: cover (full_lanes != {LANES{1'b0}});
             seq_skipped: cover (new_record && seq_seen && (out_seq == seq_last + 16'd2));
             sent_after_stall: cover (data_out && held);
             watched_record_sent: cover (watch_here && held);
-            mask_fifo_full: cover (u_sync.g_ftab.u_queue.mask_count[`STL_SQ_DEPTH_W]);
+            mask_fifo_full: cover (mask_count[`STL_SQ_DEPTH_W]);
             walk_closed: cover (end_out && watch_last && watch_queued && (out_gen == watch_gen));
             skip_after_watched_drop: cover (new_record && seq_seen && skip_due && watch_decided &&
                                             watch_dropped && watch_has);
