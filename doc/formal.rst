@@ -529,8 +529,8 @@ cover       20     PASS    6 s
 
 Step 15, the first in which a record can follow a drop and a full lane,
 took most of the bmc time. Step 16 alone ran for more than eight minutes
-of CPU time without an answer, so depth 17 lies beyond the ten minutes
-that a task of ``make formal`` is kept to.
+of CPU time without an answer, so depth 17 would take well over ten
+minutes.
 
 5.5 Left out
 ------------
