@@ -518,14 +518,14 @@ Witness                      Step  Case
 ===========================  ====  ============================================
 
 The runs on the RTL of commit e05c309 are listed below, with the CPU time
-that SymbiYosys reports, on a shared machine.
+that SymbiYosys reports in two runs on a shared machine.
 
-==========  =====  ======  ========
+==========  =====  ======  ============
 Task        Depth  Result  CPU time
-==========  =====  ======  ========
-bmc         16     PASS    210 s
-cover       20     PASS    6 s
-==========  =====  ======  ========
+==========  =====  ======  ============
+bmc         16     PASS    210 s, 252 s
+cover       20     PASS    6 s, 7 s
+==========  =====  ======  ============
 
 Step 15, the first in which a record can follow a drop and a full lane,
 took most of the bmc time. Step 16 alone ran for more than eight minutes
