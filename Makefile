@@ -16,6 +16,7 @@ COV_JOBS    ?= $(TEST_JOBS)
 include tools/tools.mk
 include mutants/mutants.mk
 include formal/formal.mk
+include formal/murphi/murphi.mk
 
 .PHONY: all ci lint lint-lists test elab coverage synth pnr pnr-synth pnr-flow pnr-activity \
         pnr-report pnr-check equiv gates clean help
@@ -34,6 +35,7 @@ help:
 	@echo "make gates     smoke and reset tests on the synthesized layout netlist"
 	@echo "make mutants   planted one-line faults against their tests"
 	@echo "make formal    SymbiYosys proofs of the tree, the flow-table merge and the live counts"
+	@echo "make model     Murphi models of the state sync protocol and walk (not part of CI)"
 	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
 
 # ----------------------------------------------------------------------------
