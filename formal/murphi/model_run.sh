@@ -62,12 +62,13 @@ if [ "$expect" = pass ]; then
     echo "PASS $took, ${states:-?} states" > "$result"
     exit 0
   fi
-  echo "FAIL $(grep -A1 'error trace for the error' "$log" | tail -1 | sed 's/^[[:space:]]*//') after $took" > "$result"
+  message=$(grep -A3 'error trace for the error' "$log" | sed -n '2,$p' | grep -v '^[[:space:]]*$' | head -1 | sed 's/^[[:space:]]*//')
+  echo "FAIL ${message:-no result} after $took" > "$result"
   exit 1
 fi
 
 # A run with a rule switch cleared must stop on its own counterexample
-if [ $status -ne 0 ] && grep -A1 'error trace for the error' "$log" | grep -qF "$expect"; then
+if [ $status -ne 0 ] && grep -A3 'error trace for the error' "$log" | grep -qF "$expect"; then
   echo "PASS $took, ${states:-?} states" > "$result"
   exit 0
 fi

@@ -23,8 +23,8 @@ MODEL.protocol_faults := stl_sync_protocol|pass|HOST_EVENTS=1 FAULTS=2 WRITES=2
 MODEL.walk            := stl_sync_walk|pass|
 MODEL.walk_wide       := stl_sync_walk|pass|STAGES=4 LANE_DEPTH=6
 MODEL.cex_status      := stl_sync_protocol|STATUS(WALK) at the active|STATUS_OTHER=0 FAULTS=0 WRITES=0 NORMALIZE=0
-MODEL.cex_stamp       := stl_sync_protocol|standby IN_SYNC with a location other than its stream's|WALK_AT_START=0 END_OWN_GEN=0 SYNC_LEAVE=0 HOST_EVENTS=3 FAULTS=0 NORMALIZE=0
-MODEL.cex_lost_start  := stl_sync_protocol|standby IN_SYNC with a location other than its stream's|SYNC_LEAVE=0 NORMALIZE=0
+MODEL.cex_stamp       := stl_sync_protocol|standby IN_SYNC with a stale location|WALK_AT_START=0 END_OWN_GEN=0 SYNC_LEAVE=0 HOST_EVENTS=3 FAULTS=0 NORMALIZE=0
+MODEL.cex_lost_start  := stl_sync_protocol|standby IN_SYNC with a stale location|SYNC_LEAVE=0 NORMALIZE=0
 MODEL.cex_gate        := stl_sync_walk|walk op records dropped past the gate|INFLIGHT=STAGES-1
 
 .PHONY: model

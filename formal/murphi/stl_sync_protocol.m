@@ -129,11 +129,6 @@ begin
   end;
 end;
 
-function active_record(k: Kind): boolean;
-begin
-  return k != STATUS;
-end;
-
 -- ----------------------------------------------------------------------------
 -- Role entry
 -- ----------------------------------------------------------------------------
@@ -269,6 +264,7 @@ procedure take_status(b: Block; r: Message);
 begin
   switch r.state
   case OUT:
+    cover node[b].walking & node[b].gen != r.gen "STATUS(OUT) of another generation in a walk";
     if !(node[b].walking & node[b].gen != r.gen) then
       new_walk(b);
     end;
@@ -294,6 +290,8 @@ procedure take_record(b: Block; r: Message);
 begin
 
   -- sequence
+  cover node[b].exp_valid & r.seq != node[b].exp & r.kind = WALK_START
+    "WALK_START taken over a gap";
   if node[b].exp_valid & r.seq != node[b].exp then
     set_standby_state(b, OUT);
   end;
@@ -336,7 +334,7 @@ begin
   if node[b].state = IN_SYNC then
     for l: Loc do
       if node[b].table[l] != r.snap[l] then
-        error "standby IN_SYNC with a location other than its stream's";
+        error "standby IN_SYNC with a stale location";
       end;
     end;
     node[b].last_snap := r.snap;
@@ -431,7 +429,7 @@ begin
     node[b].skip := false;
     node[b].exp_valid := false;
     node[b].status_due := false;
-      for l: Loc do
+    for l: Loc do
       node[b].table[l] := 0;
     end;
     undefine chan[b];
@@ -458,8 +456,7 @@ ruleset b: Block do
     normalize();
   end;
 
-  -- A block that was a standby brings no sequence of its own worth keeping,
-  -- so it may take up any.
+  -- A standby keeps no sequence number here, so a promotion starts from any
   ruleset s: Seq do
     rule "write ACTIVE"
       budget > 0 & node[b].role != ACTIVE
@@ -468,10 +465,11 @@ ruleset b: Block do
     begin
       budget := budget - 1;
       if node[b].role = STANDBY then
+        cover node[b].state = IN_SYNC "promotion in IN_SYNC";
         if node[b].state = IN_SYNC then
           for l: Loc do
             if node[b].table[l] != node[b].last_snap[l] then
-              error "promoted in IN_SYNC without its stream's table";
+              error "promoted in IN_SYNC with a stale location";
             end;
           end;
         end;
@@ -502,20 +500,19 @@ ruleset b: Block do
 
   -- The sweep clears the table, and records on the link outlive the reset
   ruleset s: Seq; g: Gen do
-  rule "reset"
-    budget > 0 & (NORMALIZE = 1 | (s = 0 & g = 0))
-  ==>
-  begin
-    budget := budget - 1;
-    enter_alone(b);
-    discard_queue(b);
-    node[b].gen := g;
-    node[b].seq := s;
-    for l: Loc do
-      node[b].table[l] := 0;
+    rule "reset"
+      budget > 0 & (NORMALIZE = 1 | (s = 0 & g = 0))
+    ==>
+    begin
+      budget := budget - 1;
+      enter_alone(b);
+      node[b].gen := g;
+      node[b].seq := s;
+      for l: Loc do
+        node[b].table[l] := 0;
+      end;
+      normalize();
     end;
-    normalize();
-  end;
   end;
 
   rule "lose a record"
@@ -525,8 +522,6 @@ ruleset b: Block do
     faults := faults - 1;
     if node[b].role = ACTIVE then
       node[b].hidden := true;
-    end;
-    if active_record(chan[b].slot[0].kind) then
     end;
     pop(chan[b]);
     normalize();
@@ -569,15 +564,16 @@ ruleset b: Block; l: Loc; v: Val do
   begin
     writes := writes - 1;
     node[b].table[l] := v;
-    if node[b].role = ALONE then
-    elsif chan[b].count < DEPTH then
-      r := fresh(b, DATA);
-      r.loc := l;
-      r.val := v;
-      push(chan[b], r);
-    else
-      faults := faults - 1;
-      drop(b);
+    if node[b].role = ACTIVE then
+      if chan[b].count < DEPTH then
+        r := fresh(b, DATA);
+        r.loc := l;
+        r.val := v;
+        push(chan[b], r);
+      else
+        faults := faults - 1;
+        drop(b);
+      end;
     end;
     normalize();
   end;
@@ -711,6 +707,12 @@ invariant "tables equal at quiescence"
     (node[d].role = STANDBY & node[d].state = IN_SYNC
      & node[1 - d].role = ACTIVE & chan[1 - d].count = 0 & !node[1 - d].hidden)
     -> forall l: Loc do node[d].table[l] = node[1 - d].table[l] end
+  end;
+
+cover "quiescent pair in IN_SYNC"
+  exists d: Block do
+    node[d].role = STANDBY & node[d].state = IN_SYNC
+    & node[1 - d].role = ACTIVE & chan[1 - d].count = 0 & !node[1 - d].hidden
   end;
 
 invariant "standby states"

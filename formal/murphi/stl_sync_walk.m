@@ -3,7 +3,7 @@
 -- ============================================================================
 
 -- ----------------------------------------------------------------------------
--- Sizes and rule switches
+-- Sizes
 -- ----------------------------------------------------------------------------
 -- Location 0 to BUCKETS-1 is the way of a bucket, and the rest are stash
 -- entries. A walk op on bucket b covers the way of b and stash entry
@@ -16,8 +16,6 @@ const
   LANE_DEPTH    : 4;
   INFLIGHT      : STAGES;
 
-  DROP_ENDS_WALK : 1;  -- a drop clears the queue's running walk
-
 type
   Loc      : 0..LOCS-1;
   Bucket   : 0..BUCKETS-1;
@@ -27,10 +25,9 @@ type
   Ops      : 0..BUCKETS;
   Kind     : enum { LOOKUP, WALK_OP };
 
-  -- An op holds what it read at issue, kept current by the merge of every
-  -- older op's write-back. Generations are only compared with the running
-  -- walk's, so a walk op holds the result of that compare (own), cleared
-  -- when its walk stops running.
+  -- Generations are only compared with the queue's running walk, so a walk
+  -- op holds the result of that compare (own), cleared when its walk stops
+  -- running.
   Op : record
     kind     : Kind;
     lane     : Lane;
@@ -161,6 +158,7 @@ end;
 procedure copy_end();
 begin
   assert copy_on "WALK_END without its WALK_START or after a dropped record";
+  cover true "walk completed";
   for l: Loc do
     assert sent[l] "location not sent between WALK_START and WALK_END";
   end;
@@ -182,9 +180,8 @@ end;
 
 procedure drop();
 begin
-  if DROP_ENDS_WALK = 1 then
-    stop_running();
-  end;
+  cover copy_on "lookup dropped inside a walk";
+  stop_running();
   abort_due := true;
   copy_on := false;
   undefine sent;
@@ -217,6 +214,7 @@ begin
     assert fits(m) "walk op records dropped past the gate";
     enqueue(m);
     own := running & o.own;
+    cover copy_on & !own "op of a stopped walk inside a walk";
     if own & o.first then
       copy_start();
     end;
