@@ -14,12 +14,13 @@ MODEL_SCRIPT   := formal/murphi/model_run.sh
 # Runs: model | expected result | constant overrides
 # A run that expects a message clears one rule switch and must stop on that
 # counterexample, so each check is shown to fail without its rule.
-MODEL_RUNS := protocol protocol_host protocol_faults walk walk_wide \
+MODEL_RUNS := protocol protocol_host protocol_faults protocol_stamp walk walk_wide \
               cex_status cex_stamp cex_lost_start cex_gate
 
 MODEL.protocol        := stl_sync_protocol|pass|
 MODEL.protocol_host   := stl_sync_protocol|pass|HOST_EVENTS=3 FAULTS=0
 MODEL.protocol_faults := stl_sync_protocol|pass|HOST_EVENTS=1 FAULTS=2 WRITES=2
+MODEL.protocol_stamp  := stl_sync_protocol|pass|WALK_AT_START=0 END_OWN_GEN=0
 MODEL.walk            := stl_sync_walk|pass|
 MODEL.walk_wide       := stl_sync_walk|pass|STAGES=4 LANE_DEPTH=6
 MODEL.cex_status      := stl_sync_protocol|STATUS(WALK) at the active|STATUS_OTHER=0 FAULTS=0 WRITES=0 NORMALIZE=0
