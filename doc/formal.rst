@@ -348,7 +348,244 @@ bound checker.
   from reset to keep an exact reference of the ramp time.
 * A dirty word in the clock after a MEMBER_ADD word of its slot (4.1).
 
-5 Not proved
+5 State sync models
+===================
+
+The state sync protocol between an active and a standby block is checked
+with two Murphi models before the RTL of its state machines is final. The
+checker is rumur 2025.02.02 (the Debian package), whose C output is compiled
+with ``cc -O2 -mcx16`` and run with two threads. ``make model`` builds and
+runs every model run of 5.4 one at a time. It is not part of ``make ci``. A
+run fails when the checker reports an error, when it runs past
+``MODEL_TIMEOUT`` (300 s), or when it cannot be generated or compiled.
+
+5.1 Protocol model
+------------------
+
+The model ``formal/murphi/stl_sync_protocol.m`` holds two blocks and one
+channel in each direction. Each block holds its role, its protocol state, its
+generation, the last sequence number sent, the expected sequence number with
+its valid flag, the progress of its walk, the pending sequence skip of a drop,
+a pending STATUS and a table of two locations. A channel is the sender's
+record queue followed by the link, two records in all. A record takes its
+sequence number and state field when it leaves the queue. Only records on the
+link can be lost, and records on the link outlive a reset or role change of
+their sender.
+
+A walk is two walk ops. The first queues WALK_START and location 0, the
+second location 1 and WALK_END, and each is issued only when its records fit.
+Lookups write a location of a block in ALONE or ACTIVE. In ACTIVE the write
+queues a DATA record, or is dropped when the channel is full. A heartbeat
+leaves when the channel is empty. A standby sends a STATUS on every change of
+its state or generation, and a periodic STATUS when its channel is empty and
+it is not in WALK, where the active takes no action on it. A standby times out
+only while no record from its peer is in flight. The host writes roles and
+SYNC_CTRL.WALK and resets either block, and a reset clears the block's table.
+
+The events that could repeat without end are budgeted per run, so the state
+space is finite. The budgets are given below, with their defaults.
+
+=============  =======  ======================================================
+Constant       Default  Events counted
+=============  =======  ======================================================
+HOST_EVENTS    2        role writes, SYNC_CTRL.WALK, resets
+FAULTS         1        lost records, queue drops, timeouts, ECC losses
+WRITES         1        lookup writes
+=============  =======  ======================================================
+
+Sequence numbers are kept modulo 4 and generations modulo 3. Both are only
+compared and stepped, so each state is stored shifted to put block 0's
+generation and the first defined sequence number at zero, and a reset or a
+promotion may start from any number. Every alignment of a restarted sequence
+with the standby's expected number is therefore reached. At most two faults
+lie between two accepted records, so the modulus never hides a gap. In the
+design the 16-bit wrap is covered by SYNC_TIMEOUT.
+
+The properties below are checked in every reachable state.
+
+============================  =================================================
+Property                      Statement
+============================  =================================================
+quiescence                    a STANDBY block in IN_SYNC whose peer is ACTIVE
+                              holds the peer's table when the channel to it is
+                              empty, and the peer's last record left after its
+                              entry to ACTIVE and after its last loss or drop
+stream (H2)                   a standby that is IN_SYNC after taking a record
+                              holds the active's table as it was when that
+                              record was queued
+promotion (H3)                a standby promoted in IN_SYNC holds the table of
+                              the last record it took
+unexpected records            a record whose role and state combination the
+                              protocol does not name stops the run. The named
+                              discards are modelled
+resynchronization             from every reachable state, a state is reachable
+                              in which the standby is IN_SYNC with an ACTIVE
+                              peer, with no loss and no host write on the way
+============================  =================================================
+
+The last property is a rumur ``liveness`` property (from every state a state
+that meets it is reachable). The host and fault budgets are set to zero by a
+rule that fires when the blocks are ACTIVE and STANDBY, so the state that it
+reaches must come from the protocol alone. A state whose host budget cannot
+form a pair any more meets it. The checker's own deadlock detection is off,
+because a run whose budgets are spent can end in a state with nothing to do.
+
+5.2 Walk model
+--------------
+
+The model ``formal/murphi/stl_sync_walk.m`` follows walk ops from the scanner
+to the record queue, one rule firing per clock. The table has four buckets
+of one way and two stash entries, and a walk op on bucket ``b`` covers way
+``b`` and stash entry ``b`` mod 2. In every clock the model chooses the op
+issued at L0 (none, the next walk op when the walk gate is open, or a lookup
+in lane 0 or 1), whether the link takes a record, and a walk start or abort
+from the sync unit. An op reads at issue and writes back and queues its
+records three stages later. The queue has two lanes of four entries and a
+mask FIFO of four. A record leaves per clock from the oldest entry. The walk
+gate opens when every lane and the mask FIFO have ``INFLIGHT`` + 1 free
+entries, with ``INFLIGHT`` equal to the number of stages. A lookup whose
+record does not fit is dropped, which ends the queue's running walk and
+aborts the scanner's walk in the next clock.
+
+A walk op holds whether its walk is the queue's running walk, which stands
+for the compare of its generation. A walk start or abort clears it in every
+op in flight. The flow state is left out. The hazard merge of section 2 makes
+every record carry its location as the table holds it at that write-back, so
+the model keeps only which locations have been sent since WALK_START. A
+lookup's record does not count as a send, so the walk ops alone must cover
+the table.
+
+The model checks two properties. At every WALK_END queued, the WALK_START of
+the same walk was queued before it with no drop since, and every location was
+sent in between. No walk op is dropped at the queue.
+
+5.3 Protocol rules
+------------------
+
+The models hold the rules of the working contract of the state sync, with the
+amendments below. Each amendment has a switch in the model, and a run with
+the switch cleared must stop on its counterexample (5.4). The rules that the
+contract left open were decided as listed after them.
+
+The amendments are the following.
+
+1. A STATUS whose state is WALK, or whose state is IN_SYNC while the active
+   is not in WAIT with the same generation, is taken without effect. It
+   changes no state, is not counted UNEXPECTED and raises no event
+   (``STATUS_OTHER``). Without it an active meets an unnamed combination
+   in the first walk, where the standby reports WALK.
+2. A standby in IN_SYNC goes to OUT_OF_SYNC (cause PEER_STATE) on any record
+   other than WALK_START whose state field is OUT or WALK (``SYNC_LEAVE``).
+   Without it a reset active that starts a walk on a delayed STATUS, or one
+   whose WALK_START is lost, keeps the standby IN_SYNC with a location that
+   the reset or a discarded queue changed.
+3. The active's state field reads WALK from the moment its WALK_START
+   leaves, and until then keeps the state it had (``WALK_AT_START``). Only the
+   running walk's WALK_END moves it to WAIT (``END_OWN_GEN``). The run
+   ``protocol_stamp`` passes with amendments 1 and 2 alone, so this one is
+   not needed for safety. It keeps a host walk request from taking an IN_SYNC
+   standby out before the WALK_START arrives.
+4. ``STL_SQ_INFLIGHT`` counts every operation between issue and write-back,
+   the one that writes back in the clock of the issue included. With one
+   less, a walk op is dropped at a full lane.
+
+The rules below were decided where the contract is silent.
+
+5. A write of ALONE at an ACTIVE block discards its record queue as a
+   demotion does. Records already sent are not recalled.
+6. A write of STANDBY at a STANDBY block restarts it in OUT_OF_SYNC with the
+   expected sequence number invalid, and sends a STATUS.
+7. A standby sends a STATUS when its state or its generation changes.
+8. The active's walk runs from its start until its WALK_END leaves or a drop
+   abandons it. WALK_END carries the state field WALK.
+9. The rule that takes a standby in WALK out on a record whose state field is
+   not WALK applies to WALK_START as well. A WALK_START that leaves after a
+   drop carries OUT, so the standby enters WALK and leaves it at once.
+10. A timeout leaves the expected sequence number valid.
+
+The contract's choices below were checked and kept: a WALK_START is taken
+even with a gap on itself, a STATUS naming another generation never restarts
+the running walk, and the state field is stamped when the record leaves the
+queue, which is safe with amendment 2. The first two are reached in every
+protocol pass run (cover points).
+
+5.4 Runs and results
+--------------------
+
+``make model`` runs the runs below. A pass run must end with no error and
+every cover point hit. A counterexample run clears the switch named and must
+stop on the message given.
+
+The runs are listed below with their results on the commit that adds this
+section. Each run used two threads on a machine of eight cores that other
+jobs shared, so the wall-clock times are an upper bound for two free cores.
+
+================  ==================================  =========  =====  =====  ======
+Run               Settings                            States     Wall   CPU    Result
+================  ==================================  =========  =====  =====  ======
+protocol          defaults of 5.1                     2,795,249  76 s   123 s  pass
+protocol_host     HOST_EVENTS 3, FAULTS 0             5,162,363  145 s  244 s  pass
+protocol_faults   HOST_EVENTS 1, FAULTS 2, WRITES 2   3,613,435  133 s  137 s  pass
+protocol_stamp    WALK_AT_START 0, END_OWN_GEN 0      2,956,585  290 s  141 s  pass
+walk              defaults of 5.2                     209,536    4 s    8 s    pass
+walk_wide         STAGES 4, LANE_DEPTH 6              5,853,968  178 s  304 s  pass
+cex_status        STATUS_OTHER 0                      522        0 s    0 s    stops
+cex_stamp         WALK_AT_START 0, END_OWN_GEN 0,     2,511,333  17 s   34 s   stops
+                  SYNC_LEAVE 0, HOST_EVENTS 3
+cex_lost_start    SYNC_LEAVE 0                        4,650,868  111 s  68 s   stops
+cex_gate          INFLIGHT = STAGES - 1               3,746      0 s    0 s    stops
+================  ==================================  =========  =====  =====  ======
+
+The counterexample runs stop on the messages below. They run with the fault
+and write budgets that their traces need, and with ``NORMALIZE`` = 0 so the
+traces show true sequence numbers and generations.
+
+================  ===========================================================
+Run               Message and trace
+================  ===========================================================
+cex_status        ``STATUS(WALK) at the active``. The standby takes the
+                  first WALK_START and reports WALK.
+cex_stamp         ``standby IN_SYNC with a stale location``. The active is
+                  reset after WALK_END(1) leaves, with its sequence lined up
+                  with the standby's. A STATUS(OUT) sent before the standby
+                  saw WALK_START(1) reaches it and starts a walk, and a
+                  heartbeat stamped WALK reaches the standby before the
+                  WALK_START.
+cex_lost_start    ``standby IN_SYNC with a stale location``. The active
+                  writes a location and is demoted before the record leaves,
+                  then made ACTIVE again with a lined-up sequence. A delayed
+                  STATUS(OUT) starts walk 2, WALK_START(2) is lost, and the
+                  walk op's DATA record stamped WALK reaches the standby.
+cex_gate          ``walk op records dropped past the gate``. With the link
+                  stalled, two lookups and three walk ops issued within five
+                  clocks fill the stash lane, because the gate left out the
+                  op that wrote back in the clock of each issue.
+================  ===========================================================
+
+5.5 Left out
+------------
+
+The following parts of the protocol are outside the models.
+
+* Geometry words and REFUSED, CRC, kind and range checks. A record that the
+  receiver discards for its CRC, kind or range is a lost record in the model.
+* The STATUS sequence field, events, counters and SYNC_STATUS. Discards are
+  modelled as taking no action.
+* Timing. SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT and WALK_INTVL are
+  replaced by the conditions of 5.1, and the walk model issues walk ops as
+  often as every clock.
+* SYNC_TIMEOUT = 0. With the timeout off, a run of 65,536 lost records is
+  not seen as a gap. The models assume the timeout is on.
+* The takeover drain, the restamp pass and the sync op path of the standby.
+  A DATA record is applied when it is taken.
+* The standby's own scan ops and ECC losses at the active. An ECC loss at
+  the standby is modelled.
+* More than two locations, values other than empty and one flow, channels of
+  three records, and more events than the budgets of 5.1 allow in one run.
+* In the walk model, the flow state and the hazard merge (section 2), the
+  link's loss (the protocol model holds it) and more than one way per bucket.
+
+6 Not proved
 ============
 
 The following are outside the proofs.
@@ -369,3 +606,6 @@ The following are outside the proofs.
   do not apply to it.
 * The ramp walker and the start of a ramp at a commit are proved to depth 16
   only, with RAMP_PERIOD held from reset (4.5).
+* The state sync models are explicit-state checks of small instances with
+  bounded numbers of host events, faults and writes (5.1 and 5.5). They check
+  the protocol, not the RTL.

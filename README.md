@@ -113,6 +113,7 @@ make ci          # lint, elab, formal, mutants, coverage and test, as CI runs th
 make test        # cocotb unit and top-level tests in the simulator
 make coverage    # the top-level tests under Verilator with line and branch coverage
 make formal      # SymbiYosys proofs of the tree, the flow-table merge and the live counts
+make model       # Murphi models of the state sync protocol and walk (not part of CI)
 make mutants     # planted one-line faults against their tests
 make synth       # synthesis of the full-size default build and its timing
 make pnr         # layout of the layout build with its sign-off checks (not part of CI)
@@ -146,7 +147,7 @@ tools, their versions and the step each one runs are listed in
 | rtl/ | RTL, the include file `stl_defs.vh`, and the build file lists |
 | dv/ | model, cocotb environment, top-level and unit tests, bound checkers |
 | doc/ | interface specification, design review, verification plan, proofs, sign-off |
-| formal/ | SymbiYosys proofs |
+| formal/ | SymbiYosys proofs, Murphi models of the state sync (formal/murphi) |
 | mutants/ | planted faults and their runner |
 | syn/ | constraints, layout settings, sign-off and gate-level scripts |
 | sw/ | register header |
