@@ -462,10 +462,10 @@ sent in between. No walk op is dropped at the queue.
 5.3 Protocol rules
 ------------------
 
-The models hold the rules of the working contract of the state sync, with the
-amendments below. Each amendment has a switch in the model, and a run with
-the switch cleared must stop on its counterexample (5.4). The rules that the
-contract left open were decided as listed after them.
+The models hold the protocol rules as first written, with the amendments
+below. Each amendment has a switch in the model, and a run with the switch
+cleared must stop on its counterexample (5.4). The rules that were left open
+were decided as listed after them.
 
 The amendments are the following.
 
@@ -489,7 +489,7 @@ The amendments are the following.
    the one that writes back in the clock of the issue included. With one
    less, a walk op is dropped at a full lane.
 
-The rules below were decided where the contract is silent.
+The rules below were decided where the first rules are silent.
 
 5. A write of ALONE at an ACTIVE block discards its record queue as a
    demotion does. Records already sent are not recalled.
@@ -503,7 +503,7 @@ The rules below were decided where the contract is silent.
    drop carries OUT, so the standby enters WALK and leaves it at once.
 10. A timeout leaves the expected sequence number valid.
 
-The contract's choices below were checked and kept: a WALK_START is taken
+The choices below were checked and kept: a WALK_START is taken
 even with a gap on itself, a STATUS naming another generation never restarts
 the running walk, and the state field is stamped when the record leaves the
 queue, which is safe with amendment 2. The first two are reached in every

@@ -5,8 +5,8 @@
 -- ----------------------------------------------------------------------------
 -- Sizes and rule switches
 -- ----------------------------------------------------------------------------
--- A switch at 0 gives the rule of the working contract and at 1 the amended
--- rule, so each counterexample can be replayed by clearing its switch.
+-- A switch at 0 gives the rule before its amendment, so each counterexample
+-- can be replayed by clearing its switch.
 const
   LOCS          : 2;
   VALS          : 2;
@@ -272,11 +272,11 @@ begin
     if node[b].state = WAIT & node[b].gen = r.gen then
       node[b].state := IN_SYNC;
     elsif STATUS_OTHER = 0 then
-      error "STATUS(IN_SYNC) in a state the contract does not name";
+      error "STATUS(IN_SYNC) in a state the protocol does not name";
     end;
   case WALK:
     if STATUS_OTHER = 0 then
-      error "STATUS(WALK) at the active, not named by the contract";
+      error "STATUS(WALK) at the active, not named by the protocol";
     end;
   else
     error "STATUS with an active-only state";
