@@ -135,7 +135,7 @@ class Monitor:
         # Ports are read as bit strings straight from the simulator, because a
         # cocotb Logic value for each read was the largest Python cost of a
         # clock. int(text, 2) still fails on X or Z, as int() of a Logic does.
-        port = {name: getattr(dut, name)._handle.get_signal_val_binstr for name in TRACE_INPUTS + TRACE_OUTPUTS}
+        port = {name: self.bench.port(name)._handle.get_signal_val_binstr for name in TRACE_INPUTS + TRACE_OUTPUTS}
         rst = port["rst"]
         tel_valid = port["s_tel_tvalid"]
         tel_ready = port["s_tel_tready"]
@@ -145,13 +145,13 @@ class Monitor:
         decision_valid = port["m_decision_tvalid"]
         event_valid = port["m_event_tvalid"]
         event_ready = port["m_event_tready"]
-        edge = RisingEdge(dut.clk)
+        edge = RisingEdge(self.bench.clk)
         while True:
             await edge
             self.cycle += 1
             cycle = self.cycle
             if self.trace is not None:
-                words = [str(getattr(dut, name).value) for name in TRACE_INPUTS + TRACE_OUTPUTS]
+                words = [str(self.bench.port(name).value) for name in TRACE_INPUTS + TRACE_OUTPUTS]
                 self.trace.write(" ".join(words) + "\n")
                 self.trace.flush()
             if int(rst(), 2):
@@ -213,28 +213,40 @@ class Monitor:
 # ----------------------------------------------------------------------------
 
 class Bench:
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed=1, prefix=""):
         self.dut = dut
+        self.prefix = prefix
+        self.clk = self.port("clk")
+        self.rst = self.port("rst")
         self.seed = seed
         self.rng = random.Random(seed)
-        self.log = logging.getLogger("bench")
+        self.log = logging.getLogger(f"bench{'.' + prefix.rstrip('_') if prefix else ''}")
         self.log.setLevel(logging.INFO)
         # Reset is held from time 0 and the first rising edge comes half a
         # period later, so no checker samples the random start out of reset.
         # The clock toggles in cocotb's C layer, so no Python task wakes for it.
-        dut.rst.value = 1
-        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
+        self.rst.value = 1
+        Clock(self.clk, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
         for port in ("s_axil", "s_lookup", "s_tel", "m_decision", "m_event"):
-            logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
+            logging.getLogger(f"cocotb.{dut._name}.{prefix}{port}").setLevel(logging.WARNING)
 
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst)
-        self.lookups = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_lookup"), dut.clk, dut.rst)
-        self.tel = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_tel"), dut.clk, dut.rst)
-        self.decisions = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_decision"), dut.clk, dut.rst)
-        self.events = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_event"), dut.clk, dut.rst)
+        clk = self.clk
+        rst = self.rst
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, prefix + "s_axil"), clk, rst)
+        self.lookups = AxiStreamSource(AxiStreamBus.from_prefix(dut, prefix + "s_lookup"), clk, rst)
+        self.tel = AxiStreamSource(AxiStreamBus.from_prefix(dut, prefix + "s_tel"), clk, rst)
+        self.decisions = AxiStreamSink(AxiStreamBus.from_prefix(dut, prefix + "m_decision"), clk, rst)
+        self.events = AxiStreamSink(AxiStreamBus.from_prefix(dut, prefix + "m_event"), clk, rst)
         for name in ("cocotbext.axi", "cocotb.s_axil", "cocotb.s_lookup", "cocotb.s_tel",
                      "cocotb.m_decision", "cocotb.m_event"):
             logging.getLogger(name).setLevel(logging.WARNING)
+
+        # The sync ports stay idle unless a link drives them
+        self.has_sync = hasattr(dut, prefix + "s_sync_tvalid")
+        if self.has_sync:
+            self.port("s_sync_tvalid").value = 0
+            self.port("s_sync_tdata").value = 0
+            self.port("m_sync_tready").value = 1
         for source in (self.axil.write_if, self.axil.read_if):
             source.log.setLevel(logging.WARNING)
         for stream in (self.lookups, self.tel, self.decisions, self.events):
@@ -255,9 +267,13 @@ class Bench:
     def cycle(self):
         return self.monitor.cycle
 
+    def port(self, name):
+        """Handle of a port of this block, under the bench's prefix."""
+        return getattr(self.dut, self.prefix + name)
+
     async def _drain_sinks(self):
         while True:
-            await ClockCycles(self.dut.clk, 256)
+            await ClockCycles(self.clk, 256)
             while not self.decisions.empty():
                 self.decisions.recv_nowait()
             while not self.events.empty():
@@ -267,10 +283,9 @@ class Bench:
     # Reset and start-up
     # ------------------------------------------------------------------
     async def reset(self, cycles=4):
-        dut = self.dut
-        dut.rst.value = 1
-        await ClockCycles(dut.clk, cycles)
-        dut.rst.value = 0
+        self.rst.value = 1
+        await ClockCycles(self.clk, cycles)
+        self.rst.value = 0
         self.reset_cycle = self.cycle
         self.scoreboard.reset()
         self.pushed = 0
@@ -280,16 +295,18 @@ class Bench:
             self.model.ramp_origin = self.reset_cycle
 
     def check_quiet_in_reset(self):
-        dut = self.dut
-        for name in ("s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
-                     "s_lookup_tready", "m_decision_tvalid", "s_tel_tready", "m_event_tvalid"):
-            if int(getattr(dut, name).value):
+        names = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+                 "s_lookup_tready", "m_decision_tvalid", "s_tel_tready", "m_event_tvalid"]
+        if self.has_sync:
+            names += ["m_sync_tvalid", "s_sync_tready"]
+        for name in names:
+            if int(self.port(name).value):
                 raise BenchError(f"{name} is high during reset")
 
     async def start(self, quiet=True, decision_pause=None, event_pause=None):
         """Reset, wait for the sweep, read BUILD and build the model."""
-        self.dut.s_lookup_tvalid.value = 0
-        self.dut.s_tel_tvalid.value = 0
+        self.port("s_lookup_tvalid").value = 0
+        self.port("s_tel_tvalid").value = 0
         await self.reset()
         await self.wait_init()
         build = Build.from_register(await self.read(F.REG_BUILD))
@@ -320,7 +337,7 @@ class Bench:
                 return self.cycle - start
             if self.cycle - start > INIT_LIMIT:
                 raise BenchError(f"INIT_DONE still low {self.cycle - start} clocks after reset")
-            await ClockCycles(self.dut.clk, 64)
+            await ClockCycles(self.clk, 64)
 
     async def sync_tick(self):
         tick = await self.read(F.REG_TICK)
@@ -446,24 +463,24 @@ class Bench:
         clocks. The master's response sinks take the beats too, and they
         belong to no request of its own, so they are dropped.
         """
-        dut = self.dut
+        port = self.port
         taken = {}
         data = None
         for clock in range(1, limit):
-            await RisingEdge(dut.clk)
+            await RisingEdge(self.clk)
             for channel in ("ar", "aw", "w"):
-                if channel not in taken and int(getattr(dut, f"s_axil_{channel}valid").value) \
-                        and int(getattr(dut, f"s_axil_{channel}ready").value):
+                if channel not in taken and int(port(f"s_axil_{channel}valid").value) \
+                        and int(port(f"s_axil_{channel}ready").value):
                     taken[channel] = clock
-            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-                data = int(dut.s_axil_rdata.value)
+            if int(port("s_axil_rvalid").value) and int(port("s_axil_rready").value):
+                data = int(port("s_axil_rdata").value)
                 taken["r"] = clock
-            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+            if int(port("s_axil_bvalid").value) and int(port("s_axil_bready").value):
                 taken["b"] = clock
-            await FallingEdge(dut.clk)
+            await FallingEdge(self.clk)
             for channel in ("ar", "aw", "w"):
                 if channel in taken:
-                    getattr(dut, f"s_axil_{channel}valid").value = 0
+                    port(f"s_axil_{channel}valid").value = 0
             if "r" in taken and "b" in taken:
                 break
         for sink in (self.axil.read_if.r_channel, self.axil.write_if.b_channel):
@@ -530,7 +547,7 @@ class Bench:
                 return
             if self.cycle - start > limit:
                 raise BenchError(f"DONE_COUNT {done} stuck below {self.pushed} for {limit} clocks")
-            await ClockCycles(self.dut.clk, 4)
+            await ClockCycles(self.clk, 4)
 
     async def command(self, command, expect=F.ERR_NONE):
         await self.push(command)
@@ -596,11 +613,11 @@ class Bench:
     # Waiting and checking
     # ------------------------------------------------------------------
     async def clocks(self, count):
-        await ClockCycles(self.dut.clk, count)
+        await ClockCycles(self.clk, count)
 
     async def until(self, cycle):
         while self.cycle < cycle:
-            await RisingEdge(self.dut.clk)
+            await RisingEdge(self.clk)
 
     async def settle(self, extra=8):
         """Wait until every accepted lookup has its decision and the model has caught up."""
@@ -611,8 +628,8 @@ class Bench:
             if self.cycle - start > 4 * self.latency + 20000:
                 raise BenchError(f"{self.scoreboard.waiting()} lookups have no decision after "
                                  f"{self.cycle - start} clocks")
-            await ClockCycles(self.dut.clk, 1)
-        await ClockCycles(self.dut.clk, extra)
+            await ClockCycles(self.clk, 1)
+        await ClockCycles(self.clk, extra)
         self.scoreboard.process()
 
     async def check_counters(self, names=None, exact_scan_ops=False):
@@ -658,7 +675,7 @@ class Bench:
         while any(kind == "lookup" and cycle <= edge - COUNT_DELAY for cycle, kind, _ in self.scoreboard.inputs):
             if self.cycle - start > 4 * self.latency + 20000:
                 raise BenchError(f"lookups before cycle {edge - COUNT_DELAY} have no decision")
-            await ClockCycles(self.dut.clk, 1)
+            await ClockCycles(self.clk, 1)
         self.scoreboard.process()
 
     async def read_conn(self, slot):

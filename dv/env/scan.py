@@ -147,7 +147,7 @@ class ScanStream:
             if bench.lookups.queue_occupancy_frames < FEED_LOW:
                 for frame in bench.filler(FEED_CHUNK):
                     bench.send_lookup(frame)
-            await ClockCycles(bench.dut.clk, 8)
+            await ClockCycles(bench.clk, 8)
 
     async def start(self, frames=(), head=16, decision_pause=None):
         """Write SCAN_FORCE, start the stream and then the scanner."""
@@ -166,7 +166,7 @@ class ScanStream:
         self.feeder = cocotb.start_soon(self.feed())
         first = bench.scoreboard.lookups_seen
         while bench.scoreboard.lookups_seen == first:
-            await ClockCycles(bench.dut.clk, 1)
+            await ClockCycles(bench.clk, 1)
 
         # Everything from here on is back to back, so the first clock that
         # takes no lookup holds the first scan op
@@ -183,7 +183,7 @@ class ScanStream:
         while len(self.ops) < count:
             if limit is not None and bench.cycle - start > limit:
                 raise BenchError(f"{len(self.ops)} scan ops after {limit} clocks, waiting for {count}")
-            await ClockCycles(bench.dut.clk, 1)
+            await ClockCycles(bench.clk, 1)
 
     async def stop(self):
         """Let the queued lookups drain, stop the scanner and resolve its last scan ops.
@@ -200,7 +200,7 @@ class ScanStream:
         self.stop_issue = bench.cycle
         await bench.write(F.REG_SCAN_INTVL, 0)
         self.stop_response = bench.cycle
-        await ClockCycles(bench.dut.clk, 2 * WRITE_SETTLE + 8)
+        await ClockCycles(bench.clk, 2 * WRITE_SETTLE + 8)
         bench.monitor.on_cycle.remove(self.hook)
         self.phase = "off"
         await bench.settle(extra=bench.latency + 16)
