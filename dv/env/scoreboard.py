@@ -146,13 +146,15 @@ class Scoreboard:
     # Events
     # ------------------------------------------------------------------
     def expected_drops(self):
+        model = self.bench.model
         received = len(self.received_events)
-        expected = len(self.bench.model.events)
+        expected = len(model.events) + len(model.sync_events)
         return expected - received if expected >= received else None
 
     def check_events(self):
+        self.check_sync_events()
         expected = self.bench.model.events
-        received = [raw for _, raw in self.received_events]
+        received = [raw for _, raw in self.received_events if raw & 0xF != F.EV_SYNC]
         groups = []
         for operation, value, mask in expected:
             if groups and groups[-1][0] == operation:
@@ -188,6 +190,28 @@ class Scoreboard:
             self.fail(f"event {F.event_name(received[position])} does not match the model's events")
         elif dropped != len(expected) - len(received):
             self.fail(f"{dropped} expected events are missing")
+
+    def check_sync_events(self):
+        """SYNC events come from a source of their own, so they are checked in their own order."""
+        expected = self.bench.model.sync_events
+        received = [raw for _, raw in self.received_events if raw & 0xF == F.EV_SYNC]
+        total_expected = len(self.bench.model.events) + len(expected)
+        drops = total_expected != len(self.received_events)
+        position = 0
+        for raw in received:
+            while position < len(expected) and raw & expected[position][2] != expected[position][1] & expected[position][2]:
+                if not drops:
+                    self.fail(f"event {F.event_name(raw)} received, the model expects "
+                              f"{F.event_name(expected[position][1])} (raised near cycle {expected[position][0]})")
+                    return
+                position += 1
+            if position == len(expected):
+                self.fail(f"event {F.event_name(raw)} does not match the model's SYNC events")
+                return
+            position += 1
+        if not drops and position != len(expected):
+            for _, value, _ in expected[position:position + 4]:
+                self.fail(f"event {F.event_name(value)} expected, none received")
 
     # ------------------------------------------------------------------
     # Results

@@ -20,6 +20,7 @@ EV_ECC_CORR = 3
 EV_ECC_LOST = 4
 EV_POOL_EMPTY = 5
 EV_POOL_FULL = 6
+EV_SYNC = 7
 
 # TCP flags
 FIN = 0x01
@@ -134,6 +135,17 @@ REG_FTICK = 0x0D4
 REG_CONN_STATE = 0x0D8
 REG_RAMP_TIME = 0x0DC
 REG_TEL_KIND = 0x0E0
+REG_SYNC_ROLE = 0x100
+REG_SYNC_CTRL = 0x104
+REG_SYNC_HB = 0x108
+REG_SYNC_STATUS_PERIOD = 0x10C
+REG_SYNC_TIMEOUT = 0x110
+REG_WALK_INTVL = 0x114
+REG_SYNC_STATUS = 0x118
+REG_SYNC_SEQ = 0x11C
+REG_SYNC_PEER = 0x120
+REG_SCNT_BASE = 0x140
+SYNC_REGISTERS = range(REG_SYNC_ROLE, REG_SYNC_PEER + 4, 4)
 
 ID_VALUE = 0x53544C42
 
@@ -191,6 +203,9 @@ def event_name(value):
     names = {EV_EVICTED: "EVICTED", EV_REHOMED: "REHOMED", EV_ECC_CORR: "ECC_CORR",
              EV_ECC_LOST: "ECC_LOST", EV_POOL_EMPTY: "POOL_EMPTY", EV_POOL_FULL: "POOL_FULL"}
     kind = value & 0xF
+    if kind == EV_SYNC:
+        return (f"SYNC cause={(value >> 16) & 0xF} role={(value >> 20) & 3} state={(value >> 22) & 3} "
+                f"gen={(value >> 24) & 0xFF} seq={(value >> 32) & 0xFFFF} kind={(value >> 48) & 0xF}")
     return (f"{names.get(kind, kind)} pool={(value >> 8) & 0xFF} slot={(value >> 16) & 0xFFF} "
             f"slot2={(value >> 28) & 0xFFF} loc=s{(value >> 40) & 1}b{(value >> 41) & 1}"
             f"w{(value >> 42) & 3}i{(value >> 44) & 0x1FFF} fp={value >> 64:#x}")

@@ -10,6 +10,8 @@ from operator import itemgetter
 from . import fields as F
 from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
+from .sync import (RST_STATUS_PERIOD, RST_SYNC_HB, RST_TIMEOUT, RST_WALK_INTVL, SC_ADDED, SC_REMOVED, Change,
+                   Location, SyncBlock, diff_states, flow_state)
 
 INFINITY = float("inf")
 stamp_start = itemgetter(0)
@@ -45,13 +47,17 @@ REG_RESET = {
     F.REG_PEND_SHIFT: 8,
     F.REG_TPEND_SHIFT: 2,
     F.REG_STALE_RATE: 0x10,
-    F.REG_EVENT_MASK: 0x7E,
+    F.REG_EVENT_MASK: 0xFE,
     F.REG_ECC_INJECT: 0,
     F.REG_FLOWLET_TICK_PERIOD: 0,
     F.REG_SCAN_FORCE: 0,
     F.REG_RAMP_PERIOD: RAMP_RESET_PERIOD,
     F.REG_CONN_SELECT: 0,
     F.REG_CNT_SELECT: 0,
+    F.REG_SYNC_HB: RST_SYNC_HB,
+    F.REG_SYNC_STATUS_PERIOD: RST_STATUS_PERIOD,
+    F.REG_SYNC_TIMEOUT: RST_TIMEOUT,
+    F.REG_WALK_INTVL: RST_WALK_INTVL,
 }
 REG_MASK = {
     F.REG_TICK_PERIOD: 0xFFFFFFFF,
@@ -62,8 +68,12 @@ REG_MASK = {
     F.REG_PEND_SHIFT: 0xF,
     F.REG_TPEND_SHIFT: 0xF,
     F.REG_STALE_RATE: 0xFFFF,
-    F.REG_EVENT_MASK: 0x7F,
+    F.REG_EVENT_MASK: 0xFF,
     F.REG_CNT_SELECT: 0xFFFF,
+    F.REG_SYNC_HB: 0xFFFF,
+    F.REG_SYNC_STATUS_PERIOD: 0xFFFF,
+    F.REG_SYNC_TIMEOUT: 0xFFFF,
+    F.REG_WALK_INTVL: 0xFFFF,
 }
 
 # Registers that a build without the flow table reads as zero
@@ -187,6 +197,11 @@ class Build:
     @property
     def name(self):
         return "default" if self.has_ftab else "minimal"
+
+    def register_value(self):
+        """BUILD as the block reads it."""
+        return (self.has_tree | self.has_weight << 1 | self.has_ecc << 2 | self.has_ftab << 3
+                | self.slot_w << 8 | self.bkt_w << 16 | self.pool_w << 24)
 
     @property
     def slots(self):
@@ -568,6 +583,10 @@ class StlModel:
         self.call_cycle = 0
         self.limit_decisions = 0
         self.full_memo = {}
+        self.sync = SyncBlock(build)
+        self.sync_events = []
+        self.capture = getattr(self, "capture", False)
+        self.on_change = getattr(self, "on_change", None)
 
     # ------------------------------------------------------------------
     # Counters
@@ -617,6 +636,8 @@ class StlModel:
             self.err_info = 0
             self.err_cmd = 0
             self.err_count = 0
+        if address in F.SYNC_REGISTERS:
+            self.sync.write_register(address, value, self.call_cycle)
 
     def flowlet_period_write(self, edge, value):
         """A write of FLOWLET_TICK_PERIOD whose response rose at this edge."""
@@ -668,6 +689,10 @@ class StlModel:
             return self.tel_kind
         if address in FTAB_REG_MASK and not self.build.has_ftab:
             return 0
+        if address in (F.REG_SYNC_ROLE, F.REG_SYNC_STATUS, F.REG_SYNC_SEQ, F.REG_SYNC_PEER):
+            return self.sync.register_value(address)
+        if F.REG_SCNT_BASE <= address < F.REG_SCNT_BASE + 4 * len(self.sync.counters):
+            return self.sync.counters[(address - F.REG_SCNT_BASE) // 4]
         return self.regs.get(address, 0)
 
     def slot_dynamics(self, slot):
@@ -1767,6 +1792,23 @@ class StlModel:
     # Lookup
     # ------------------------------------------------------------------
     def lookup(self, cycle, data, decision, future_records=()):
+        """Resolve one lookup, and with capture on record its flow state changes."""
+        if not self.capture or self.table is None:
+            return self.resolve(cycle, data, decision, future_records)
+        digest = flow_hash(flow_key(data), self.build.bkt_w)
+        locations = self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
+        before = {location: flow_state(self.table.entry(location)) for location in locations}
+        result = self.resolve(cycle, data, decision, future_records)
+        self.changed(before, cycle, "lookup")
+        return result
+
+    def changed(self, before, cycle, kind):
+        after = {location: flow_state(self.table.entry(location)) for location in before}
+        change = Change(self.operation, cycle, kind, diff_states(before, after))
+        if self.on_change is not None:
+            self.on_change(change)
+
+    def resolve(self, cycle, data, decision, future_records=()):
         """Resolve one lookup against the decision the block gave, return mismatches.
 
         future_records are the telemetry records accepted after the lookup and
@@ -2094,6 +2136,13 @@ class StlModel:
 
     def scan_op(self, index, cycle=None):
         """Scan op issued at cycle, by default the cycle of the scoreboard call that runs it."""
+        if not self.capture:
+            return self.scan(index, cycle)
+        before = {location: flow_state(self.table.entry(location)) for location in self.table.scan_locations(index)}
+        self.scan(index, cycle)
+        self.changed(before, self.call_cycle if cycle is None else cycle, "scan")
+
+    def scan(self, index, cycle=None):
         self.operation += 1
         cycle = self.call_cycle if cycle is None else cycle
         removed = 0
@@ -2128,3 +2177,49 @@ class StlModel:
         # The ops ran before the call, so their decrements are in force at its cycle
         for index in sorted(indices):
             self.scan_op(index, self.call_cycle - COUNT_DELAY - SCAN_SPACING)
+
+    # ------------------------------------------------------------------
+    # State sync
+    # ------------------------------------------------------------------
+    def emit_sync(self):
+        """SYNC events of the sync block that EVENT_MASK lets through."""
+        if not (self.regs[F.REG_EVENT_MASK] >> F.EV_SYNC) & 1:
+            self.sync.events.clear()
+        while self.sync.events:
+            cycle, value, mask = self.sync.events.pop(0)
+            self.sync_events.append((cycle, value, mask))
+
+    def sync_apply(self, record, cycle):
+        """A sync op writes its location with the record's flow state and the block's own ticks.
+
+        LIVE, SYNC_ADDED and SYNC_REMOVED follow the entry it replaces, and
+        the live counts move from the member it replaces to the one it writes.
+        """
+        self.operation += 1
+        location = Location(record.location.stash, record.location.sub, record.location.way, record.location.index)
+        entry = self.table.entry(location)
+        old_valid = entry.valid
+        old_member = entry.member
+        valid, closing, fp, member = record.flow
+        if valid:
+            entry.write(fp, member, self.tick, closing, self.flowlet_tick(cycle), 0)
+        else:
+            entry.clear()
+        if valid and not old_valid:
+            self.count(F.GC_LIVE)
+            self.sync.count(SC_ADDED)
+        if old_valid and not valid:
+            self.count(F.GC_LIVE, -1)
+            self.sync.count(SC_REMOVED)
+        if old_valid and valid and old_member == member:
+            return
+        window = cycle + COUNT_DELAY + 64
+        if old_valid:
+            self.conn_slot(old_member).vague_change(cycle, window, -1)
+        if valid:
+            self.conn_slot(member).vague_change(cycle, window, 1)
+
+    def restamp(self):
+        """The first scanner pass after a promotion stamps every valid entry with the current tick."""
+        for _, entry in self.table.valid_entries():
+            entry.last_seen = self.tick

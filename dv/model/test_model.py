@@ -583,11 +583,11 @@ def test_member_add_limit_errors():
 
 def test_limit_registers_by_build():
     model = StlModel(Build())
-    assert model.register_value(F.REG_EVENT_MASK) == 0x7E
+    assert model.register_value(F.REG_EVENT_MASK) == 0xFE
     assert model.register_value(F.REG_RAMP_PERIOD) == 0x10000
     model.write_register(F.REG_EVENT_MASK, 0xFFFFFFFF)
     model.write_register(F.REG_CONN_SELECT, 0xFFFFFFFF)
-    assert model.register_value(F.REG_EVENT_MASK) == 0x7F
+    assert model.register_value(F.REG_EVENT_MASK) == 0xFF
     assert model.register_value(F.REG_CONN_SELECT) == 0xFFF
 
     # Ramp time from reset, then restarted by a write at edge 70000

@@ -531,13 +531,13 @@ async def test_registers(dut):
     assert (build >> 8) & 0xF == bench.slot_w
     has_ftab = bench.model.has_ftab
     for addr, value in ((0x40, 0x10000), (0x44, 0x40), (0x48, 2), (0x4C, 0x10), (0x50, 0),
-                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0x7E), (0x64, 0), (0xFFC, 0),
+                        (0x54, 8), (0x58, 2), (0x5C, 0x10), (0x60, 0xFE), (0x64, 0), (0xFFC, 0),
                         (RAMP_PERIOD, 0x10000 if has_ftab else 0), (CONN_SELECT, 0), (RAMP_TIME, 0)):
         assert await bench.read(addr) == value, hex(addr)
-    assert int(dut.event_mask.value) == 0x7E
+    assert int(dut.event_mask.value) == 0xFE
     await bench.write(EVENT_MASK, 0xFFFFFFFF)
-    assert await bench.read(EVENT_MASK) == 0x7F
-    assert int(dut.event_mask.value) == 0x7F
+    assert await bench.read(EVENT_MASK) == 0xFF
+    assert int(dut.event_mask.value) == 0xFF
     await bench.write(EVENT_MASK, 0x15)
     assert await bench.read(EVENT_MASK) == 0x15
     assert int(dut.event_mask.value) == 0x15
