@@ -10,8 +10,9 @@ from operator import itemgetter
 from . import fields as F
 from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
+from .ftab import Location
 from .sync import (RST_STATUS_PERIOD, RST_SYNC_HB, RST_TIMEOUT, RST_WALK_INTVL, SC_ADDED, SC_REMOVED, Change,
-                   Location, SyncBlock, diff_states, flow_state)
+                   SyncBlock, diff_states, flow_state)
 
 INFINITY = float("inf")
 stamp_start = itemgetter(0)
@@ -637,7 +638,7 @@ class StlModel:
             self.err_cmd = 0
             self.err_count = 0
         if address in F.SYNC_REGISTERS:
-            self.sync.write_register(address, value, self.call_cycle)
+            self.sync_write(address, value, self.call_cycle)
 
     def flowlet_period_write(self, edge, value):
         """A write of FLOWLET_TICK_PERIOD whose response rose at this edge."""
@@ -2188,6 +2189,18 @@ class StlModel:
         while self.sync.events:
             cycle, value, mask = self.sync.events.pop(0)
             self.sync_events.append((cycle, value, mask))
+
+    def sync_receive(self, raw, cycle):
+        """A record accepted on s_sync, applied as a sync op when it is DATA that the block takes."""
+        record = self.sync.receive(raw, cycle)
+        if record is not None and self.table is not None:
+            self.sync_apply(record, cycle)
+        self.emit_sync()
+        return record
+
+    def sync_write(self, address, value, cycle):
+        self.sync.write_register(address, value, cycle)
+        self.emit_sync()
 
     def sync_apply(self, record, cycle):
         """A sync op writes its location with the record's flow state and the block's own ticks.

@@ -206,6 +206,17 @@ class Change:
         return [lane_of(location) for location, _ in self.items]
 
 
+def walk_items(table, index):
+    """The nine locations of a walk op with their flow state, in lane order."""
+    return [(location, flow_state(table.entry(location))) for location in walk_locations(index)]
+
+
+def records_of(items, first_seq, gen, state):
+    """DATA records of one operation, numbered on from first_seq."""
+    return [data_record((first_seq + number) & 0xFFFF, gen, state, location, flow)
+            for number, (location, flow) in enumerate(items)]
+
+
 def diff_states(before, after):
     """Locations whose valid bit, closing mark, fingerprint or member changed."""
     return [(location, after[location]) for location in before if before[location] != after[location]]
@@ -305,9 +316,11 @@ class SyncBlock:
         self.refused = 0
         self.peer = 0
 
+        # One generation serves both roles, so a promoted standby walks on from the last one it saw
+        self.gen = 0
+
         # Active side
         self.state = OUT
-        self.gen = 0
         self.seq = 0
         self.seq_free = True
         self.skip = False
@@ -315,7 +328,6 @@ class SyncBlock:
 
         # Standby side
         self.standby_state = OUT
-        self.standby_gen = 0
         self.expected = None
         self.gap_since_start = False
         self.accepted_seq = 0
@@ -340,12 +352,9 @@ class SyncBlock:
         return OUT
 
     def status_word(self):
-        return (self.role | self.current_state() << 4 | self.current_gen() << 8 | self.promo_state << 16
+        return (self.role | self.current_state() << 4 | self.gen << 8 | self.promo_state << 16
                 | self.promoted << 20 | self.refused << 21 | int(self.role == ACTIVE and self.state == WALK) << 22
                 | self.role_refused << 24)
-
-    def current_gen(self):
-        return self.gen if self.role == ACTIVE else self.standby_gen
 
     def seq_word(self):
         return self.seq | self.accepted_seq << 16
@@ -379,11 +388,11 @@ class SyncBlock:
             self.queue.clear()
             self.last_good = cycle
             self.state_changes.append((cycle, OUT))
-            self.event(cycle, CAUSE_ROLE, OUT, self.standby_gen)
+            self.event(cycle, CAUSE_ROLE, OUT, self.gen)
         else:
             self.role = ALONE
             self.queue.clear()
-            self.event(cycle, CAUSE_ROLE, OUT, self.current_gen())
+            self.event(cycle, CAUSE_ROLE, OUT, self.gen)
         return True
 
     def write_register(self, address, value, cycle):
@@ -500,7 +509,7 @@ class SyncBlock:
             if record is not None:
                 self.event(cycle, cause, state, record.gen, record.seq, record.kind, True)
             else:
-                self.event(cycle, cause, state, self.standby_gen)
+                self.event(cycle, cause, state, self.gen)
 
     def standby_record(self, record, cycle):
         self.last_good = cycle
@@ -514,12 +523,12 @@ class SyncBlock:
         self.accepted_seq = record.seq
 
         if record.kind == WALK_START:
-            self.standby_gen = record.gen
+            self.gen = record.gen
             self.gap_since_start = False
             self.standby_move(WALK, cycle, CAUSE_WALK, record)
             return None
         if record.kind == WALK_END:
-            if (self.standby_state == WALK and self.standby_gen == record.gen and not self.gap_since_start):
+            if (self.standby_state == WALK and self.gen == record.gen and not self.gap_since_start):
                 self.count(SC_WALKS)
                 self.standby_move(IN_SYNC, cycle, CAUSE_WALK, record)
                 return None
@@ -553,7 +562,7 @@ class SyncBlock:
 
     def status_record(self):
         """The STATUS the standby sends now."""
-        return status_record(self.standby_state, self.accepted_seq, self.standby_gen, self.geom)
+        return status_record(self.standby_state, self.accepted_seq, self.gen, self.geom)
 
 
 # ----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 import copy
 
 from model import fields as F
+from model import sync
 from model.ftab import (CODE_BITS, DATA_POSITIONS, LOST, Location, decode_syndrome, encode, hamming_position,
                         syndrome)
 from model.hashes import (crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, flow_key, keys_for_buckets,
@@ -1180,3 +1181,283 @@ def test_record_during_key_commit():
     model.telemetry(F.pack_ecn(7, 5, 500), 310)
     assert dynamics.pend_range(400, 12, 40) == (0, 0)
     assert 310 not in dynamics.vague_stamps
+
+
+# ----------------------------------------------------------------------------
+# State sync records
+# ----------------------------------------------------------------------------
+
+def crc_by_division(value, nbits):
+    """CRC-16 with start 0xFFFF as the remainder of (message x^16 + 0xFFFF x^nbits) by x^16 + 0x1021."""
+    remainder = (value << 16) ^ (0xFFFF << nbits)
+    while remainder.bit_length() > 16:
+        remainder ^= 0x11021 << (remainder.bit_length() - 17)
+    return remainder
+
+
+def hand_record(body):
+    return body | crc_by_division(body, 176) << 176
+
+
+def hand_data(seq, gen, state, stash, sub, way, index, valid=0, closing=0, member=0, fp=0):
+    return hand_record(1 | state << 4 | seq << 8 | gen << 24 | stash << 32 | sub << 33 | way << 34 | index << 36
+                       | valid << 49 | closing << 50 | member << 51 | fp << 64)
+
+
+def hand_marker(kind, seq, gen, state, geom):
+    return hand_record(kind | state << 4 | seq << 8 | gen << 24 | geom << 32)
+
+
+def capturing(model):
+    changes = []
+    model.capture = True
+    model.on_change = changes.append
+    return changes
+
+
+def test_record_crc_by_division():
+    # CRC-16/IBM-3740 has the same form (start 0xFFFF, no reflection, no xor out)
+    assert crc_by_division(CHECK_STRING, 72) == 0x29B1
+    body = 1 | 3 << 4 | 0x1234 << 8 | 7 << 24 | 1 << 33 | 2 << 34 | 300 << 36 | 1 << 49 | 301 << 51 | 0xDEADBEEF << 64
+    assert sync.record_crc(body) == crc_by_division(body, 176)
+    record = sync.Record(hand_record(body))
+    assert record.crc_ok and record.kind == sync.DATA and record.seq == 0x1234
+    assert not sync.Record(hand_record(body) ^ 1 << 100).crc_ok
+
+
+def test_records_of_insert_and_stash():
+    model = limited_pool([256])
+    changes = capturing(model)
+    keys = keys_for_buckets(limit_key(40), 13, 500, 600, count=17)
+    fps = [flow_hash(flow_key(key), 13).fp for key in keys]
+    for number, key in enumerate(keys[:16]):
+        decide(model, 1000 + number, key, status=F.P2C, member=256, insert=1)
+
+    # A on a tie, then the emptier bucket, then the stash in entry order
+    first = sync.records_of(changes[0].items, 5, 0, sync.OUT)
+    assert first == [hand_data(5, 0, 0, 0, 0, 0, 500, 1, 0, 256, fps[0])]
+    second = sync.records_of(changes[1].items, 6, 0, sync.OUT)
+    assert second == [hand_data(6, 0, 0, 0, 1, 0, 600, 1, 0, 256, fps[1])]
+    stash = sync.records_of(changes[15].items, 20, 2, sync.IN_SYNC)
+    assert stash == [hand_data(20, 2, 3, 1, 0, 0, 7, 1, 0, 256, fps[15])]
+    assert all(len(change.items) == 1 for change in changes)
+
+    # Eviction overwrites the oldest way, A[500].0 on a tie, in one record
+    decide(model, 1100, keys[16], status=F.P2C, member=256, insert=1)
+    assert sync.records_of(changes[-1].items, 21, 2, sync.IN_SYNC) == [
+        hand_data(21, 2, 3, 0, 0, 0, 500, 1, 0, 256, fps[16])]
+
+    # RST deletes with an empty record, a hit that only moves the tick sends nothing
+    model.tick = 9
+    decide(model, 1200, keys[1], status=F.HIT, member=256, hit=1)
+    assert changes[-1].items == []
+    decide(model, 1201, with_flags(keys[16], F.RST), status=F.HIT, member=256, hit=1, delete=1)
+    assert sync.records_of(changes[-1].items, 22, 2, sync.IN_SYNC) == [hand_data(22, 2, 3, 0, 0, 0, 500)]
+
+    # FIN sets the closing mark, which is a change
+    decide(model, 1202, with_flags(keys[1], F.FIN), status=F.HIT, member=256, hit=1, closing=1)
+    assert sync.records_of(changes[-1].items, 23, 2, sync.IN_SYNC) == [
+        hand_data(23, 2, 3, 0, 1, 0, 600, 1, 1, 256, fps[1])]
+
+
+def test_records_of_rehome():
+    model = limited_pool([256])
+    changes = capturing(model)
+    keys = keys_for_buckets(limit_key(60), 13, 70, 80, count=3)
+    for number, key in enumerate(keys):
+        decide(model, 1000 + number, key, status=F.P2C, member=256, insert=1)
+    run_commands(model, [F.cmd_member_add(257, LIMIT_POOL), F.cmd_member_down(256),
+                         F.cmd_epoch_commit(LIMIT_POOL)], 1100)
+
+    # The third flow sits at A[70].1 and keeps its place under the new member
+    decide(model, 1200, keys[2], epoch=2, status=F.P2C, member=257, rehome=1)
+    fp = flow_hash(flow_key(keys[2]), 13).fp
+    assert sync.records_of(changes[-1].items, 0xFFFF, 4, sync.WALK) == [
+        hand_data(0xFFFF, 4, 1, 0, 0, 1, 70, 1, 0, 257, fp)]
+
+
+def test_records_of_scan_and_walk_op():
+    model = limited_pool([300, 301, 302, 303])
+    changes = capturing(model)
+    model.tick = 100
+    rows = [(Location(0, 0, 0, 16), 300, 0, 0), (Location(0, 0, 1, 16), 301, 100, 0),
+            (Location(0, 1, 0, 16), 303, 98, 1), (Location(1, 0, 0, 0), 305, 100, 0)]
+    for number, (location, member, seen, closing) in enumerate(rows):
+        model.table.entry(location).write(number + 1, member, seen, closing)
+
+    # AGED A0, kept A1, CLOSED B0 and PURGED stash 0, in lane order
+    model.scan_op(16, 2000)
+    assert [model.gcnt[index] for index in (F.GC_AGED, F.GC_CLOSED, F.GC_PURGED)] == [1, 1, 1]
+    assert sync.records_of(changes[-1].items, 40, 0, sync.OUT) == [
+        hand_data(40, 0, 0, 0, 0, 0, 16), hand_data(41, 0, 0, 0, 1, 0, 16), hand_data(42, 0, 0, 1, 0, 0, 0)]
+
+    # A walk op of index 16 sends all nine locations as they stand
+    expected = [hand_data(50, 1, 1, 0, 0, 0, 16), hand_data(51, 1, 1, 0, 0, 1, 16, 1, 0, 301, 2)]
+    expected += [hand_data(50 + way, 1, 1, 0, 0, way, 16) for way in (2, 3)]
+    expected += [hand_data(54 + way, 1, 1, 0, 1, way, 16) for way in range(4)]
+    expected.append(hand_data(58, 1, 1, 1, 0, 0, 0))
+    assert sync.records_of(sync.walk_items(model.table, 16), 50, 1, sync.WALK) == expected
+
+
+GEOM = Build().register_value() | 1 << 28
+
+
+def standby_block(build=None):
+    model = StlModel(build or Build())
+    model.write_register(F.REG_SYNC_ROLE, sync.STANDBY)
+    return model
+
+
+def causes(model):
+    model.emit_sync()
+    return [(value >> 16) & 0xF for _, value, _ in model.sync_events]
+
+
+def test_standby_walk_gap_and_peer_state():
+    model = standby_block()
+    assert GEOM == 0xF | 12 << 8 | 13 << 16 | 8 << 24 | 1 << 28
+    fp = 0x1122334455667788
+    model.sync_receive(hand_marker(2, 10, 1, 1, GEOM), 100)
+    model.sync_receive(hand_data(11, 1, 1, 0, 1, 2, 77, 1, 1, 300, fp), 101)
+    assert model.sync.standby_state == sync.WALK
+    model.sync_receive(hand_marker(3, 12, 1, 1, GEOM), 102)
+    assert model.sync.standby_state == sync.IN_SYNC
+    entry = model.table.entry(Location(0, 1, 2, 77))
+    assert (entry.valid, entry.closing, entry.fp, entry.member, entry.mark) == (1, 1, fp, 300, 0)
+    assert model.gcnt[F.GC_LIVE] == 1 and model.sync.counters[sync.SC_ADDED] == 1
+    assert model.register_value(F.REG_SYNC_SEQ) == 12 << 16
+    assert model.register_value(F.REG_SYNC_STATUS) == sync.STANDBY | sync.IN_SYNC << 4 | 1 << 8
+    assert model.sync.status_record() == hand_marker(5, 12, 1, 3, GEOM)
+
+    # A heartbeat of an active that came back OUT takes the standby out with no gap
+    model.sync_receive(hand_marker(4, 13, 1, 0, GEOM), 200)
+    assert model.sync.standby_state == sync.OUT and model.sync.counters[sync.SC_GAPS] == 0
+
+    # A gap, then an invalid record over the entry
+    model.sync_receive(hand_data(15, 1, 0, 0, 1, 2, 77), 300)
+    assert model.sync.counters[sync.SC_GAPS] == 1
+    assert model.gcnt[F.GC_LIVE] == 0 and model.sync.counters[sync.SC_REMOVED] == 1
+    assert model.sync.counters[sync.SC_APPLIED] == 2 and model.sync.counters[sync.SC_WALKS] == 1
+    assert causes(model) == [sync.CAUSE_ROLE, sync.CAUSE_WALK, sync.CAUSE_WALK, sync.CAUSE_PEER_STATE,
+                             sync.CAUSE_GAP]
+
+    # WALK_END of a walk with a gap since its start is unexpected
+    model.sync_receive(hand_marker(2, 16, 2, 1, GEOM), 400)
+    model.sync_receive(hand_marker(4, 18, 2, 1, GEOM), 401)
+    model.sync_receive(hand_marker(3, 19, 2, 1, GEOM), 402)
+    assert model.sync.standby_state == sync.OUT
+    assert model.sync.counters[sync.SC_UNEXPECTED] == 1 and model.sync.counters[sync.SC_GAPS] == 2
+
+
+def test_standby_discards():
+    layout = Build(slot_w=8, bkt_w=9)
+    geom = 0xF | 8 << 8 | 9 << 16 | 8 << 24 | 1 << 28
+    model = standby_block(layout)
+    good = hand_data(1, 0, 0, 0, 0, 0, 5, 1, 0, 3, 99)
+    model.sync_receive(good ^ 1 << 120, 10)
+    model.sync_receive(hand_record(6 | 1 << 8), 11)
+    model.sync_receive(hand_data(2, 0, 0, 0, 0, 0, 512, 1, 0, 3, 99), 12)
+    model.sync_receive(hand_data(3, 0, 0, 1, 0, 0, 8, 1, 0, 3, 99), 13)
+    model.sync_receive(hand_data(4, 0, 0, 1, 1, 0, 2, 1, 0, 3, 99), 14)
+    model.sync_receive(hand_data(5, 0, 0, 0, 0, 0, 511, 1, 0, 256, 99), 15)
+    counters = model.sync.counters
+    assert [counters[index] for index in (sync.SC_BAD_CRC, sync.SC_BAD_KIND, sync.SC_BAD_RANGE)] == [1, 1, 4]
+    assert model.table.live() == 0 and counters[sync.SC_APPLIED] == 0
+
+    # A stranger's geometry is refused, and then every record is unexpected until a role write
+    model.sync_receive(hand_marker(4, 5, 0, 0, geom ^ 1 << 16), 20)
+    assert model.register_value(F.REG_SYNC_PEER) == geom ^ 1 << 16
+    assert model.register_value(F.REG_SYNC_STATUS) >> 21 & 1
+    model.sync_receive(hand_marker(4, 6, 0, 0, geom), 21)
+    assert counters[sync.SC_UNEXPECTED] == 1
+    model.write_register(F.REG_SYNC_ROLE, sync.STANDBY)
+    model.sync_receive(hand_marker(4, 7, 0, 0, geom), 22)
+    assert counters[sync.SC_UNEXPECTED] == 1 and not model.register_value(F.REG_SYNC_STATUS) >> 21 & 1
+
+    # STATUS at a standby and anything at ALONE are unexpected
+    model.sync_receive(hand_marker(5, 0, 0, 0, geom), 23)
+    model.write_register(F.REG_SYNC_ROLE, sync.ALONE)
+    model.sync_receive(good, 24)
+    assert counters[sync.SC_UNEXPECTED] == 3
+    assert causes(model)[:5] == [sync.CAUSE_ROLE, sync.CAUSE_BAD_CRC, sync.CAUSE_BAD_KIND, sync.CAUSE_BAD_RANGE,
+                                 sync.CAUSE_BAD_RANGE]
+
+    # SYNC events are masked by bit 7
+    model.write_register(F.REG_EVENT_MASK, 0x7E)
+    before = len(model.sync_events)
+    model.sync_receive(good, 25)
+    assert len(model.sync_events) == before and counters[sync.SC_UNEXPECTED] == 4
+
+
+def test_active_protocol():
+    model = StlModel(Build())
+    block = model.sync
+    model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
+    assert block.state == sync.OUT and block.next_seq() is None
+
+    # A STATUS saying OUT starts walk 1, and an older one does not restart it
+    model.sync_receive(hand_marker(5, 0, 0, 0, GEOM), 10)
+    assert (block.state, block.gen) == (sync.WALK, 1)
+    model.sync_receive(hand_marker(5, 0, 0, 0, GEOM), 11)
+    assert (block.state, block.gen) == (sync.WALK, 1)
+    block.sent(sync.Record(hand_marker(2, 7, 1, 1, GEOM)), 20)
+    assert block.next_seq() == 8
+    block.sent(sync.Record(hand_marker(3, 8, 1, 1, GEOM)), 30)
+    assert block.state == sync.WAIT and block.counters[sync.SC_WALKS] == 1
+
+    # IN_SYNC of an older walk changes nothing, of this one confirms it
+    model.sync_receive(hand_marker(5, 8, 0, 3, GEOM), 40)
+    assert block.state == sync.WAIT
+    model.sync_receive(hand_marker(5, 8, 1, 3, GEOM), 41)
+    assert block.state == sync.IN_SYNC
+
+    # A drop takes the active out and makes the next record skip one number
+    change = sync.Change(1, 50, "lookup", [(Location(0, 0, 0, 3), (1, 0, 5, 6))])
+    block.dropped(change, 50)
+    assert block.state == sync.OUT and block.next_seq() == 10 and block.counters[sync.SC_DROPPED] == 1
+    block.dropped(change, 51)
+    assert block.counters[sync.SC_DROPPED] == 2
+    assert causes(model) == [sync.CAUSE_ROLE, sync.CAUSE_STATUS, sync.CAUSE_WALK, sync.CAUSE_STATUS,
+                             sync.CAUSE_DROP]
+
+    # A walk running of the generation the standby names restarts
+    model.write_register(F.REG_SYNC_CTRL, 1)
+    assert (block.state, block.gen) == (sync.WALK, 2)
+    model.sync_receive(hand_marker(5, 9, 2, 0, GEOM), 60)
+    assert (block.state, block.gen) == (sync.WALK, 3)
+
+    # DATA at an active is unexpected
+    model.sync_receive(hand_data(1, 0, 0, 0, 0, 0, 5, 1, 0, 3, 99), 70)
+    assert block.counters[sync.SC_UNEXPECTED] == 1
+
+
+def test_roles_refused_and_promotion():
+    model = StlModel(Build())
+    model.write_register(F.REG_SYNC_ROLE, 3)
+    assert model.register_value(F.REG_SYNC_ROLE) == 0 and model.register_value(F.REG_SYNC_STATUS) >> 24 & 1
+    model.write_register(F.REG_SYNC_ROLE, sync.STANDBY)
+    assert model.register_value(F.REG_SYNC_STATUS) == sync.STANDBY
+    model.sync_receive(hand_marker(2, 1, 4, 1, GEOM), 10)
+    model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
+    assert model.register_value(F.REG_SYNC_STATUS) == sync.ACTIVE | 4 << 8 | sync.WALK << 16 | 1 << 20
+    minimal = StlModel(Build(0, 0, 0, 0))
+    for role in (sync.ACTIVE, sync.STANDBY):
+        minimal.write_register(F.REG_SYNC_ROLE, role)
+        assert minimal.register_value(F.REG_SYNC_ROLE) == 0
+        assert minimal.register_value(F.REG_SYNC_STATUS) == 1 << 24
+    minimal.sync_receive(hand_marker(4, 1, 0, 0, GEOM), 10)
+    assert minimal.sync.counters[sync.SC_UNEXPECTED] == 1
+
+
+def test_record_queue_drop_rule_and_walk_gate():
+    queue = sync.RecordQueue()
+    for _ in range(64):
+        assert queue.fits([0]) == (True, True)
+        queue.push([0])
+    assert queue.fits([0]) == (False, False) and queue.fits([1]) == (False, False)
+    queue.clear()
+    for _ in range(39):
+        queue.push([3, 8])
+    assert queue.walk_room()
+    queue.push([8])
+    assert not queue.walk_room()
