@@ -16,6 +16,7 @@ from cocotbext.axi.constants import AxiResp
 from model import fields as F
 from model.hashes import pack_lookup
 from model.stl_model import COUNT_DELAY, SCAN_SPACING, Build, StlModel
+from model.sync import SC_ADDED, SC_REMOVED
 
 from .scoreboard import Scoreboard
 
@@ -75,10 +76,12 @@ class Monitor:
         self.stall_limit = 20000
         self.progress_cycle = 0
         self.on_cycle = []
+        self.after_process = []
         self.write_addresses = []
         self.write_data = []
         self.response_open = False
         self.flowlet_period_edges = []
+        self.write_responses = []
 
         # STL_PORT_TRACE names a file that gets every port at every clock
         # edge, for a replay on a netlist
@@ -118,6 +121,7 @@ class Monitor:
                 return
             address = self.write_addresses.pop(0)
             value = self.write_data.pop(0)
+            self.write_responses.append((cycle - 1, address, value))
             model = self.bench.model
             if address == F.REG_FLOWLET_TICK_PERIOD:
                 self.flowlet_period_edges.append((cycle - 1, value))
@@ -129,7 +133,6 @@ class Monitor:
             self.response_open = False
 
     async def run(self):
-        dut = self.bench.dut
         scoreboard = self.bench.scoreboard
 
         # Ports are read as bit strings straight from the simulator, because a
@@ -204,6 +207,8 @@ class Monitor:
                                  f"with lookups in flight at cycle {cycle}")
 
             scoreboard.process()
+            for hook in self.after_process:
+                hook(cycle)
             if self.limit is not None and cycle > self.limit:
                 raise BenchError(f"watchdog: test ran past cycle {self.limit}")
 
@@ -390,6 +395,7 @@ class Bench:
         limit = 2 * buckets * max(interval, SCAN_SPACING)
         self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", True)
         start = await self.gcnt(F.GC_SCAN_OPS)
+        first = start % buckets
         await self.write(F.REG_SCAN_INTVL, interval)
         begin = self.cycle
         while (await self.gcnt(F.GC_SCAN_OPS) - start) % (1 << 32) < buckets:
@@ -398,7 +404,7 @@ class Bench:
             await self.clocks(256)
         await self.write(F.REG_SCAN_INTVL, 0)
         await self.settle(extra=self.latency + 32)
-        self.scoreboard.call(self.cycle, self.model.scan_pass)
+        self.scoreboard.call(self.cycle, self.model.scan_pass, first)
         self.scoreboard.call(self.cycle, setattr, self.model, "scan_unknown", False)
         await self.clocks(2)
 
@@ -654,12 +660,16 @@ class Bench:
                 expected = model.gcnt[index]
             self.scoreboard.expect_equal(f"GCNT {name}", value, expected & 0xFFFFFFFF)
 
-        # Flow count invariant of the block's own counters
+        # Flow count invariant of the block's own counters, with the sync ops where the block has them
         if names is None and self.build.has_ftab:
             values = [await self.gcnt(index) for index in range(9)]
             removed = sum(values[index] for index in (F.GC_AGED, F.GC_CLOSED, F.GC_RESET, F.GC_EVICTED,
                                                       F.GC_ECC_LOST, F.GC_PURGED))
-            self.scoreboard.expect_equal("INSERTED = LIVE + removed", values[F.GC_INSERTED],
+            added = 0
+            if self.has_sync:
+                added = await self.read(F.REG_SCNT_BASE + 4 * SC_ADDED)
+                removed += await self.read(F.REG_SCNT_BASE + 4 * SC_REMOVED)
+            self.scoreboard.expect_equal("INSERTED + SYNC_ADDED = LIVE + removed", values[F.GC_INSERTED] + added,
                                          values[F.GC_LIVE] + removed)
 
     async def check_errors(self):

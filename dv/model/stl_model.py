@@ -8,9 +8,8 @@ from collections import namedtuple
 from operator import itemgetter
 
 from . import fields as F
-from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
+from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, Location, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
-from .ftab import Location
 from .sync import (RST_STATUS_PERIOD, RST_SYNC_HB, RST_TIMEOUT, RST_WALK_INTVL, SC_ADDED, SC_REMOVED, Change,
                    SyncBlock, diff_states, flow_state)
 
@@ -71,10 +70,6 @@ REG_MASK = {
     F.REG_STALE_RATE: 0xFFFF,
     F.REG_EVENT_MASK: 0xFF,
     F.REG_CNT_SELECT: 0xFFFF,
-    F.REG_SYNC_HB: 0xFFFF,
-    F.REG_SYNC_STATUS_PERIOD: 0xFFFF,
-    F.REG_SYNC_TIMEOUT: 0xFFFF,
-    F.REG_WALK_INTVL: 0xFFFF,
 }
 
 # Registers that a build without the flow table reads as zero
@@ -83,6 +78,10 @@ FTAB_REG_MASK = {
     F.REG_SCAN_FORCE: 0xFFFF,
     F.REG_RAMP_PERIOD: 0xFFFFFFFF,
     F.REG_CONN_SELECT: 0xFFF,
+    F.REG_SYNC_HB: 0xFFFF,
+    F.REG_SYNC_STATUS_PERIOD: 0xFFFF,
+    F.REG_SYNC_TIMEOUT: 0xFFFF,
+    F.REG_WALK_INTVL: 0xFFFF,
 }
 
 
@@ -588,6 +587,7 @@ class StlModel:
         self.sync_events = []
         self.capture = getattr(self, "capture", False)
         self.on_change = getattr(self, "on_change", None)
+        self.sync_hook = getattr(self, "sync_hook", None)
 
     # ------------------------------------------------------------------
     # Counters
@@ -638,7 +638,10 @@ class StlModel:
             self.err_cmd = 0
             self.err_count = 0
         if address in F.SYNC_REGISTERS:
-            self.sync_write(address, value, self.call_cycle)
+            if self.sync_hook is not None:
+                self.sync_hook(address, value, self.call_cycle)
+            else:
+                self.sync_write(address, value, self.call_cycle)
 
     def flowlet_period_write(self, edge, value):
         """A write of FLOWLET_TICK_PERIOD whose response rose at this edge."""
@@ -2168,15 +2171,16 @@ class StlModel:
         if index == self.table.buckets - 1:
             self.scan_passes += 1
 
-    def scan_pass(self):
-        """A whole scanner pass with nothing else in between."""
-        indices = {location.index % (1 << self.build.bkt_w) for location, _ in self.table.valid_entries()}
+    def scan_pass(self, first=0):
+        """A whole scanner pass with nothing else in between, from index first on."""
+        buckets = 1 << self.build.bkt_w
+        indices = {location.index % buckets for location, _ in self.table.valid_entries()}
         for sub in (0, 1):
             for index, row in self.table.sub[sub].items():
                 if any(entry.error for entry in row):
                     indices.add(index)
         # The ops ran before the call, so their decrements are in force at its cycle
-        for index in sorted(indices):
+        for index in sorted(indices, key=lambda index: (index - first) % buckets):
             self.scan_op(index, self.call_cycle - COUNT_DELAY - SCAN_SPACING)
 
     # ------------------------------------------------------------------
@@ -2205,19 +2209,33 @@ class StlModel:
     def sync_apply(self, record, cycle):
         """A sync op writes its location with the record's flow state and the block's own ticks.
 
-        LIVE, SYNC_ADDED and SYNC_REMOVED follow the entry it replaces, and
-        the live counts move from the member it replaces to the one it writes.
+        It reads its index as a standby scan op does, so corrected ways are
+        scrubbed and lost ones invalidated. LIVE, SYNC_ADDED and SYNC_REMOVED
+        follow the entry it replaces, and the live counts move from the
+        member it replaces to the one it writes.
         """
         self.operation += 1
         location = Location(record.location.stash, record.location.sub, record.location.way, record.location.index)
+        covered = self.table.scan_locations(record.location.index)
+        before = {place: flow_state(self.table.entry(place)) for place in covered + [location]}
+        lost = self.gcnt[F.GC_ECC_LOST]
+        self.read_locations(covered, 0)
+        for place in covered:
+            if self.table.entry(place).error == CORRECTABLE:
+                self.table.entry(place).error = OK
+                self.table.entry(place).flips = ()
+        if self.gcnt[F.GC_ECC_LOST] != lost:
+            self.sync.ecc_lost(cycle)
         entry = self.table.entry(location)
         old_valid = entry.valid
         old_member = entry.member
         valid, closing, fp, member = record.flow
         if valid:
-            entry.write(fp, member, self.tick, closing, self.flowlet_tick(cycle), 0)
+            self.write_way(location, fp, member, closing, True, self.flowlet_tick(cycle), 0)
         else:
             entry.clear()
+        if self.capture:
+            self.changed(before, cycle, "sync")
         if valid and not old_valid:
             self.count(F.GC_LIVE)
             self.sync.count(SC_ADDED)
@@ -2232,7 +2250,15 @@ class StlModel:
         if valid:
             self.conn_slot(member).vague_change(cycle, window, 1)
 
-    def restamp(self):
-        """The first scanner pass after a promotion stamps every valid entry with the current tick."""
-        for _, entry in self.table.valid_entries():
+    def restamp(self, ftick=0):
+        """The restamp pass after a promotion: purges, and stamps every other valid entry with the op's ticks."""
+        for location, entry in list(self.table.valid_entries()):
+            if self.slot_retired(entry.member):
+                entry.clear()
+                self.count(F.GC_PURGED)
+                self.count(F.GC_LIVE, -1)
+                self.conn_slot(entry.member).vague_change(-INFINITY, INFINITY, -1)
+                continue
             entry.last_seen = self.tick
+            entry.stamp = ftick & 0xFFFF
+            entry.mark = 0

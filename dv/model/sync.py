@@ -273,12 +273,6 @@ def sync_event(cause, role, state, gen=0, seq=0, kind=0):
             | (seq & 0xFFFF) << 32 | (kind & 0xF) << 48)
 
 
-# Fields an event check compares: type, cause, role and state always, and
-# gen, seq and kind where the event names a record
-EVENT_MASK_BASE = 0xF | 0xF << 16 | 3 << 20 | 3 << 22
-EVENT_MASK_RECORD = EVENT_MASK_BASE | 0xFF << 24 | 0xFFFF << 32 | 0xF << 48
-
-
 def sync_event_name(value):
     return (f"SYNC cause={(value >> 16) & 0xF} role={(value >> 20) & 3} "
             f"state={STATE_NAMES.get((value >> 22) & 3)} gen={(value >> 24) & 0xFF} "
@@ -290,11 +284,12 @@ def sync_event_name(value):
 # ----------------------------------------------------------------------------
 
 class SyncBlock:
-    """Role, protocol state, counters and events of one block.
+    """Role, protocol states, sequence numbers, counters and events of one block.
 
     The active side is driven by what the link shows: each record that
-    leaves, each STATUS that arrives and each operation the model decides.
-    The standby side takes the records that its port accepts.
+    leaves, each STATUS that arrives, each operation that the model decides
+    and each drop the stream shows. The standby side takes the records that
+    its port accepts, in acceptance order.
     """
 
     def __init__(self, build):
@@ -316,23 +311,18 @@ class SyncBlock:
         self.refused = 0
         self.peer = 0
 
-        # One generation serves both roles, so a promoted standby walks on from the last one it saw
-        self.gen = 0
-
         # Active side
         self.state = OUT
+        self.gen = 0
         self.seq = 0
-        self.seq_free = True
         self.skip = False
-        self.queue = RecordQueue()
 
         # Standby side
         self.standby_state = OUT
+        self.standby_gen = 0
         self.expected = None
-        self.gap_since_start = False
         self.accepted_seq = 0
         self.last_good = None
-        self.state_changes = []
 
     # ------------------------------------------------------------------
     # Counters and events
@@ -340,9 +330,13 @@ class SyncBlock:
     def count(self, index, amount=1):
         self.counters[index] = min(self.counters[index] + amount, 0xFFFFFFFF)
 
-    def event(self, cycle, cause, state, gen=0, seq=0, kind=0, record=False):
-        mask = EVENT_MASK_RECORD if record else EVENT_MASK_BASE
-        self.events.append((cycle, sync_event(cause, self.role, state, gen, seq, kind), mask))
+    def event(self, cycle, cause, record=None, seq=None):
+        """SYNC event with the block's role, state and gen after it."""
+        if seq is None:
+            seq = record.seq if record is not None else (self.accepted_seq if self.role == STANDBY else self.seq)
+        kind = record.kind if record is not None else 0
+        value = sync_event(cause, self.role, self.current_state(), self.current_gen(), seq, kind)
+        self.events.append((cycle, value, (1 << 128) - 1))
 
     def current_state(self):
         if self.role == ACTIVE:
@@ -351,10 +345,13 @@ class SyncBlock:
             return self.standby_state
         return OUT
 
+    def current_gen(self):
+        return self.standby_gen if self.role == STANDBY else self.gen
+
     def status_word(self):
-        return (self.role | self.current_state() << 4 | self.gen << 8 | self.promo_state << 16
-                | self.promoted << 20 | self.refused << 21 | int(self.role == ACTIVE and self.state == WALK) << 22
-                | self.role_refused << 24)
+        walking = int(self.role == ACTIVE and self.state == WALK)
+        return (self.role | self.current_state() << 4 | self.current_gen() << 8 | self.promo_state << 16
+                | self.promoted << 20 | self.refused << 21 | walking << 22 | self.role_refused << 24)
 
     def seq_word(self):
         return self.seq | self.accepted_seq << 16
@@ -363,44 +360,41 @@ class SyncBlock:
     # Registers
     # ------------------------------------------------------------------
     def write_role(self, value, cycle):
-        """SYNC_ROLE write, returns True when the role was taken."""
+        """SYNC_ROLE write, returns True when it was taken."""
         value &= 3
-        has_table = self.build.has_ftab
-        if value == 3 or (value in (ACTIVE, STANDBY) and not has_table):
+        if value == 3 or (value in (ACTIVE, STANDBY) and not self.build.has_ftab):
             self.role_refused = 1
             return False
         self.role_refused = 0
-        old = self.role
         self.refused = 0
+        old = self.role
+        if value == old and value != STANDBY:
+            return True
+
+        # A standby that leaves its role is promoted, and the active walks on from its generation
+        if old == STANDBY and value != STANDBY:
+            self.promo_state = self.standby_state
+            self.promoted = 1
+            self.gen = self.standby_gen
+        self.role = value
         if value == ACTIVE:
-            if old == STANDBY:
-                self.promo_state = self.standby_state
-                self.promoted = 1
-            self.role = ACTIVE
             self.state = OUT
-            self.seq_free = True
-            self.queue.clear()
-            self.event(cycle, CAUSE_ROLE, OUT, self.gen)
         elif value == STANDBY:
-            self.role = STANDBY
             self.standby_state = OUT
             self.expected = None
-            self.queue.clear()
             self.last_good = cycle
-            self.state_changes.append((cycle, OUT))
-            self.event(cycle, CAUSE_ROLE, OUT, self.gen)
-        else:
-            self.role = ALONE
-            self.queue.clear()
-            self.event(cycle, CAUSE_ROLE, OUT, self.gen)
+        self.event(cycle, CAUSE_ROLE)
         return True
 
     def write_register(self, address, value, cycle):
+        if not self.build.has_ftab and address in (0x108, 0x10C, 0x110, 0x114):
+            return
         if address == 0x100:
             self.write_role(value, cycle)
         elif address == 0x104:
             if value & 1 and self.role == ACTIVE:
-                self.new_walk(cycle, CAUSE_WALK)
+                self.new_walk()
+                self.event(cycle, CAUSE_WALK)
         elif address == 0x108:
             self.hb = value & 0xFFFF
         elif address == 0x10C:
@@ -418,98 +412,88 @@ class SyncBlock:
     # ------------------------------------------------------------------
     # Active side
     # ------------------------------------------------------------------
-    def new_walk(self, cycle, cause):
+    def new_walk(self):
         self.gen = (self.gen + 1) & 0xFF
         self.state = WALK
-        self.event(cycle, cause, WALK, self.gen)
 
     def status_in(self, record, cycle):
-        """A good STATUS at the active, returns True when it started a walk."""
+        """A STATUS that passed the checks at the active, returns True when it started a walk."""
         if record.state == OUT:
             if self.state == WALK and self.gen != record.gen:
                 return False
-            self.new_walk(cycle, CAUSE_STATUS)
+            self.new_walk()
+            self.event(cycle, CAUSE_STATUS, record)
             return True
         if record.state == IN_SYNC and self.state == WAIT and record.gen == self.gen:
             self.state = IN_SYNC
-            self.event(cycle, CAUSE_STATUS, IN_SYNC, self.gen)
+            self.event(cycle, CAUSE_STATUS, record)
         return False
 
     def next_seq(self):
-        """Sequence number the next record sent must carry, None when any may follow a reset or role write."""
-        if self.seq_free:
-            return None
+        """Sequence number that the next record of the active must carry."""
         return (self.seq + 1 + int(self.skip)) & 0xFFFF
 
     def sent(self, record, cycle):
-        """A record left m_sync."""
+        """A record of the active left m_sync."""
         self.seq = record.seq
-        self.seq_free = False
         self.skip = False
         self.count(SC_SENT)
         if record.kind == WALK_END and self.state == WALK:
             self.state = WAIT
             self.count(SC_WALKS)
-            self.event(cycle, CAUSE_WALK, WAIT, self.gen)
+            self.event(cycle, CAUSE_WALK, record)
 
-    def dropped(self, change, cycle):
-        """An operation's records did not fit."""
-        self.count(SC_DROPPED, len(change.items))
+    def dropped(self, count, cycle):
+        """An operation's records did not fit in the queue."""
+        self.count(SC_DROPPED, count)
         self.skip = True
         if self.state != OUT:
             self.state = OUT
-            self.event(cycle, CAUSE_DROP, OUT, self.gen)
+            self.event(cycle, CAUSE_DROP)
+
+    def discarded(self, count):
+        """Records left in the queue at a role write."""
+        self.count(SC_DROPPED, count)
 
     # ------------------------------------------------------------------
     # Receiver
     # ------------------------------------------------------------------
-    def receive(self, raw, cycle, replica=None):
+    def receive(self, raw, cycle):
         """One record accepted on s_sync. Returns the record when it is DATA to apply."""
         record = Record(raw)
-        role = self.role
+        if self.role == ALONE or self.refused:
+            return self.unexpected(record, cycle)
         if not record.crc_ok:
             self.count(SC_BAD_CRC)
-            self.event(cycle, CAUSE_BAD_CRC, self.current_state(), record.gen, record.seq, record.kind, True)
+            self.event(cycle, CAUSE_BAD_CRC, record)
             return None
         if record.kind not in KIND_NAMES:
             self.count(SC_BAD_KIND)
-            self.event(cycle, CAUSE_BAD_KIND, self.current_state(), record.gen, record.seq, record.kind, True)
+            self.event(cycle, CAUSE_BAD_KIND, record)
             return None
         if record.kind == DATA and not in_range(record, self.build.bkt_w, self.build.slot_w):
             self.count(SC_BAD_RANGE)
-            self.event(cycle, CAUSE_BAD_RANGE, self.current_state(), record.gen, record.seq, record.kind, True)
+            self.event(cycle, CAUSE_BAD_RANGE, record)
             return None
-        expected_here = (role == ACTIVE and record.kind == STATUS) or (role == STANDBY and record.kind != STATUS)
-        if not expected_here or self.refused:
+        if (self.role == ACTIVE) != (record.kind == STATUS):
             return self.unexpected(record, cycle)
-
-        # Geometry of markers, heartbeats and STATUS
         if record.kind != DATA and record.geom != self.geom:
+            self.count(SC_UNEXPECTED)
             self.refused = 1
             self.peer = record.geom
-            self.event(cycle, CAUSE_REFUSED, self.current_state(), record.gen, record.seq, record.kind, True)
-            if role == STANDBY and self.standby_state != OUT:
-                self.standby_move(OUT, cycle, None)
+            if self.role == STANDBY:
+                self.standby_state = OUT
+            self.event(cycle, CAUSE_REFUSED, record)
             return None
-
-        if role == ACTIVE:
+        if self.role == ACTIVE:
             self.status_in(record, cycle)
             return None
         return self.standby_record(record, cycle)
 
     def unexpected(self, record, cycle):
         self.count(SC_UNEXPECTED)
-        self.event(cycle, CAUSE_UNEXPECTED, self.current_state(), record.gen, record.seq, record.kind, True)
+        self.event(cycle, CAUSE_UNEXPECTED, record)
         return None
-
-    def standby_move(self, state, cycle, cause, record=None):
-        self.standby_state = state
-        self.state_changes.append((cycle, state))
-        if cause is not None:
-            if record is not None:
-                self.event(cycle, cause, state, record.gen, record.seq, record.kind, True)
-            else:
-                self.event(cycle, cause, state, self.gen)
 
     def standby_record(self, record, cycle):
         self.last_good = cycle
@@ -517,52 +501,56 @@ class SyncBlock:
         # Sequence
         if self.expected is not None and record.seq != self.expected:
             self.count(SC_GAPS)
-            self.gap_since_start = True
-            self.standby_move(OUT, cycle, CAUSE_GAP, record)
+            if self.standby_state != OUT:
+                self.standby_state = OUT
+                self.event(cycle, CAUSE_GAP, record, seq=self.expected)
         self.expected = (record.seq + 1) & 0xFFFF
         self.accepted_seq = record.seq
 
         if record.kind == WALK_START:
-            self.gen = record.gen
-            self.gap_since_start = False
-            self.standby_move(WALK, cycle, CAUSE_WALK, record)
+            self.standby_gen = record.gen
+            self.standby_state = WALK
+            self.event(cycle, CAUSE_WALK, record)
             return None
         if record.kind == WALK_END:
-            if (self.standby_state == WALK and self.gen == record.gen and not self.gap_since_start):
+            if self.standby_state == WALK and self.standby_gen == record.gen:
                 self.count(SC_WALKS)
-                self.standby_move(IN_SYNC, cycle, CAUSE_WALK, record)
+                self.standby_state = IN_SYNC
+                self.event(cycle, CAUSE_WALK, record)
                 return None
             return self.unexpected(record, cycle)
 
-        # Peer state
-        if self.standby_state == WALK and record.state != WALK:
-            self.standby_move(OUT, cycle, CAUSE_PEER_STATE, record)
-        elif self.standby_state == IN_SYNC and record.state == OUT:
-            self.standby_move(OUT, cycle, CAUSE_PEER_STATE, record)
+        # Peer state of DATA and HEARTBEAT
+        if ((self.standby_state == WALK and record.state != WALK)
+                or (self.standby_state == IN_SYNC and record.state == OUT)):
+            self.standby_state = OUT
+            self.event(cycle, CAUSE_PEER_STATE, record)
         if record.kind == DATA:
             self.count(SC_APPLIED)
             return record
         return None
 
     def timeout_due(self, cycle):
-        """The standby saw no good active record for SYNC_TIMEOUT clocks."""
+        """The standby's timer runs out once for each silence of SYNC_TIMEOUT clocks."""
         if self.role != STANDBY or not self.timeout or self.last_good is None:
             return False
         return cycle - self.last_good >= self.timeout
 
     def time_out(self, cycle):
         self.count(SC_TIMEOUTS)
-        self.last_good = cycle
+        self.last_good = None
         if self.standby_state != OUT:
-            self.standby_move(OUT, cycle, CAUSE_TIMEOUT)
+            self.standby_state = OUT
+            self.event(cycle, CAUSE_TIMEOUT)
 
     def ecc_lost(self, cycle):
         if self.role == STANDBY and self.standby_state != OUT:
-            self.standby_move(OUT, cycle, CAUSE_ECC_LOST)
+            self.standby_state = OUT
+            self.event(cycle, CAUSE_ECC_LOST)
 
     def status_record(self):
-        """The STATUS the standby sends now."""
-        return status_record(self.standby_state, self.accepted_seq, self.gen, self.geom)
+        """The STATUS the standby offers now."""
+        return status_record(self.standby_state, self.accepted_seq, self.standby_gen, self.geom)
 
 
 # ----------------------------------------------------------------------------

@@ -1224,6 +1224,10 @@ def test_record_crc_by_division():
     assert record.crc_ok and record.kind == sync.DATA and record.seq == 0x1234
     assert not sync.Record(hand_record(body) ^ 1 << 100).crc_ok
 
+    # The heartbeat of the default build that the Interface Specification gives
+    assert crc_by_division(0x180D0C0F00000104, 176) == 0x4B7F
+    assert sync.marker_record(sync.HEARTBEAT, 1, 0, sync.OUT, GEOM) == 0x4B7F << 176 | 0x180D0C0F00000104
+
 
 def test_records_of_insert_and_stash():
     model = limited_pool([256])
@@ -1333,20 +1337,24 @@ def test_standby_walk_gap_and_peer_state():
     model.sync_receive(hand_marker(4, 13, 1, 0, GEOM), 200)
     assert model.sync.standby_state == sync.OUT and model.sync.counters[sync.SC_GAPS] == 0
 
-    # A gap, then an invalid record over the entry
+    # A gap while OUT is counted without an event, and an invalid record removes the entry
     model.sync_receive(hand_data(15, 1, 0, 0, 1, 2, 77), 300)
     assert model.sync.counters[sync.SC_GAPS] == 1
     assert model.gcnt[F.GC_LIVE] == 0 and model.sync.counters[sync.SC_REMOVED] == 1
     assert model.sync.counters[sync.SC_APPLIED] == 2 and model.sync.counters[sync.SC_WALKS] == 1
-    assert causes(model) == [sync.CAUSE_ROLE, sync.CAUSE_WALK, sync.CAUSE_WALK, sync.CAUSE_PEER_STATE,
-                             sync.CAUSE_GAP]
+    assert causes(model) == [sync.CAUSE_ROLE, sync.CAUSE_WALK, sync.CAUSE_WALK, sync.CAUSE_PEER_STATE]
 
-    # WALK_END of a walk with a gap since its start is unexpected
+    # A gap in WALK names the expected number, and the walk's WALK_END is then unexpected
     model.sync_receive(hand_marker(2, 16, 2, 1, GEOM), 400)
     model.sync_receive(hand_marker(4, 18, 2, 1, GEOM), 401)
     model.sync_receive(hand_marker(3, 19, 2, 1, GEOM), 402)
     assert model.sync.standby_state == sync.OUT
     assert model.sync.counters[sync.SC_UNEXPECTED] == 1 and model.sync.counters[sync.SC_GAPS] == 2
+    model.emit_sync()
+    gap = model.sync_events[-2][1]
+    assert gap == sync.sync_event(sync.CAUSE_GAP, sync.STANDBY, sync.OUT, 2, 17, sync.HEARTBEAT)
+    assert model.sync_events[-1][1] == sync.sync_event(sync.CAUSE_UNEXPECTED, sync.STANDBY, sync.OUT, 2, 19,
+                                                       sync.WALK_END)
 
 
 def test_standby_discards():
@@ -1368,17 +1376,17 @@ def test_standby_discards():
     model.sync_receive(hand_marker(4, 5, 0, 0, geom ^ 1 << 16), 20)
     assert model.register_value(F.REG_SYNC_PEER) == geom ^ 1 << 16
     assert model.register_value(F.REG_SYNC_STATUS) >> 21 & 1
-    model.sync_receive(hand_marker(4, 6, 0, 0, geom), 21)
-    assert counters[sync.SC_UNEXPECTED] == 1
+    model.sync_receive(hand_marker(4, 6, 0, 0, geom) ^ 1, 21)
+    assert counters[sync.SC_UNEXPECTED] == 2 and counters[sync.SC_BAD_CRC] == 1
     model.write_register(F.REG_SYNC_ROLE, sync.STANDBY)
     model.sync_receive(hand_marker(4, 7, 0, 0, geom), 22)
-    assert counters[sync.SC_UNEXPECTED] == 1 and not model.register_value(F.REG_SYNC_STATUS) >> 21 & 1
+    assert counters[sync.SC_UNEXPECTED] == 2 and not model.register_value(F.REG_SYNC_STATUS) >> 21 & 1
 
-    # STATUS at a standby and anything at ALONE are unexpected
+    # STATUS at a standby is unexpected, and at ALONE so is anything, bad CRC or not
     model.sync_receive(hand_marker(5, 0, 0, 0, geom), 23)
     model.write_register(F.REG_SYNC_ROLE, sync.ALONE)
-    model.sync_receive(good, 24)
-    assert counters[sync.SC_UNEXPECTED] == 3
+    model.sync_receive(good ^ 1 << 120, 24)
+    assert counters[sync.SC_UNEXPECTED] == 4 and counters[sync.SC_BAD_CRC] == 1
     assert causes(model)[:5] == [sync.CAUSE_ROLE, sync.CAUSE_BAD_CRC, sync.CAUSE_BAD_KIND, sync.CAUSE_BAD_RANGE,
                                  sync.CAUSE_BAD_RANGE]
 
@@ -1386,14 +1394,14 @@ def test_standby_discards():
     model.write_register(F.REG_EVENT_MASK, 0x7E)
     before = len(model.sync_events)
     model.sync_receive(good, 25)
-    assert len(model.sync_events) == before and counters[sync.SC_UNEXPECTED] == 4
+    assert len(model.sync_events) == before and counters[sync.SC_UNEXPECTED] == 5
 
 
 def test_active_protocol():
     model = StlModel(Build())
     block = model.sync
     model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
-    assert block.state == sync.OUT and block.next_seq() is None
+    assert block.state == sync.OUT and block.next_seq() == 1
 
     # A STATUS saying OUT starts walk 1, and an older one does not restart it
     model.sync_receive(hand_marker(5, 0, 0, 0, GEOM), 10)
@@ -1412,11 +1420,10 @@ def test_active_protocol():
     assert block.state == sync.IN_SYNC
 
     # A drop takes the active out and makes the next record skip one number
-    change = sync.Change(1, 50, "lookup", [(Location(0, 0, 0, 3), (1, 0, 5, 6))])
-    block.dropped(change, 50)
+    block.dropped(1, 50)
     assert block.state == sync.OUT and block.next_seq() == 10 and block.counters[sync.SC_DROPPED] == 1
-    block.dropped(change, 51)
-    assert block.counters[sync.SC_DROPPED] == 2
+    block.dropped(2, 51)
+    assert block.counters[sync.SC_DROPPED] == 3 and block.next_seq() == 10
     assert causes(model) == [sync.CAUSE_ROLE, sync.CAUSE_STATUS, sync.CAUSE_WALK, sync.CAUSE_STATUS,
                              sync.CAUSE_DROP]
 
@@ -1426,9 +1433,13 @@ def test_active_protocol():
     model.sync_receive(hand_marker(5, 9, 2, 0, GEOM), 60)
     assert (block.state, block.gen) == (sync.WALK, 3)
 
-    # DATA at an active is unexpected
+    # DATA at an active is unexpected, and a write of ACTIVE at an active changes nothing
     model.sync_receive(hand_data(1, 0, 0, 0, 0, 0, 5, 1, 0, 3, 99), 70)
     assert block.counters[sync.SC_UNEXPECTED] == 1
+    model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
+    assert (block.state, block.gen) == (sync.WALK, 3)
+    model.emit_sync()
+    assert model.sync_events[-1][1] == sync.sync_event(sync.CAUSE_UNEXPECTED, sync.ACTIVE, sync.WALK, 3, 1, sync.DATA)
 
 
 def test_roles_refused_and_promotion():
@@ -1438,8 +1449,13 @@ def test_roles_refused_and_promotion():
     model.write_register(F.REG_SYNC_ROLE, sync.STANDBY)
     assert model.register_value(F.REG_SYNC_STATUS) == sync.STANDBY
     model.sync_receive(hand_marker(2, 1, 4, 1, GEOM), 10)
+    assert model.register_value(F.REG_SYNC_STATUS) == sync.STANDBY | sync.WALK << 4 | 4 << 8
+
+    # The promoted block is ACTIVE in OUT_OF_SYNC and walks on from the standby's generation
     model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
     assert model.register_value(F.REG_SYNC_STATUS) == sync.ACTIVE | 4 << 8 | sync.WALK << 16 | 1 << 20
+    model.write_register(F.REG_SYNC_CTRL, 1)
+    assert model.sync.gen == 5
     minimal = StlModel(Build(0, 0, 0, 0))
     for role in (sync.ACTIVE, sync.STANDBY):
         minimal.write_register(F.REG_SYNC_ROLE, role)

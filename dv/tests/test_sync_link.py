@@ -1,0 +1,180 @@
+# ============================================================================
+# test_sync_link.py : losses, bad records, overflow, heartbeats and timeouts
+# ============================================================================
+
+import cocotb
+
+from env.pair import PairBench
+from model import fields as F
+from model import sync
+from test_sync_walk import BASE, MEMBERS, POOL, SIZE_LOG, homes_of, mission_mix
+
+
+async def pair_in_sync(dut, seed, flows=200):
+    pair = PairBench(dut, seed)
+    build = await pair.start()
+    if not build.has_ftab:
+        raise AssertionError("state sync needs the flow table, run this test in the default or layout build")
+    await pair.pool(POOL, BASE, SIZE_LOG, MEMBERS)
+    known = []
+    await pair.a.run_lookups(mission_mix(pair.a, flows, known))
+    await pair.roles(active=pair.a, standby=pair.b)
+    await pair.wait_in_sync(pair.a, pair.b)
+    await pair.quiesce()
+    pair.a.monitor.limit = pair.a.cycle + 1500000
+    return pair, build, known
+
+
+def is_data(record):
+    return record.kind == sync.DATA
+
+
+async def resync(pair, known, lookups=40):
+    """Traffic after a fault, then the walk that the standby's STATUS asks for, and both tables equal."""
+    active, standby = pair.a, pair.b
+    await active.run_lookups(mission_mix(active, lookups, known))
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+    await pair.check_sync_registers(active)
+    await pair.check_sync_registers(standby)
+
+
+# ----------------------------------------------------------------------------
+# A lost, a corrupted and two altered records
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_bad_records(dut):
+    pair, build, known = await pair_in_sync(dut, 711)
+    active, standby = pair.a, pair.b
+    expected = {sync.SC_BAD_CRC: 0, sync.SC_BAD_KIND: 0, sync.SC_BAD_RANGE: 0}
+    for action, counter in (("drop", None), ("flip", sync.SC_BAD_CRC), ("range", sync.SC_BAD_RANGE),
+                            ("kind", sync.SC_BAD_KIND)):
+        gaps = standby.model.sync.counters[sync.SC_GAPS]
+        walks = standby.model.sync.counters[sync.SC_WALKS]
+        fault = pair.ab.fault(action, is_data)
+        await resync(pair, known)
+        assert fault.record is not None, f"no DATA record met the {action} fault"
+        counters = standby.model.sync.counters
+        if counter is not None:
+            expected[counter] += 1
+        for index, value in expected.items():
+            assert counters[index] == value, f"{action}: {sync.SCNT_NAMES[index]} {counters[index]}, expected {value}"
+        assert counters[sync.SC_GAPS] == gaps + 1, f"{action}: the loss made {counters[sync.SC_GAPS] - gaps} gaps"
+        assert counters[sync.SC_WALKS] == walks + 1, f"{action}: {counters[sync.SC_WALKS] - walks} walks"
+        dut._log.info("%s of %s: gap, walk and IN_SYNC again", action, sync.Record(fault.record))
+
+    # A lost marker and a lost heartbeat
+    await pair.write_both(F.REG_SYNC_HB, 300)
+    for kind in (sync.WALK_END, sync.HEARTBEAT):
+        fault = pair.ab.fault("drop", lambda record, kind=kind: record.kind == kind)
+        if kind == sync.WALK_END:
+            await active.write(F.REG_SYNC_CTRL, 1)
+        else:
+            await active.clocks(400)
+        await resync(pair, known)
+        assert fault.record is not None, f"no record of kind {kind} was lost"
+    await pair.finish(conn=True)
+
+
+# ----------------------------------------------------------------------------
+# Queue overflow under a held m_sync_tready
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_queue_overflow(dut):
+    pair, build, known = await pair_in_sync(dut, 712)
+    active, standby = pair.a, pair.b
+
+    # New flows only, so every lookup queues a record, with the link held
+    pair.ab.hold = True
+    await active.clocks(8)
+    new_flows = [active.random_flow(POOL, flags=F.SYN) for _ in range(3 * sync.QUEUE_DEPTH)]
+    known += new_flows
+    await active.run_lookups(new_flows)
+    await active.clocks(64)
+    pair.ab.hold = False
+    await pair.quiesce()
+
+    checker = pair.checker(active)
+    dropped = active.model.sync.counters[sync.SC_DROPPED]
+    dut._log.info("%d records dropped in %d operations", dropped, len(checker.dropped_ops))
+    assert dropped >= sync.QUEUE_DEPTH, f"only {dropped} records dropped"
+    drops = [value for _, value, _ in active.model.sync_events if (value >> 16) & 0xF == sync.CAUSE_DROP]
+    assert len(drops) == 1, f"{len(drops)} DROP events"
+
+    # The skip shows as one gap, and the walk it starts brings the pair back
+    await resync(pair, known)
+    await pair.finish(conn=True)
+
+
+# ----------------------------------------------------------------------------
+# Heartbeats on a quiet link, and a timeout with the link cut
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_heartbeat_and_timeout(dut):
+    pair, build, known = await pair_in_sync(dut, 713)
+    active, standby = pair.a, pair.b
+    period = 300
+    await pair.write_both(F.REG_SYNC_HB, period)
+    await active.clocks(200)
+    start = active.cycle
+    await active.clocks(10 * period)
+    beats = [cycle for cycle, raw in pair.ab.taken if cycle > start]
+    gaps = [later - earlier for earlier, later in zip(beats, beats[1:])]
+    kinds = {sync.Record(raw).kind for cycle, raw in pair.ab.taken if cycle > start}
+    assert kinds == {sync.HEARTBEAT}, f"kinds {kinds} on a quiet link"
+    assert len(beats) >= 8 and all(period <= gap <= period + 5 for gap in gaps), f"heartbeat gaps {gaps}"
+
+    # None at SYNC_HB zero, within the timeout
+    await pair.write_both(F.REG_SYNC_HB, 0)
+    await active.clocks(2 * period)
+    start = active.cycle
+    await active.clocks(3000)
+    assert not [cycle for cycle, _ in pair.ab.taken if cycle > start], "records on a quiet link at SYNC_HB 0"
+
+    # The link cut: the standby's timer runs out once
+    await pair.write_both(F.REG_SYNC_HB, period)
+    await pair.write_both(F.REG_SYNC_TIMEOUT, 2000)
+    await pair.quiesce()
+    pair.ab.enabled = False
+    await active.clocks(2600)
+    await pair.quiesce()
+    assert standby.model.sync.counters[sync.SC_TIMEOUTS] == 1
+    assert (await pair.sync_state(standby)) == sync.OUT
+    pair.ab.enabled = True
+    await resync(pair, known)
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
+# A refused geometry
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_geometry_refused(dut):
+    pair, build, known = await pair_in_sync(dut, 714)
+    active, standby = pair.a, pair.b
+    await pair.quiesce()
+
+    # A heartbeat that names another table size, with the sequence number the standby expects
+    block = standby.model.sync
+    stranger = block.geom ^ 1 << 16
+    forged = sync.marker_record(sync.HEARTBEAT, (block.accepted_seq + 1) & 0xFFFF, active.model.sync.gen,
+                                sync.IN_SYNC, stranger)
+    pair.ab.inject(forged, active.cycle)
+    await pair.quiesce(extra=200)
+    await active.run_lookups(mission_mix(active, 40, known))
+    await pair.quiesce(extra=400)
+    status = await standby.read(F.REG_SYNC_STATUS)
+    assert status >> 21 & 1 and (status >> 4) & 3 == sync.OUT, f"SYNC_STATUS {status:#x} after the forged record"
+    assert await standby.read(F.REG_SYNC_PEER) == stranger
+    assert block.counters[sync.SC_UNEXPECTED] > 1
+    await pair.check_sync_registers(standby)
+
+    # A write of STANDBY clears the refusal, and a walk brings the pair back
+    await standby.write(F.REG_SYNC_ROLE, sync.STANDBY)
+    await resync(pair, known)
+    await pair.finish()

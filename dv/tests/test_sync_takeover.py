@@ -1,0 +1,162 @@
+# ============================================================================
+# test_sync_takeover.py : promotion of the standby and return of the old active
+# ============================================================================
+
+import cocotb
+
+from env import BenchError
+from model import fields as F
+from model import sync
+from model.hashes import flow_hash, flow_key
+from test_sync_link import pair_in_sync
+from test_sync_walk import POOL, check_promoted, homes_of, mission_mix
+
+DRAIN_LIMIT = 40
+
+
+async def promote(pair, standby, role=sync.ACTIVE, probe=None):
+    """Write the role at the standby with a lookup offered, return the clocks from the write response to tready."""
+    port = standby.port("s_lookup_tready")
+    seen = {}
+
+    def watch(cycle):
+        if "response" in seen and "ready" not in seen and int(port.value):
+            seen["ready"] = cycle
+
+    standby.monitor.on_cycle.append(watch)
+    responses = len(standby.monitor.write_responses)
+    if probe is not None:
+        standby.send_lookup(probe)
+    await standby.write(F.REG_SYNC_ROLE, role)
+    edge = next(cycle for cycle, address, _ in standby.monitor.write_responses[responses:]
+                if address == F.REG_SYNC_ROLE)
+    seen["response"] = edge
+    for _ in range(4 * DRAIN_LIMIT):
+        if "ready" in seen:
+            break
+        await standby.clocks(1)
+    standby.monitor.on_cycle.remove(watch)
+    if "ready" not in seen:
+        raise BenchError(f"s_lookup_tready still low {4 * DRAIN_LIMIT} clocks after the promotion")
+    return seen["ready"] - edge
+
+
+# ----------------------------------------------------------------------------
+# Takeover in mid-traffic
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_takeover_mid_traffic(dut):
+    pair, build, known = await pair_in_sync(dut, 721, flows=400)
+    active, standby = pair.a, pair.b
+    await pair.write_both(F.REG_SYNC_HB, 64)
+    homes = homes_of(active.scoreboard.outcomes)
+
+    # The active fails in the middle of a stream: the link loses everything from then on
+    stream = mission_mix(active, 1200, known)
+    await active.settle(extra=0)
+    first = len(active.scoreboard.outcomes)
+    for lookup in stream:
+        active.send_lookup(lookup)
+    await active.clocks(600)
+    pair.ab.enabled = False
+    await active.settle()
+    records = active.scoreboard.outcomes[first:]
+    homes.update(homes_of(records))
+    await pair.quiesce()
+    state = await pair.sync_state(standby)
+    assert state == sync.IN_SYNC, f"standby in {sync.STATE_NAMES[state]} before the promotion"
+
+    # Flows whose changes all reached the standby keep their members there
+    applied = {flow_key(lookup): (lookup, member) for key, (lookup, member) in homes.items()
+               if standby_holds(pair, lookup, member)}
+    lost = len(homes) - len(applied)
+    dut._log.info("%d flows held by the active, %d not fully applied at the standby", len(homes), lost)
+    assert lost > 0, "the cut lost no change, so the test shows nothing"
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    drain = await promote(pair, standby, probe=applied[next(iter(applied))][0])
+    dut._log.info("s_lookup_tready rose %d clocks after the write response", drain)
+    assert drain <= DRAIN_LIMIT, f"takeover drain of {drain} clocks"
+    status = await standby.read(F.REG_SYNC_STATUS)
+    assert status & 3 == sync.ACTIVE and status >> 16 & 3 == sync.IN_SYNC and status >> 20 & 1, \
+        f"SYNC_STATUS {status:#x} after the promotion"
+    await standby.settle()
+    await check_promoted(pair, standby, applied)
+
+    # The old active returns as STANDBY and is walked to
+    pair.ab.enabled = True
+    await pair.roles(active=standby, standby=active)
+    await pair.wait_in_sync(standby, active)
+    await pair.quiesce()
+    pair.check_tables(standby, active)
+    await pair.finish(conn=True)
+
+
+def standby_holds(pair, lookup, member):
+    """The standby's table, as its model applied the records, gives the flow this member."""
+    digest = flow_hash(flow_key(lookup), pair.b.build.bkt_w)
+    table = pair.b.model.table
+    for location in table.lookup_locations(digest.bucket_a, digest.bucket_b):
+        entry = table.entry(location)
+        if entry.valid and entry.fp == digest.fp:
+            return entry.member == member
+    return False
+
+
+# ----------------------------------------------------------------------------
+# No flow aged early after a promotion
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_no_early_aging(dut):
+    pair, build, known = await pair_in_sync(dut, 722, flows=300)
+    active, standby = pair.a, pair.b
+    homes = homes_of(active.scoreboard.outcomes)
+    idle = 3
+    await pair.write_both(F.REG_IDLE_TMO, idle)
+
+    # The standby's tick runs past the idle timeout of every applied stamp
+    await standby.advance_tick(idle + 2)
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await promote(pair, standby)
+    await pair.quiesce()
+
+    # The restamp pass ages nothing, and the pass after the timeout ages every flow
+    standby.scoreboard.call(standby.cycle, standby.model.restamp)
+    await standby.scan_every_bucket()
+    await standby.check_counters()
+    assert await standby.gcnt(F.GC_AGED) == 0, "the restamp pass aged flows"
+    await check_promoted(pair, standby, homes)
+    await standby.advance_tick(idle + 1)
+    await standby.scan_every_bucket()
+    await standby.check_counters()
+    assert standby.model.gcnt[F.GC_AGED] == len(homes), f"{standby.model.gcnt[F.GC_AGED]} of {len(homes)} aged"
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
+# Demotion of the active under traffic
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_demotion(dut):
+    pair, build, known = await pair_in_sync(dut, 723, flows=200)
+    active, standby = pair.a, pair.b
+
+    # The link held, so the queue holds records when the active is demoted
+    pair.ab.hold = True
+    await active.run_lookups([active.random_flow(POOL, flags=F.SYN) for _ in range(20)])
+    await active.write(F.REG_SYNC_ROLE, sync.STANDBY)
+    assert not int(active.port("s_lookup_tready").value), "s_lookup_tready high after the demotion"
+    pair.ab.hold = False
+    await pair.quiesce()
+    discarded = active.model.sync.counters[sync.SC_DROPPED]
+    dut._log.info("%d records discarded at the demotion", discarded)
+    assert discarded >= 18, f"only {discarded} records counted as discarded"
+
+    # The old standby takes over, and the old active is walked to
+    await promote(pair, standby)
+    await pair.wait_in_sync(standby, active)
+    await pair.quiesce()
+    pair.check_tables(standby, active)
+    await pair.finish()

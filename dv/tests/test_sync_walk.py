@@ -1,0 +1,198 @@
+# ============================================================================
+# test_sync_walk.py : walks of the pair from an empty standby to IN_SYNC
+# ============================================================================
+
+import cocotb
+
+from env.pair import PairBench
+from model import fields as F
+from model import sync
+from model.hashes import flow_hash, flow_key
+
+POOL = 12
+BASE = 0
+SIZE_LOG = 4
+MEMBERS = [1, 3, 4, 6, 9, 12, 13]
+
+
+async def pair_bench(dut, seed):
+    pair = PairBench(dut, seed)
+    build = await pair.start()
+    if not build.has_ftab:
+        raise AssertionError("state sync needs the flow table, run this test in the default or layout build")
+    await pair.pool(POOL, BASE, SIZE_LOG, MEMBERS)
+    return pair, build
+
+
+def mission_mix(bench, count, known):
+    """Lookups with one new flow in four, the others on flows already seen."""
+    stream = []
+    for number in range(count):
+        if number % 4 == 0 or not known:
+            flow = bench.random_flow(POOL, flags=F.SYN)
+            known.append(flow)
+        else:
+            flow = bench.rng.choice(known)
+        stream.append(flow)
+    return stream
+
+
+def homes_of(records):
+    """Member of each flow after the lookups, by the active's decisions."""
+    homes = {}
+    for _, lookup, decision in records:
+        if decision.delete:
+            homes.pop(flow_key(lookup), None)
+        elif decision.status in (F.HIT, F.P2C, F.ROOT, F.FALLBACK):
+            homes[flow_key(lookup)] = (lookup, decision.member)
+    return homes
+
+
+async def check_promoted(pair, new_active, homes):
+    """Every flow the old active held hits on the promoted block with the member it had."""
+    lookups = [lookup for lookup, _ in homes.values()]
+    records = await new_active.run_lookups(lookups)
+    moved = 0
+    for _, lookup, decision in records:
+        _, member = homes[flow_key(lookup)]
+        if not decision.hit or decision.member != member:
+            moved += 1
+            if moved <= 8:
+                new_active.scoreboard.fail(f"flow {flow_key(lookup):#x} decided {decision} on the promoted block, "
+                                           f"the active gave it member {member}")
+    if moved:
+        new_active.scoreboard.fail(f"{moved} of {len(records)} flows lost their member at the promotion")
+    return records
+
+
+def fingerprints(bench):
+    return {entry.fp for _, entry in bench.model.table.valid_entries()}
+
+
+# ----------------------------------------------------------------------------
+# A walk from an empty standby
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_walk_from_empty(dut):
+    pair, build = await pair_bench(dut, 701)
+    active, standby = pair.a, pair.b
+    active.monitor.limit = active.cycle + 400000
+
+    # Flows in the active's table before the pair is formed
+    known = []
+    homes = homes_of(await active.run_lookups(mission_mix(active, 600, known)))
+    held = len(fingerprints(active))
+    assert held > 100, f"only {held} flows in the table"
+
+    # The standby's first STATUS starts walk 1
+    await pair.roles(active=active, standby=standby)
+    clocks = await pair.wait_state(standby, sync.IN_SYNC, 100000)
+    await pair.wait_state(active, sync.IN_SYNC, 20000)
+    dut._log.info("standby IN_SYNC %d clocks after the role writes, walk of %d ops", clocks, 1 << build.bkt_w)
+    await pair.quiesce()
+    assert active.model.sync.gen == 1 and standby.model.sync.standby_gen == 1
+    assert active.model.sync.counters[sync.SC_WALKS] == 1
+    assert standby.model.sync.counters[sync.SC_WALKS] == 1
+    assert standby.model.sync.counters[sync.SC_ADDED] == held
+    pair.check_tables(active, standby)
+    await pair.check_sync_registers(active)
+    await pair.check_sync_registers(standby)
+    await standby.check_counters()
+    await standby.check_conn_counts()
+
+    # Changes after the walk reach the replica one by one
+    homes.update(homes_of(await active.run_lookups(mission_mix(active, 400, known))))
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+    assert (await pair.sync_state(standby)) == sync.IN_SYNC
+
+    # ALONE at the standby is a promotion, and its own decisions keep every member
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await standby.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.quiesce()
+    status = await standby.read(F.REG_SYNC_STATUS)
+    assert status >> 16 & 3 == sync.IN_SYNC and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
+    await check_promoted(pair, standby, homes)
+    await pair.finish(conn=True)
+
+
+# ----------------------------------------------------------------------------
+# A walk under the mission's mix
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_walk_under_mission_mix(dut):
+    pair, build = await pair_bench(dut, 702)
+    active, standby = pair.a, pair.b
+    active.monitor.limit = active.cycle + 600000
+
+    known = []
+    homes = homes_of(await active.run_lookups(mission_mix(active, 300, known)))
+
+    # Lookups in every clock while walk 1 runs, so walk ops take forced slots
+    stream = mission_mix(active, 8 * (1 << build.bkt_w) * sync.WALK_SPACING // 4, known)
+    await active.settle(extra=0)
+    first = len(active.scoreboard.outcomes)
+    for lookup in stream:
+        active.send_lookup(lookup)
+    await active.clocks(64)
+    await pair.roles(active=active, standby=standby)
+    await active.settle()
+    homes.update(homes_of(active.scoreboard.outcomes[first:]))
+    stalls = active.monitor.lookup_stalls
+    dut._log.info("%d lookups during the walk, %d stalled clocks", len(stream), stalls)
+
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+    assert active.model.sync.counters[sync.SC_DROPPED] == 0, "records were dropped in the mission's mix"
+    assert standby.model.sync.counters[sync.SC_WALKS] >= 1
+    await pair.check_sync_registers(active)
+    await pair.check_sync_registers(standby)
+
+    # The promoted standby decides every flow as the active did
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await standby.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+    await pair.quiesce()
+    await check_promoted(pair, standby, homes)
+    await pair.finish(conn=True)
+
+
+# ----------------------------------------------------------------------------
+# A walk asked for by the host
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_walk_requested_by_host(dut):
+    pair, build = await pair_bench(dut, 703)
+    active, standby = pair.a, pair.b
+    active.monitor.limit = active.cycle + 400000
+    known = []
+    homes = homes_of(await active.run_lookups(mission_mix(active, 200, known)))
+    await pair.roles(active=active, standby=standby)
+    await pair.wait_in_sync(active, standby)
+
+    # A host walk at WALK_INTVL 20 replaces nothing, and walk 2 follows walk 1
+    await pair.write_both(F.REG_WALK_INTVL, 20)
+    start = active.cycle
+    await active.write(F.REG_SYNC_CTRL, 1)
+    await pair.wait_state(active, sync.WALK, 2000, step=8)
+    await pair.wait_in_sync(active, standby)
+    took = active.cycle - start
+    dut._log.info("walk 2 at WALK_INTVL 20 took %d clocks", took)
+    assert took >= (1 << build.bkt_w) * 20, f"walk of {1 << build.bkt_w} ops took only {took} clocks"
+    assert active.model.sync.gen == 2 and standby.model.sync.standby_gen == 2
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+
+    # SYNC_CTRL at the standby is ignored
+    await standby.write(F.REG_SYNC_CTRL, 1)
+    await pair.quiesce(extra=200)
+    assert (await pair.sync_state(standby)) == sync.IN_SYNC
+    assert active.model.sync.gen == 2
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await standby.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.quiesce()
+    await check_promoted(pair, standby, homes)
+    await pair.finish()
