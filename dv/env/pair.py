@@ -595,3 +595,15 @@ class PairBench:
 
     def location(self, stash, sub, way, index):
         return Location(stash, sub, way, index % (STASH if stash else 1 << self.a.build.bkt_w))
+
+
+def solo(bench):
+    """Sync checks of one block whose m_sync goes nowhere and whose s_sync takes the test's records."""
+    checker = SyncChecker(bench, bench.prefix.rstrip("_") or "block")
+    bench.monitor.after_process.append(checker.process)
+    port = Link(bench, bench, "own ports")
+    port.enabled = False
+    port.on_taken.append(checker.taken)
+    port.on_delivered.append(checker.delivered)
+    port.start()
+    return port, checker
