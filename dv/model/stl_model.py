@@ -10,6 +10,7 @@ from operator import itemgetter
 from . import fields as F
 from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, Location, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
+from .sync import STANDBY as SYNC_STANDBY
 from .sync import (RST_STATUS_PERIOD, RST_SYNC_HB, RST_TIMEOUT, RST_WALK_INTVL, SC_ADDED, SC_REMOVED, Change,
                    SyncBlock, diff_states, flow_state)
 
@@ -2159,7 +2160,9 @@ class StlModel:
                 entry.flips = ()
             if not entry.valid:
                 continue
-            counter = self.removal_reason(entry)
+
+            # A standby's scan ops leave every deletion to the active's records
+            counter = None if self.sync.role == SYNC_STANDBY else self.removal_reason(entry)
             if counter is None:
                 continue
             entry.clear()

@@ -1,0 +1,169 @@
+# ============================================================================
+# test_sync_review.py : cases of the state sync review, H1 to H5
+# ============================================================================
+
+import cocotb
+
+from env.pair import PairBench
+from model import fields as F
+from model import sync
+from model.ftab import Location
+from model.hashes import flow_key, with_flags
+from test_sync_link import pair_in_sync, resync
+from test_sync_walk import POOL, check_promoted, homes_of, mission_mix
+
+NEW_MEMBER = 14
+
+
+def cause_count(bench, cause):
+    return sum(1 for _, value, _ in bench.model.sync_events if (value >> 16) & 0xF == cause)
+
+
+# ----------------------------------------------------------------------------
+# H1: the standby's commit lags the active's across a scanner pass
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_h1_standby_commit_lag(dut):
+    pair, build, known = await pair_in_sync(dut, 751)
+    active, standby = pair.a, pair.b
+
+    # The active commits the new member first and gives it flows
+    for command in (F.cmd_member_add(NEW_MEMBER, POOL), F.cmd_epoch_commit(POOL)):
+        await active.command(command)
+    homes = homes_of(await active.run_lookups(mission_mix(active, 200, known)))
+    on_new = [key for key, (_, member) in homes.items() if member == NEW_MEMBER]
+    assert on_new, "no flow went to the new member"
+    await pair.quiesce()
+
+    # A whole pass of the standby's scanner before its own commit purges nothing
+    await standby.scan_every_bucket()
+    await pair.quiesce()
+    assert standby.model.gcnt[F.GC_PURGED] == 0
+    pair.check_tables(active, standby)
+    assert (await pair.sync_state(standby)) == sync.IN_SYNC
+    for command in (F.cmd_member_add(NEW_MEMBER, POOL), F.cmd_epoch_commit(POOL)):
+        await standby.command(command)
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+    dut._log.info("%d flows on slot %d kept by the standby", len(on_new), NEW_MEMBER)
+
+    # After a promotion the flows of the new member still hit it
+    homes = homes_of(active.scoreboard.outcomes)
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await standby.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.quiesce()
+    await check_promoted(pair, standby, homes)
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
+# H2: ALONE and ACTIVE again with a change in between
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_h2_alone_active_round_trip(dut):
+    pair, build, known = await pair_in_sync(dut, 752)
+    active, standby = pair.a, pair.b
+    await pair.write_both(F.REG_SYNC_HB, 200)
+    await pair.quiesce()
+    expected = (standby.model.sync.accepted_seq + 1) & 0xFFFF
+    gaps = standby.model.sync.counters[sync.SC_GAPS]
+
+    # A RST while ALONE is sent to no one
+    victim = next(lookup for lookup in known if flow_key(lookup) in homes_of(active.scoreboard.outcomes))
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    records = await active.run_lookups([with_flags(victim, F.RST)])
+    assert records[0][2].delete, str(records[0][2])
+    await active.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+
+    # The next record carries the number the standby expects and OUT_OF_SYNC, so it leaves IN_SYNC
+    await active.clocks(400)
+    first = next(sync.Record(raw) for cycle, raw in pair.ab.delivered if sync.Record(raw).seq == expected)
+    assert first.state == sync.OUT, f"first record after the round trip: {first}"
+    assert standby.model.sync.counters[sync.SC_GAPS] == gaps
+    assert cause_count(standby, sync.CAUSE_PEER_STATE) == 1
+    await resync(pair, known)
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
+# H3: a lost RST, and a promotion outside IN_SYNC
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_h3_promotion_out_of_sync(dut):
+    pair, build, known = await pair_in_sync(dut, 753)
+    active, standby = pair.a, pair.b
+    homes = homes_of(active.scoreboard.outcomes)
+    victim = next(lookup for key, (lookup, _) in homes.items())
+
+    # The RST's record is lost, the next change shows the gap, and the link then fails
+    fault = pair.ab.fault("drop", lambda record: record.kind == sync.DATA)
+    await active.run_lookups([with_flags(victim, F.RST)])
+    await active.run_lookups([active.random_flow(POOL, flags=F.SYN)])
+    await pair.quiesce(extra=0)
+    pair.ab.enabled = False
+    await pair.quiesce()
+    assert fault.record is not None and not sync.Record(fault.record).flow[0], "the lost record was not the RST"
+    assert (await pair.sync_state(standby)) == sync.OUT
+
+    # PROMO_STATE tells the host, and the promoted block still holds the deleted flow
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await standby.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+    status = await standby.read(F.REG_SYNC_STATUS)
+    assert status >> 16 & 3 == sync.OUT and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
+    records = await standby.run_lookups([victim])
+    assert records[0][2].hit, f"the stale entry was not found: {records[0][2]}"
+    pair.ab.enabled = True
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
+# H5: standby scan ops under a record in every clock
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_h5_standby_scan_ops(dut):
+    pair = PairBench(dut, 755)
+    build = await pair.start()
+    active, standby = pair.a, pair.b
+    await pair.pool(POOL, 0, 4, [1, 3, 4, 6, 9, 12, 13])
+    await standby.write(F.REG_SYNC_ROLE, sync.STANDBY)
+    force = 16
+    await standby.write(F.REG_SCAN_INTVL, 9)
+    await standby.write(F.REG_SCAN_FORCE, force)
+    await pair.quiesce()
+
+    # Records of the test's own, one offered in every clock
+    ready = standby.port("s_sync_tready")
+    low = []
+
+    def watch(cycle):
+        if pair.ab.presented is not None and not int(ready.value):
+            low.append(cycle)
+
+    ops_before = await standby.gcnt(F.GC_SCAN_OPS)
+    geom = standby.model.sync.geom
+    count = 1200
+    pair.ab.inject(sync.marker_record(sync.WALK_START, 1, 1, sync.WALK, geom), active.cycle)
+    for number in range(count):
+        location = Location(0, number & 1, (number >> 1) & 3, (number >> 3) % (1 << build.bkt_w))
+        flow = (1, 0, 0x5000 + number, 1 + (number % 3) * 2)
+        pair.ab.inject(sync.data_record(2 + number, 1, sync.WALK, location, flow), active.cycle)
+    standby.monitor.on_cycle.append(watch)
+    while pair.ab.queue or pair.ab.presented is not None:
+        await standby.clocks(16)
+    standby.monitor.on_cycle.remove(watch)
+    await standby.write(F.REG_SCAN_INTVL, 0)
+    await pair.quiesce()
+    ops = (await standby.gcnt(F.GC_SCAN_OPS) - ops_before) % (1 << 32)
+    spacing = {later - earlier for earlier, later in zip(low, low[1:])}
+    dut._log.info("%d records, %d clocks with s_sync_tready low, spacing %s, %d scan ops", count, len(low),
+                  sorted(spacing), ops)
+    assert spacing == {force}, f"s_sync_tready low at spacings {sorted(spacing)}, expected {force}"
+    assert len(low) >= count // force - 2 and ops >= len(low)
+    assert standby.model.sync.counters[sync.SC_APPLIED] == count
+    await pair.check_sync_registers(standby)
+    await standby.check_counters()
+    await pair.finish()
