@@ -1477,3 +1477,89 @@ def test_record_queue_drop_rule_and_walk_gate():
     assert queue.walk_room()
     queue.push([8])
     assert not queue.walk_room()
+
+
+# ----------------------------------------------------------------------------
+# Stream checks of the two-block testbench, on a stream written by hand
+# ----------------------------------------------------------------------------
+
+class QuietScoreboard:
+    def __init__(self):
+        self.inputs = []
+        self.problems = []
+
+    def fail(self, message):
+        self.problems.append(message)
+
+
+class QuietBench:
+    def __init__(self, model):
+        self.model = model
+        self.build = model.build
+        self.scoreboard = QuietScoreboard()
+        self.cycle = 0
+        self.prefix = "a_"
+
+
+def checked_stream():
+    from env.pair import SyncChecker
+    model = limited_pool([256], build=Build(slot_w=9, bkt_w=3))
+    bench = QuietBench(model)
+    checker = SyncChecker(bench, "a")
+    model.call_cycle = 100
+    model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
+    keys = keys_for_buckets(limit_key(90), 3, 5, 6, count=2)
+    for number, key in enumerate(keys):
+        decide(model, 200 + number, key, status=F.P2C, member=256, insert=1)
+    fps = [flow_hash(flow_key(key), 3).fp for key in keys]
+    return bench, checker, fps
+
+
+def test_checker_accepts_the_stream_and_a_walk():
+    bench, checker, fps = checked_stream()
+    geom = bench.model.sync.geom
+    checker.taken(220, hand_data(1, 0, 0, 0, 0, 0, 5, 1, 0, 256, fps[0]))
+    checker.taken(221, hand_data(2, 0, 0, 0, 1, 0, 6, 1, 0, 256, fps[1]))
+
+    # The standby asks for a walk of the eight buckets, which follows the mirror of the table
+    checker.delivered(300, hand_marker(5, 0, 0, 0, geom))
+    checker.taken(320, hand_marker(2, 3, 1, 1, geom))
+    seq = 4
+    for step in range(8):
+        index = (step + 6) % 8
+        for location in sync.walk_locations(index):
+            fields = (0, 0, 0, 0)
+            if location == Location(0, 0, 0, 5):
+                fields = (1, 0, 256, fps[0])
+            if location == Location(0, 1, 0, 6):
+                fields = (1, 0, 256, fps[1])
+            checker.taken(330 + seq, hand_data(seq, 1, 1, location.stash, location.sub, location.way, location.index,
+                                               *fields))
+            seq += 1
+    checker.taken(330 + seq, hand_marker(3, seq, 1, 1, geom))
+    checker.delivered(450, hand_marker(5, seq, 1, 3, geom))
+    bench.cycle = 1000
+    checker.taken(1000, hand_marker(4, seq + 1, 1, 3, geom))
+    checker.finish()
+    assert bench.scoreboard.problems == []
+    assert bench.model.sync.state == sync.IN_SYNC and bench.model.sync.counters[sync.SC_SENT] == seq + 1
+    assert bench.model.sync.counters[sync.SC_WALKS] == 1
+
+
+def test_checker_finds_wrong_records():
+    bench, checker, fps = checked_stream()
+    checker.taken(220, hand_data(1, 0, 0, 0, 0, 0, 5, 1, 0, 255, fps[0]))
+    checker.taken(221, hand_data(3, 0, 0, 0, 1, 0, 6, 1, 0, 256, fps[1]))
+    bench.cycle = 300
+    checker.finish()
+    problems = bench.scoreboard.problems
+    assert any("member=256" in problem for problem in problems), problems
+    assert any("expected seq 2" in problem for problem in problems), problems
+
+
+def test_checker_refuses_a_drop_from_an_empty_queue():
+    bench, checker, fps = checked_stream()
+    checker.taken(221, hand_data(3, 0, 0, 0, 1, 0, 6, 1, 0, 256, fps[1]))
+    bench.cycle = 300
+    checker.finish()
+    assert any("never left" in problem for problem in bench.scoreboard.problems), bench.scoreboard.problems

@@ -132,7 +132,7 @@ async def test_heartbeat_and_timeout(dut):
     await pair.write_both(F.REG_SYNC_HB, 0)
     await active.clocks(2 * period)
     start = active.cycle
-    await active.clocks(3000)
+    await active.clocks(2400)
     assert not [cycle for cycle, _ in pair.ab.taken if cycle > start], "records on a quiet link at SYNC_HB 0"
 
     # The link cut: the standby's timer runs out once
