@@ -58,6 +58,7 @@ class Link:
         self.on_taken = []
         self.on_delivered = []
         self.enabled = True
+        self.gate = False
 
     def fault(self, action, match=None, argument=None):
         fault = Fault(action, match, argument)
@@ -108,7 +109,7 @@ class Link:
             for hook in self.on_delivered:
                 hook(cycle, self.presented)
             self.presented = None
-        if self.presented is None and self.queue and self.queue[0][0] + self.delay <= cycle:
+        if self.presented is None and self.queue and not self.gate and self.queue[0][0] + self.delay <= cycle:
             _, self.presented, _ = self.queue.popleft()
         self.s_valid.value = int(self.presented is not None)
         self.s_data.value = self.presented if self.presented is not None else 0

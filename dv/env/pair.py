@@ -506,9 +506,23 @@ class PairBench:
         for bench in (self.a, self.b):
             await bench.write(address, value)
 
+    async def write_role(self, bench, role):
+        """Write SYNC_ROLE with no record offered to the block, so none falls in the window of 14.1."""
+        incoming = self.ba if bench is self.a else self.ab
+        incoming.gate = True
+        for _ in range(64):
+            if incoming.presented is None:
+                break
+            await ClockCycles(bench.clk, 1)
+        await bench.write(F.REG_SYNC_ROLE, role)
+        await ClockCycles(bench.clk, 2)
+        incoming.gate = False
+
     async def roles(self, active, standby):
-        await standby.write(F.REG_SYNC_ROLE, sync.STANDBY)
-        await active.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+        """The standby first, then the active once the standby's first STATUS has arrived."""
+        await self.write_role(standby, sync.STANDBY)
+        await ClockCycles(standby.clk, 64)
+        await self.write_role(active, sync.ACTIVE)
 
     # ------------------------------------------------------------------
     # Waiting

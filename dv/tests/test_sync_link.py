@@ -175,6 +175,6 @@ async def test_geometry_refused(dut):
     await pair.check_sync_registers(standby)
 
     # A write of STANDBY clears the refusal, and a walk brings the pair back
-    await standby.write(F.REG_SYNC_ROLE, sync.STANDBY)
+    await pair.write_role(standby, sync.STANDBY)
     await resync(pair, known)
     await pair.finish()

@@ -50,8 +50,8 @@ async def test_h1_standby_commit_lag(dut):
 
     # After a promotion the flows of the new member still hit it
     homes = homes_of(active.scoreboard.outcomes)
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
-    await standby.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.write_role(active, sync.ALONE)
+    await pair.write_role(standby, sync.ALONE)
     await pair.quiesce()
     await check_promoted(pair, standby, homes)
     await pair.finish()
@@ -72,10 +72,10 @@ async def test_h2_alone_active_round_trip(dut):
 
     # A RST while ALONE is sent to no one
     victim = next(lookup for lookup in known if flow_key(lookup) in homes_of(active.scoreboard.outcomes))
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.write_role(active, sync.ALONE)
     records = await active.run_lookups([with_flags(victim, F.RST)])
     assert records[0][2].delete, str(records[0][2])
-    await active.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+    await pair.write_role(active, sync.ACTIVE)
 
     # The next record carries the number the standby expects and OUT_OF_SYNC, so it leaves IN_SYNC
     await active.clocks(400)
@@ -109,8 +109,8 @@ async def test_h3_promotion_out_of_sync(dut):
     assert (await pair.sync_state(standby)) == sync.OUT
 
     # PROMO_STATE tells the host, and the promoted block still holds the deleted flow
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
-    await standby.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+    await pair.write_role(active, sync.ALONE)
+    await pair.write_role(standby, sync.ACTIVE)
     status = await standby.read(F.REG_SYNC_STATUS)
     assert status >> 16 & 3 == sync.OUT and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
     records = await standby.run_lookups([victim])
@@ -129,7 +129,7 @@ async def test_h5_standby_scan_ops(dut):
     build = await pair.start()
     active, standby = pair.a, pair.b
     await pair.pool(POOL, 0, 4, [1, 3, 4, 6, 9, 12, 13])
-    await standby.write(F.REG_SYNC_ROLE, sync.STANDBY)
+    await pair.write_role(standby, sync.STANDBY)
     force = 16
     await standby.write(F.REG_SCAN_INTVL, 9)
     await standby.write(F.REG_SCAN_FORCE, force)

@@ -17,28 +17,28 @@ DRAIN_LIMIT = 40
 async def promote(pair, standby, role=sync.ACTIVE, probe=None):
     """Write the role at the standby with a lookup offered, return the clocks from the write response to tready."""
     port = standby.port("s_lookup_tready")
-    seen = {}
+    high = []
 
     def watch(cycle):
-        if "response" in seen and "ready" not in seen and int(port.value):
-            seen["ready"] = cycle
+        if int(port.value):
+            high.append(cycle)
 
     standby.monitor.on_cycle.append(watch)
     responses = len(standby.monitor.write_responses)
     if probe is not None:
         standby.send_lookup(probe)
-    await standby.write(F.REG_SYNC_ROLE, role)
+    await pair.write_role(standby, role)
     edge = next(cycle for cycle, address, _ in standby.monitor.write_responses[responses:]
                 if address == F.REG_SYNC_ROLE)
-    seen["response"] = edge
     for _ in range(4 * DRAIN_LIMIT):
-        if "ready" in seen:
+        if any(cycle > edge for cycle in high):
             break
         await standby.clocks(1)
     standby.monitor.on_cycle.remove(watch)
-    if "ready" not in seen:
+    rise = next((cycle for cycle in high if cycle > edge), None)
+    if rise is None:
         raise BenchError(f"s_lookup_tready still low {4 * DRAIN_LIMIT} clocks after the promotion")
-    return seen["ready"] - edge
+    return rise - edge
 
 
 # ----------------------------------------------------------------------------
@@ -73,7 +73,7 @@ async def test_takeover_mid_traffic(dut):
     lost = len(homes) - len(applied)
     dut._log.info("%d flows held by the active, %d not fully applied at the standby", len(homes), lost)
     assert lost > 0, "the cut lost no change, so the test shows nothing"
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.write_role(active, sync.ALONE)
     drain = await promote(pair, standby, probe=applied[next(iter(applied))][0])
     dut._log.info("s_lookup_tready rose %d clocks after the write response", drain)
     assert drain <= DRAIN_LIMIT, f"takeover drain of {drain} clocks"
@@ -117,7 +117,7 @@ async def test_no_early_aging(dut):
 
     # The standby's tick runs past the idle timeout of every applied stamp
     await standby.advance_tick(idle + 2)
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.write_role(active, sync.ALONE)
     await promote(pair, standby)
     await pair.quiesce()
 
@@ -146,7 +146,7 @@ async def test_demotion(dut):
     # The link held, so the queue holds records when the active is demoted
     pair.ab.hold = True
     await active.run_lookups([active.random_flow(POOL, flags=F.SYN) for _ in range(20)])
-    await active.write(F.REG_SYNC_ROLE, sync.STANDBY)
+    await pair.write_role(active, sync.STANDBY)
     assert not int(active.port("s_lookup_tready").value), "s_lookup_tready high after the demotion"
     pair.ab.hold = False
     await pair.quiesce()

@@ -108,8 +108,8 @@ async def test_walk_from_empty(dut):
     assert (await pair.sync_state(standby)) == sync.IN_SYNC
 
     # ALONE at the standby is a promotion, and its own decisions keep every member
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
-    await standby.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.write_role(active, sync.ALONE)
+    await pair.write_role(standby, sync.ALONE)
     await pair.quiesce()
     status = await standby.read(F.REG_SYNC_STATUS)
     assert status >> 16 & 3 == sync.IN_SYNC and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
@@ -152,8 +152,8 @@ async def test_walk_under_mission_mix(dut):
     await pair.check_sync_registers(standby)
 
     # The promoted standby decides every flow as the active did
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
-    await standby.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+    await pair.write_role(active, sync.ALONE)
+    await pair.write_role(standby, sync.ACTIVE)
     await pair.quiesce()
     await check_promoted(pair, standby, homes)
     await pair.finish(conn=True)
@@ -191,8 +191,8 @@ async def test_walk_requested_by_host(dut):
     await pair.quiesce(extra=200)
     assert (await pair.sync_state(standby)) == sync.IN_SYNC
     assert active.model.sync.gen == 2
-    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
-    await standby.write(F.REG_SYNC_ROLE, sync.ALONE)
+    await pair.write_role(active, sync.ALONE)
+    await pair.write_role(standby, sync.ALONE)
     await pair.quiesce()
     await check_promoted(pair, standby, homes)
     await pair.finish()
