@@ -102,6 +102,27 @@ class SyncChecker:
         model.on_change = self.operation
         model.sync_hook = self.write
 
+    def reset(self):
+        """Forget the stream of a block that was reset, whose table is empty again."""
+        self.events = []
+        self.ops.clear()
+        self.mirror = {}
+        self.sent_lanes = []
+        self.pending = None
+        self.leftover = None
+        self.walk_index = None
+        self.walk_ops = 0
+        self.walk_gen = None
+        self.active_since = None
+        self.last_emission = None
+        self.state_history = History(sync.OUT)
+        self.gen_history = History(0)
+        self.standby_history = History(sync.OUT)
+        self.standby_gen_history = History(0)
+        self.accepted_history = History(0)
+        self.status_seen = []
+        self.processed_cycle = self.bench.cycle
+
     # ------------------------------------------------------------------
     # Inputs
     # ------------------------------------------------------------------
@@ -516,6 +537,16 @@ class PairBench:
             await ClockCycles(bench.clk, 1)
         await bench.write(F.REG_SYNC_ROLE, role)
         await ClockCycles(bench.clk, 2)
+        incoming.gate = False
+
+    async def restart(self, bench):
+        """Reset one block alone, with nothing delivered to it until its model and checks start again."""
+        incoming = self.ba if bench is self.a else self.ab
+        incoming.gate = True
+        incoming.clear()
+        incoming.presented = None
+        await bench.start()
+        self.checker(bench).reset()
         incoming.gate = False
 
     async def roles(self, active, standby):

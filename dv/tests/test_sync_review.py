@@ -87,6 +87,46 @@ async def test_h2_alone_active_round_trip(dut):
     await pair.finish()
 
 
+@cocotb.test()
+async def test_h2_active_reset_aligned(dut):
+    pair, build, known = await pair_in_sync(dut, 754)
+    active, standby = pair.a, pair.b
+    await standby.write(F.REG_SYNC_TIMEOUT, 0)
+    await pair.quiesce()
+
+    # Forged heartbeats bring the standby's expected number to 1, the first number after a reset
+    pair.ab.enabled = False
+    block = standby.model.sync
+    geom = block.geom
+    start = (block.accepted_seq + 1) & 0xFFFF
+    for seq in range(start, 0x10000):
+        pair.ab.inject(sync.marker_record(sync.HEARTBEAT, seq, block.standby_gen, sync.IN_SYNC, geom), active.cycle)
+    while pair.ab.queue or pair.ab.presented is not None:
+        await active.clocks(256)
+    await pair.quiesce()
+    assert block.expected == 1 and block.standby_state == sync.IN_SYNC
+
+    # The active is reset alone, configured again and made ACTIVE, and its first record carries seq 1
+    gaps = block.counters[sync.SC_GAPS]
+    await pair.restart(active)
+    await active.pool(POOL, 0, 4, [1, 3, 4, 6, 9, 12, 13])
+    pair.ab.enabled = True
+    delivered = len(pair.ab.delivered)
+    await pair.write_role(active, sync.ACTIVE)
+    await pair.wait_state(standby, sync.OUT, 4000, step=16)
+    first = sync.Record(pair.ab.delivered[delivered][1])
+    assert first.seq == 1, f"first record after the reset: {first}"
+    assert first.state == sync.OUT, f"first record after the reset: {first}"
+    assert block.counters[sync.SC_GAPS] == gaps and cause_count(standby, sync.CAUSE_PEER_STATE) == 1
+
+    # The standby gives up the replica through walk 1 of the reset block
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
+    assert active.model.sync.gen == 1
+    pair.check_tables(active, standby)
+    await pair.finish()
+
+
 # ----------------------------------------------------------------------------
 # H3: a lost RST, and a promotion outside IN_SYNC
 # ----------------------------------------------------------------------------
