@@ -26,9 +26,8 @@ STATE_SLACK = 24
 # Entries of doubt per lane in the drop rule (output register and write-back timing)
 QUEUE_SLACK = 2
 
-# Clocks by which a heartbeat or STATUS may be late
-HB_SLACK = 16
-STATUS_SLACK = 64
+# Clocks by which a STATUS may follow its cause, one STATUS already offered included
+STATUS_SLACK = 16
 
 
 class History:
@@ -91,11 +90,8 @@ class SyncChecker:
         self.standby_history = History(sync.OUT)
         self.accepted_history = History(0)
         self.status_seen = []
-        self.hb_gaps = []
         self.dropped_ops = []
-        self.stream = []
         self.processed_cycle = 0
-        self.ready_history = History(1)
 
         model = bench.model
         model.capture = True
@@ -290,7 +286,6 @@ class SyncChecker:
     def check_out(self, cycle, raw):
         record = Record(raw)
         block = self.block
-        self.stream.append((cycle, record))
         if not record.crc_ok:
             self.fail(f"record with a bad CRC sent at {cycle}: {record}")
         if self.leftover is not None and record.kind != sync.STATUS:
@@ -318,7 +313,6 @@ class SyncChecker:
             self.settle_ops(cycle - LEAVE_LATEST)
             if self.last_emission is not None and block.hb and cycle - self.last_emission < block.hb:
                 self.fail(f"heartbeat at {cycle}, {cycle - self.last_emission} clocks after the last record")
-            self.hb_gaps.append(cycle - (self.last_emission or cycle))
         elif record.kind == sync.WALK_START:
             if block.state != sync.WALK or record.gen != block.gen:
                 self.fail(f"WALK_START at {cycle} with gen {record.gen}, the active is in "
