@@ -70,28 +70,11 @@ class SyncChecker:
         self.name = name
         self.model = bench.model
         self.block = bench.model.sync
-        self.events = []
         self.ops = deque()
-        self.mirror = {}
-        self.sent_records = []
-        self.sent_lanes = []
         self.problems = []
-        self.walk_index = None
-        self.walk_ops = 0
-        self.walk_gen = None
-        self.pending = None
         self.groups = 0
-        self.leftover = None
-        self.standby_gen_history = History(0)
-        self.last_emission = None
-        self.active_since = None
-        self.state_history = History(sync.OUT)
-        self.gen_history = History(0)
-        self.standby_history = History(sync.OUT)
-        self.accepted_history = History(0)
-        self.status_seen = []
         self.dropped_ops = []
-        self.processed_cycle = 0
+        self.reset()
 
         model = bench.model
         model.capture = True
