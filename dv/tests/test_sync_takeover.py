@@ -127,10 +127,11 @@ async def test_no_early_aging(dut):
     await standby.check_counters()
     assert await standby.gcnt(F.GC_AGED) == 0, "the restamp pass aged flows"
     await check_promoted(pair, standby, homes)
+    held = standby.model.table.live()
     await standby.advance_tick(idle + 1)
     await standby.scan_every_bucket()
     await standby.check_counters()
-    assert standby.model.gcnt[F.GC_AGED] == len(homes), f"{standby.model.gcnt[F.GC_AGED]} of {len(homes)} aged"
+    assert standby.model.gcnt[F.GC_AGED] == held, f"{standby.model.gcnt[F.GC_AGED]} of {held} flows aged"
     await pair.finish()
 
 
