@@ -231,9 +231,12 @@ class SyncChecker:
                 self.drop(change, cycle)
             self.take_op(change)
 
-    def occupancy(self, change):
-        """Records of each lane, and operations, still queued at the change's write-back, at the most."""
-        write_back = change.cycle + WRITE_BACK
+    def occupancy(self, change, late=0):
+        """Records of each lane, and operations, still queued at the change's write-back.
+
+        The earliest write-back gives the most, and one late clocks later the least.
+        """
+        write_back = change.cycle + WRITE_BACK + late
         lanes = [0] * sync.LANES
         ops = set()
         for lane, emitted, number in reversed(self.sent_lanes):
@@ -258,6 +261,17 @@ class SyncChecker:
         self.bench.model.emit_sync()
         self.walk_gen = None
         self.note_states(change.cycle + WRITE_BACK)
+
+    def check_fit(self, change):
+        """An operation whose records could not have fitted must not have been sent."""
+        lanes, ops = self.occupancy(change, LEAVE_LATEST - WRITE_BACK)
+        need = [0] * sync.LANES
+        for lane in change.lanes():
+            need[lane] += 1
+        if ops + 1 > sync.QUEUE_DEPTH + QUEUE_SLACK or any(
+                lanes[lane] + need[lane] > sync.QUEUE_DEPTH + QUEUE_SLACK for lane in range(sync.LANES)):
+            self.fail(f"the operation of cycle {change.cycle} ({self.describe(change)}) was sent with lanes "
+                      f"{lanes} and {ops} operations still queued")
 
     @staticmethod
     def describe(change):
@@ -365,6 +379,7 @@ class SyncChecker:
             head = change.items[0] if change is not None else None
             if head is not None and head[0] == record.location and head[1] == record.flow:
                 self.ops.popleft()
+                self.check_fit(change)
                 return [(location, flow, change) for location, flow in change.items]
             if (self.walk_gen is not None or self.walk_index is not None) and self.walk_first(record):
                 index = record.location.index
