@@ -215,9 +215,13 @@ class SyncChecker:
                 self.mirror.pop(location, None)
 
     def sends(self, change):
-        """The operation's changes were decided while the block was active."""
+        """The operation's changes may have been decided while the block was active."""
         return (self.active_since is not None and change.kind != "sync"
-                and change.cycle + WRITE_BACK > self.active_since and change.items)
+                and change.cycle + LEAVE_LATEST > self.active_since and change.items)
+
+    def either(self, change):
+        """The operation was decided so close to the role write that it may have queued nothing."""
+        return self.active_since - LEAVE_LATEST < change.cycle <= self.active_since
 
     def skip_silent_ops(self, horizon):
         while self.ops and not self.sends(self.ops[0]) and self.ops[0].cycle <= horizon:
@@ -227,7 +231,7 @@ class SyncChecker:
         """Operations accepted before cycle whose records never left were dropped."""
         while self.ops and self.ops[0].cycle < cycle:
             change = self.ops.popleft()
-            if self.sends(change):
+            if self.sends(change) and not self.either(change):
                 self.drop(change, cycle)
             self.take_op(change)
 
@@ -246,14 +250,17 @@ class SyncChecker:
             ops.add(number)
         return lanes, len(ops)
 
-    def drop(self, change, cycle):
+    def drop_possible(self, change):
         lanes, ops = self.occupancy(change)
         need = [0] * sync.LANES
         for lane in change.lanes():
             need[lane] += 1
-        possible = ops + 1 > sync.QUEUE_DEPTH - QUEUE_SLACK or any(
+        return ops + 1 > sync.QUEUE_DEPTH - QUEUE_SLACK or any(
             lanes[lane] + need[lane] > sync.QUEUE_DEPTH - QUEUE_SLACK for lane in range(sync.LANES) if need[lane])
-        if not possible:
+
+    def drop(self, change, cycle):
+        if not self.drop_possible(change):
+            lanes, ops = self.occupancy(change)
             self.fail(f"the records of the operation of cycle {change.cycle} ({self.describe(change)}) never left, "
                       f"with lanes {lanes} and {ops} operations queued at its write-back")
         self.dropped_ops.append(change)
@@ -334,6 +341,12 @@ class SyncChecker:
         if expected is not None and record.seq != expected:
             self.fail(f"{record} sent at {cycle}, expected seq {expected}")
         states = self.state_history.within(cycle - STATE_SLACK, cycle)
+
+        # A later operation may already have been dropped at its write-back, which the stream shows only later
+        if record.state == sync.OUT and record.state not in states and any(
+                self.drop_possible(change) for change in self.ops
+                if change.cycle + WRITE_BACK < cycle and self.sends(change)):
+            states = states | {sync.OUT}
         if record.state not in states:
             self.fail(f"{record} sent at {cycle} with state {record.state}, the active was in {sorted(states)}")
         gens = self.gen_history.within(cycle - STATE_SLACK, cycle) | {block.gen}
@@ -387,6 +400,9 @@ class SyncChecker:
                     self.fail(f"walk op of index {index} at {cycle}, expected {self.walk_index}")
                 self.walk_index = (index + 1) % (1 << self.bench.build.bkt_w)
                 return [(location, flow, None) for location, flow in walk_items_of(self.mirror, index)]
+            if change is not None and self.either(change):
+                self.take_op(self.ops.popleft())
+                continue
             if head is not None and head[0] == record.location:
                 self.ops.popleft()
                 return [(location, flow, change) for location, flow in change.items]
@@ -430,6 +446,7 @@ class SyncChecker:
         if record.geom != block.geom:
             self.fail(f"STATUS at {cycle} with geometry {record.geom:#x} instead of {block.geom:#x}")
         self.status_seen.append((cycle, record.state))
+        block.count(sync.SC_SENT)
         self.last_emission = cycle
 
     def check_status_timing(self, end):

@@ -99,8 +99,9 @@ async def test_h2_active_reset_aligned(dut):
     block = standby.model.sync
     geom = block.geom
     start = (block.accepted_seq + 1) & 0xFFFF
-    for seq in range(start, 0x10000):
-        pair.ab.inject(sync.marker_record(sync.HEARTBEAT, seq, block.standby_gen, sync.IN_SYNC, geom), active.cycle)
+    for seq in range(start, 0x10001):
+        pair.ab.inject(sync.marker_record(sync.HEARTBEAT, seq & 0xFFFF, block.standby_gen, sync.IN_SYNC, geom),
+                       active.cycle)
     while pair.ab.queue or pair.ab.presented is not None:
         await active.clocks(256)
     await pair.quiesce()
