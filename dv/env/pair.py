@@ -23,6 +23,9 @@ LEAVE_LATEST = 32
 # Clocks within which a record may still carry the state from before a change
 STATE_SLACK = 24
 
+# Clocks from a register write taking effect to the bench's record of it, at the most
+WRITE_LAG = 48
+
 # Entries of doubt per lane in the drop rule (output register and write-back timing)
 QUEUE_SLACK = 2
 
@@ -100,6 +103,7 @@ class SyncChecker:
         self.standby_gen_history = History(0)
         self.accepted_history = History(0)
         self.status_seen = []
+        self.skip_seen = False
         self.processed_cycle = self.bench.cycle
 
     # ------------------------------------------------------------------
@@ -130,17 +134,18 @@ class SyncChecker:
     # ------------------------------------------------------------------
     # Work the queue up to the scoreboard's horizon
     # ------------------------------------------------------------------
-    def horizon(self):
+    def horizon(self, final=False):
         # The scan ops of a pass that the model places later hold the stream back
         if self.model.scan_unknown:
             return self.processed_cycle
         inputs = self.bench.scoreboard.inputs
-        if inputs:
-            return inputs[0][0] - 1
-        return self.bench.cycle
+        horizon = inputs[0][0] - 1 if inputs else self.bench.cycle
 
-    def process(self, cycle=None):
-        horizon = self.horizon()
+        # A register write reaches the queue only after its response, so the stream waits that long
+        return horizon if final else min(horizon, self.bench.cycle - WRITE_LAG)
+
+    def process(self, cycle=None, final=False):
+        horizon = self.horizon(final)
         while self.events and self.events[0][0] <= horizon:
             when, kind, payload = self.events.pop(0)
             self.time_outs(when)
@@ -152,8 +157,8 @@ class SyncChecker:
             else:
                 self.check_out(when, payload)
         self.time_outs(horizon)
-        self.skip_silent_ops(horizon)
-        self.processed_cycle = horizon
+        self.skip_silent_ops(horizon - LEAVE_LATEST)
+        self.processed_cycle = max(self.processed_cycle, horizon)
 
     def time_outs(self, cycle):
         block = self.block
@@ -235,10 +240,12 @@ class SyncChecker:
                 self.drop(change, cycle)
             self.take_op(change)
 
-    def occupancy(self, change, late=0):
+    def occupancy(self, change, late=0, ahead=False):
         """Records of each lane, and operations, still queued at the change's write-back.
 
-        The earliest write-back gives the most, and one late clocks later the least.
+        The earliest write-back gives the most, and one late clocks later the
+        least. With ahead set, records taken but not yet checked count too, each
+        as an operation of its own.
         """
         write_back = change.cycle + WRITE_BACK + late
         lanes = [0] * sync.LANES
@@ -248,10 +255,16 @@ class SyncChecker:
                 break
             lanes[lane] += 1
             ops.add(number)
-        return lanes, len(ops)
+        count = len(ops)
+        if ahead:
+            for cycle, kind, raw in self.events:
+                if kind == "out" and cycle > write_back and raw & 0xF == sync.DATA:
+                    lanes[sync.lane_of(Record(raw).location)] += 1
+                    count += 1
+        return lanes, count
 
-    def drop_possible(self, change):
-        lanes, ops = self.occupancy(change)
+    def drop_possible(self, change, ahead=False):
+        lanes, ops = self.occupancy(change, ahead=ahead)
         need = [0] * sync.LANES
         for lane in change.lanes():
             need[lane] += 1
@@ -265,6 +278,11 @@ class SyncChecker:
                       f"with lanes {lanes} and {ops} operations queued at its write-back")
         self.dropped_ops.append(change)
         self.block.dropped(len(change.items), change.cycle + WRITE_BACK)
+
+        # The skip was already seen on a record that left before the stream reached this operation
+        if self.skip_seen:
+            self.block.skip = False
+            self.skip_seen = False
         self.bench.model.emit_sync()
         self.walk_gen = None
         self.note_states(change.cycle + WRITE_BACK)
@@ -338,14 +356,16 @@ class SyncChecker:
         """Sequence, state, generation and geometry of every record of the active."""
         block = self.block
         expected = block.next_seq()
-        if expected is not None and record.seq != expected:
-            self.fail(f"{record} sent at {cycle}, expected seq {expected}")
+        skipped = False
+        if record.seq != expected:
+            if not block.skip and record.seq == (expected + 1) & 0xFFFF and self.drop_ahead(cycle):
+                skipped = True
+            else:
+                self.fail(f"{record} sent at {cycle}, expected seq {expected}")
         states = self.state_history.within(cycle - STATE_SLACK, cycle)
 
         # A later operation may already have been dropped at its write-back, which the stream shows only later
-        if record.state == sync.OUT and record.state not in states and any(
-                self.drop_possible(change) for change in self.ops
-                if change.cycle + WRITE_BACK < cycle and self.sends(change)):
+        if record.state == sync.OUT and record.state not in states and self.drop_ahead(cycle):
             states = states | {sync.OUT}
         if record.state not in states:
             self.fail(f"{record} sent at {cycle} with state {record.state}, the active was in {sorted(states)}")
@@ -359,9 +379,15 @@ class SyncChecker:
         if (record.raw >> 6) & 3:
             self.fail(f"{record} sent at {cycle} with bits 7:6 set")
         block.sent(record, cycle)
+        self.skip_seen = self.skip_seen or skipped
         self.bench.model.emit_sync()
         self.last_emission = cycle
         self.note_states(cycle)
+
+    def drop_ahead(self, cycle):
+        """An operation that the stream has not reached yet may have been dropped before this cycle."""
+        return any(self.drop_possible(change, ahead=True) for change in self.ops
+                   if change.cycle + WRITE_BACK < cycle and self.sends(change))
 
     def match_data(self, cycle, record):
         """A DATA record: the next of the operation in hand, or the first of the next group."""
@@ -473,10 +499,10 @@ class SyncChecker:
     # End of a run
     # ------------------------------------------------------------------
     def finish(self):
-        self.process()
+        self.process(final=True)
         if self.pending:
             self.fail(f"an operation's records stopped after a part of them, {len(self.pending)} missing")
-        self.settle_ops(self.horizon() - LEAVE_LATEST)
+        self.settle_ops(self.horizon(final=True) - LEAVE_LATEST)
 
 
 def walk_items_of(mirror, index):
@@ -598,7 +624,7 @@ class PairBench:
         await ClockCycles(self.a.clk, extra)
         for bench in (self.a, self.b):
             bench.scoreboard.process()
-            self.checker(bench).process()
+            self.checker(bench).process(final=True)
 
     # ------------------------------------------------------------------
     # Checks
@@ -624,7 +650,7 @@ class PairBench:
     async def check_sync_registers(self, bench, counters=True):
         """SYNC_STATUS, SYNC_SEQ, SYNC_PEER and the counters against the model at a quiet point."""
         checker = self.checker(bench)
-        checker.process()
+        checker.process(final=True)
         block = bench.model.sync
         scoreboard = bench.scoreboard
         scoreboard.expect_equal(f"{bench.prefix}SYNC_STATUS", await bench.read(F.REG_SYNC_STATUS),

@@ -92,10 +92,10 @@ async def test_h2_active_reset_aligned(dut):
     pair, build, known = await pair_in_sync(dut, 754)
     active, standby = pair.a, pair.b
     await standby.write(F.REG_SYNC_TIMEOUT, 0)
-    await pair.quiesce()
 
     # Forged heartbeats bring the standby's expected number to 1, the first number after a reset
     pair.ab.enabled = False
+    await pair.quiesce()
     block = standby.model.sync
     geom = block.geom
     start = (block.accepted_seq + 1) & 0xFFFF
