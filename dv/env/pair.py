@@ -244,8 +244,8 @@ class SyncChecker:
         """Records of each lane, and operations, still queued at the change's write-back.
 
         The earliest write-back gives the most, and one late clocks later the
-        least. With ahead set, records taken but not yet checked count too, each
-        as an operation of its own.
+        least. With ahead set, the records of every earlier operation that the
+        stream has not reached count too, which bounds a drop still to be seen.
         """
         write_back = change.cycle + WRITE_BACK + late
         lanes = [0] * sync.LANES
@@ -257,10 +257,17 @@ class SyncChecker:
             ops.add(number)
         count = len(ops)
         if ahead:
-            for cycle, kind, raw in self.events:
-                if kind == "out" and cycle > write_back and raw & 0xF == sync.DATA:
-                    lanes[sync.lane_of(Record(raw).location)] += 1
+            # Records of earlier operations not yet seen on the link may all still wait in the queue
+            waiting = [location for location, _, _ in self.pending or []]
+            for earlier in self.ops:
+                if earlier is change:
+                    break
+                if self.sends(earlier):
+                    waiting += [location for location, _ in earlier.items]
                     count += 1
+            for location in waiting:
+                lanes[sync.lane_of(location)] += 1
+            count += int(bool(self.pending))
         return lanes, count
 
     def drop_possible(self, change, ahead=False):
@@ -648,8 +655,25 @@ class PairBench:
         return not problems
 
     async def check_sync_registers(self, bench, counters=True):
-        """SYNC_STATUS, SYNC_SEQ, SYNC_PEER and the counters against the model at a quiet point."""
+        """SYNC_STATUS, SYNC_SEQ, SYNC_PEER and the counters against the model at a quiet point.
+
+        Nothing is delivered to the block while it is read, so heartbeats of the peer do not race the reads.
+        """
+        incoming = self.ba if bench is self.a else self.ab
+        incoming.gate = True
+        for _ in range(64):
+            if incoming.presented is None:
+                break
+            await ClockCycles(bench.clk, 1)
+        await ClockCycles(bench.clk, 8)
+        try:
+            await self.read_sync_registers(bench, counters)
+        finally:
+            incoming.gate = False
+
+    async def read_sync_registers(self, bench, counters):
         checker = self.checker(bench)
+        bench.scoreboard.process()
         checker.process(final=True)
         block = bench.model.sync
         scoreboard = bench.scoreboard
