@@ -104,6 +104,7 @@ class SyncChecker:
         self.accepted_history = History(0)
         self.status_seen = []
         self.skip_seen = False
+        self.hb_history = History(self.block.hb)
         self.processed_cycle = self.bench.cycle
 
     # ------------------------------------------------------------------
@@ -186,6 +187,8 @@ class SyncChecker:
         block = self.block
         role_before = block.role
         self.bench.model.sync_write(address, value, cycle)
+        if address == F.REG_SYNC_HB:
+            self.hb_history.set(cycle, block.hb)
         if address == F.REG_SYNC_ROLE and not block.role_refused and block.role != role_before:
             if role_before == sync.ACTIVE:
                 self.leave_active(cycle)
@@ -338,9 +341,10 @@ class SyncChecker:
             self.match_data(cycle, record)
             return
         if record.kind == sync.HEARTBEAT:
-            # A heartbeat leaves only from an empty queue
+            # A heartbeat leaves only from an empty queue, and no sooner than the shortest SYNC_HB of the silence
             self.settle_ops(cycle - LEAVE_LATEST)
-            if self.last_emission is not None and block.hb and cycle - self.last_emission < block.hb:
+            periods = self.hb_history.within(self.last_emission or cycle, cycle) | {block.hb}
+            if self.last_emission is not None and min(periods) and cycle - self.last_emission < min(periods):
                 self.fail(f"heartbeat at {cycle}, {cycle - self.last_emission} clocks after the last record")
         elif record.kind == sync.WALK_START:
             if block.state != sync.WALK or record.gen != block.gen:

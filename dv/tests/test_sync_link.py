@@ -90,9 +90,11 @@ async def test_queue_overflow(dut):
     # New flows only, so every lookup queues a record, with the link held
     pair.ab.hold = True
     await active.clocks(8)
+    stalls = active.monitor.lookup_stalls
     new_flows = [active.random_flow(POOL, flags=F.SYN) for _ in range(3 * sync.QUEUE_DEPTH)]
     known += new_flows
     await active.run_lookups(new_flows)
+    assert active.monitor.lookup_stalls == stalls, "the lookup port waited for the link"
     await active.clocks(64)
     pair.ab.hold = False
     await pair.quiesce()
