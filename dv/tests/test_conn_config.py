@@ -93,12 +93,12 @@ async def test_window_registers(dut):
     if build.has_ftab:
         assert await bench.read(F.REG_RAMP_PERIOD) == 0x10000
         assert await bench.read(F.REG_CONN_STATE) == 0x4
-    assert await bench.read(F.REG_EVENT_MASK) == 0x7E
+    assert await bench.read(F.REG_EVENT_MASK) == 0xFE
     for address in (F.REG_RAMP_PERIOD, F.REG_CONN_SELECT, F.REG_EVENT_MASK):
         for value in (0xFFFFFFFF, 0x5A5A5A5A, 0):
             await bench.write(address, value)
             await expect_model(bench, address)
-    await bench.write(F.REG_EVENT_MASK, 0x7E)
+    await bench.write(F.REG_EVENT_MASK, 0xFE)
 
     # Ramp time after a period write
     await bench.write(F.REG_RAMP_PERIOD, 16)
