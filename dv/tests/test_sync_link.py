@@ -4,6 +4,7 @@
 
 import cocotb
 
+from env.cover import reached
 from env.pair import PairBench
 from model import fields as F
 from model import sync
@@ -76,6 +77,9 @@ async def test_bad_records(dut):
         await resync(pair, known)
         assert fault.record is not None, f"no record of kind {kind} was lost"
     await pair.finish(conn=True)
+    for point in ("sequence gap at the standby", "record with a bad CRC", "record of an unknown kind",
+                  "DATA record out of range"):
+        reached(point)
 
 
 # ----------------------------------------------------------------------------
@@ -109,6 +113,7 @@ async def test_queue_overflow(dut):
     # The skip shows as one gap, and the walk it starts brings the pair back
     await resync(pair, known)
     await pair.finish(conn=True)
+    reached("record queue overflow drop")
 
 
 # ----------------------------------------------------------------------------
@@ -149,6 +154,8 @@ async def test_heartbeat_and_timeout(dut):
     pair.ab.enabled = True
     await resync(pair, known)
     await pair.finish()
+    reached("heartbeat on a quiet link")
+    reached("standby timeout")
 
 
 # ----------------------------------------------------------------------------
@@ -180,3 +187,51 @@ async def test_geometry_refused(dut):
     await pair.write_role(standby, sync.STANDBY)
     await resync(pair, known)
     await pair.finish()
+    reached("peer geometry refused")
+
+
+# ----------------------------------------------------------------------------
+# Records that the role of the block does not take
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_unexpected_records(dut):
+    pair = PairBench(dut, 715)
+    await pair.start()
+    active, standby = pair.a, pair.b
+    await pair.pool(POOL, BASE, SIZE_LOG, MEMBERS)
+    geom = standby.model.sync.geom
+
+    # A heartbeat at a block that is still ALONE
+    pair.ab.inject(sync.marker_record(sync.HEARTBEAT, 1, 0, sync.OUT, geom), active.cycle)
+    await pair.quiesce()
+    assert standby.model.sync.counters[sync.SC_UNEXPECTED] == 1
+    await pair.check_sync_registers(standby)
+
+    known = []
+    await active.run_lookups(mission_mix(active, 100, known))
+    await pair.roles(active=active, standby=standby)
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
+
+    # A STATUS at the standby and a DATA record at the active
+    before = {bench.prefix: bench.model.sync.counters[sync.SC_UNEXPECTED] for bench in (active, standby)}
+    gaps = standby.model.sync.counters[sync.SC_GAPS]
+    location = pair.location(0, 0, 1, 5)
+    pair.ab.inject(sync.status_record(sync.IN_SYNC, 0, 1, geom), active.cycle)
+    pair.ba.inject(sync.data_record(1, 1, sync.IN_SYNC, location, (1, 0, 0x5A5A, 3)), standby.cycle)
+    await pair.quiesce(extra=200)
+    for bench in (active, standby):
+        count = bench.model.sync.counters[sync.SC_UNEXPECTED] - before[bench.prefix]
+        assert count == 1, f"{bench.prefix}SYNC_UNEXPECTED moved {count}"
+    assert standby.model.sync.counters[sync.SC_GAPS] == gaps, "a record of the wrong role took a sequence number"
+    assert (await pair.sync_state(standby)) == sync.IN_SYNC
+    assert (await pair.sync_state(active)) == sync.IN_SYNC
+    await pair.check_sync_registers(active)
+    await pair.check_sync_registers(standby)
+
+    # Changes still reach the replica
+    await resync(pair, known)
+    await pair.finish()
+    for role in ("ALONE", "ACTIVE", "STANDBY"):
+        reached(f"unexpected record at {role}")

@@ -4,6 +4,7 @@
 
 import cocotb
 
+from env.cover import reached
 from env.pair import PairBench
 from model import fields as F
 from model import sync
@@ -208,3 +209,4 @@ async def test_h5_standby_scan_ops(dut):
     await pair.check_sync_registers(standby)
     await standby.check_counters()
     await pair.finish()
+    reached("standby forced scan slot")

@@ -5,6 +5,7 @@
 import cocotb
 
 from env import BenchError
+from env.cover import reached
 from model import fields as F
 from model import sync
 from model.hashes import flow_hash, flow_key
@@ -90,6 +91,7 @@ async def test_takeover_mid_traffic(dut):
     await pair.quiesce()
     pair.check_tables(standby, active)
     await pair.finish(conn=True)
+    reached("promotion in IN_SYNC")
 
 
 def standby_holds(pair, lookup, member):
@@ -128,11 +130,13 @@ async def test_no_early_aging(dut):
     assert await standby.gcnt(F.GC_AGED) == 0, "the restamp pass aged flows"
     await check_promoted(pair, standby, homes)
     held = standby.model.table.live()
+    assert held > 0, "the promoted block holds no flow"
     await standby.advance_tick(idle + 1)
     await standby.scan_every_bucket()
     await standby.check_counters()
     assert standby.model.gcnt[F.GC_AGED] == held, f"{standby.model.gcnt[F.GC_AGED]} of {held} flows aged"
     await pair.finish()
+    reached("restamp pass ended")
 
 
 # ----------------------------------------------------------------------------
@@ -161,3 +165,4 @@ async def test_demotion(dut):
     await pair.quiesce()
     pair.check_tables(standby, active)
     await pair.finish()
+    reached("demotion of the active")

@@ -4,6 +4,7 @@
 
 import cocotb
 
+from env.cover import reached
 from env.pair import PairBench
 from model import fields as F
 from model import sync
@@ -175,6 +176,10 @@ async def test_walk_requested_by_host(dut):
 
     # A host walk at WALK_INTVL 20 replaces nothing, and walk 2 follows walk 1
     await pair.write_both(F.REG_WALK_INTVL, 20)
+    await pair.quiesce()
+    counters = standby.model.sync.counters
+    replicated = len(fingerprints(standby))
+    applied, added, removed = counters[sync.SC_APPLIED], counters[sync.SC_ADDED], counters[sync.SC_REMOVED]
     start = active.cycle
     await active.write(F.REG_SYNC_CTRL, 1)
     await pair.wait_state(active, sync.WALK, 2000, step=8)
@@ -186,6 +191,14 @@ async def test_walk_requested_by_host(dut):
     await pair.quiesce()
     pair.check_tables(active, standby)
 
+    # Walk 2 writes every flow of the replica over itself
+    walk_records = sync.LANES * (1 << build.bkt_w)
+    assert replicated > 0, "the replica held no flow before walk 2"
+    assert counters[sync.SC_APPLIED] - applied == walk_records, \
+        f"{counters[sync.SC_APPLIED] - applied} records applied in walk 2, expected {walk_records}"
+    assert counters[sync.SC_ADDED] == added and counters[sync.SC_REMOVED] == removed
+    await pair.check_sync_registers(standby)
+
     # SYNC_CTRL at the standby is ignored
     await standby.write(F.REG_SYNC_CTRL, 1)
     await pair.quiesce(extra=200)
@@ -196,3 +209,4 @@ async def test_walk_requested_by_host(dut):
     await pair.quiesce()
     await check_promoted(pair, standby, homes)
     await pair.finish()
+    reached("sync op replacing a valid entry")
