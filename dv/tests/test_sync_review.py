@@ -116,6 +116,11 @@ async def test_h2_active_reset_aligned(dut):
     delivered = len(pair.ab.delivered)
     await pair.write_role(active, sync.ACTIVE)
     await pair.wait_state(standby, sync.OUT, 4000, step=16)
+
+    # The stream checks run a write's lag behind the bench, so bring the standby's model up to now
+    await standby.clocks(16)
+    standby.scoreboard.process()
+    pair.checker(standby).process(final=True)
     first = sync.Record(pair.ab.delivered[delivered][1])
     assert first.seq == 1, f"first record after the reset: {first}"
     assert first.state == sync.OUT, f"first record after the reset: {first}"
