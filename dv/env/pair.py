@@ -662,9 +662,14 @@ class PairBench:
         """SYNC_STATUS, SYNC_SEQ, SYNC_PEER and the counters against the model at a quiet point.
 
         Nothing is delivered to the block while it is read, so heartbeats of the peer do not race the reads.
+        Its m_sync_tready is held low as well, because a STATUS or heartbeat that left between the model's
+        update and the read of SYNC_SENT would put the two a record apart.
         """
         incoming = self.ba if bench is self.a else self.ab
+        outgoing = self.ab if bench is self.a else self.ba
         incoming.gate = True
+        held = outgoing.hold
+        outgoing.hold = True
         for _ in range(64):
             if incoming.presented is None:
                 break
@@ -674,6 +679,7 @@ class PairBench:
             await self.read_sync_registers(bench, counters)
         finally:
             incoming.gate = False
+            outgoing.hold = held
 
     async def read_sync_registers(self, bench, counters):
         checker = self.checker(bench)

@@ -9,9 +9,9 @@ from env.pair import PairBench
 from model import fields as F
 from model import sync
 from model.ftab import Location
-from model.hashes import flow_key, with_flags
+from model.hashes import flow_hash, flow_key, keys_for_buckets, with_flags
 from test_sync_link import pair_in_sync, resync
-from test_sync_walk import POOL, check_promoted, homes_of, mission_mix
+from test_sync_walk import MEMBERS, POOL, check_promoted, homes_of, mission_mix, pair_bench
 
 NEW_MEMBER = 14
 
@@ -140,30 +140,55 @@ async def test_h2_active_reset_aligned(dut):
 
 @cocotb.test()
 async def test_h3_promotion_out_of_sync(dut):
-    pair, build, known = await pair_in_sync(dut, 753)
+    pair, build = await pair_bench(dut, 753)
     active, standby = pair.a, pair.b
-    homes = homes_of(active.scoreboard.outcomes)
-    victim = next(lookup for key, (lookup, _) in homes.items())
+    await pair.roles(active=active, standby=standby)
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
 
-    # The RST's record is lost, the next change shows the gap, and the link then fails
+    # Buckets chosen so that the flow sits in A way 1 and comes back in B way 0
+    bucket_a, bucket_b, other_a = 10, 20, 40
+    flow = keys_for_buckets(active.random_flow(POOL, flags=F.SYN), build.bkt_w, bucket_a, bucket_b)[0]
+    beside = keys_for_buckets(active.random_flow(POOL, flags=F.SYN), build.bkt_w, bucket_a, 30)[0]
+    filler = keys_for_buckets(active.random_flow(POOL, flags=F.SYN), build.bkt_w, other_a, 50)[0]
+    blocker = keys_for_buckets(active.random_flow(POOL, flags=F.SYN), build.bkt_w, other_a, bucket_b)[0]
+    await active.run_lookups([beside, filler, blocker, flow])
+    old_place = Location(0, 0, 1, bucket_a)
+    new_place = Location(0, 1, 0, bucket_b)
+    fp = flow_hash(flow_key(flow), build.bkt_w).fp
+    assert active.model.table.entry(old_place).fp == fp, f"the flow is not in {old_place!r}"
+    await pair.quiesce()
+
+    # The RST's record is lost, and the standby's STATUS never starts a walk
+    pair.ba.enabled = False
     fault = pair.ab.fault("drop", lambda record: record.kind == sync.DATA)
-    await active.run_lookups([with_flags(victim, F.RST)])
-    await active.run_lookups([active.random_flow(POOL, flags=F.SYN)])
-    await pair.quiesce(extra=0)
+    await active.run_lookups([with_flags(flow, F.RST)])
+    await active.run_lookups([with_flags(blocker, F.RST)])
+    await active.run_lookups([flow])
+    await pair.quiesce()
     pair.ab.enabled = False
     await pair.quiesce()
-    assert fault.record is not None and not sync.Record(fault.record).flow[0], "the lost record was not the RST"
+    lost = sync.Record(fault.record)
+    assert lost.location == old_place and not lost.flow[0], f"the lost record was {lost}"
+    for place in (old_place, new_place):
+        entry = standby.model.table.entry(place)
+        assert entry.valid and entry.fp == fp, f"the replica does not hold the flow in {place!r}"
+    assert not active.model.table.entry(old_place).valid and active.model.table.entry(new_place).fp == fp
     assert (await pair.sync_state(standby)) == sync.OUT
 
-    # PROMO_STATE tells the host, and the promoted block still holds the deleted flow
+    # PROMO_STATE tells the host, and a member the decision rules allow is all that is promised
     await pair.write_role(active, sync.ALONE)
     await pair.write_role(standby, sync.ACTIVE)
     status = await standby.read(F.REG_SYNC_STATUS)
     assert status >> 16 & 3 == sync.OUT and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
-    records = await standby.run_lookups([victim])
-    assert records[0][2].hit, f"the stale entry was not found: {records[0][2]}"
+    records = await standby.run_lookups([flow])
+    decision = records[0][2]
+    assert decision.member in MEMBERS, f"the promoted block decided {decision}"
+    dut._log.info("flow decided %s after the promotion out of sync", decision)
     pair.ab.enabled = True
+    pair.ba.enabled = True
     await pair.finish()
+    reached("promotion out of sync")
 
 
 # ----------------------------------------------------------------------------

@@ -13,6 +13,10 @@ from test_sync_link import pair_in_sync
 from test_sync_walk import POOL, check_promoted, homes_of, mission_mix
 
 DRAIN_LIMIT = 40
+FLOWLET_POOL = 13
+FLOWLET_BASE = 24
+FLOWLET_MEMBERS = [24, 26, 29, 31]
+FLOWLET_GAP = 4
 
 
 async def promote(pair, standby, role=sync.ACTIVE, probe=None):
@@ -113,15 +117,30 @@ def standby_holds(pair, lookup, member):
 async def test_no_early_aging(dut):
     pair, build, known = await pair_in_sync(dut, 722, flows=300)
     active, standby = pair.a, pair.b
-    homes = homes_of(active.scoreboard.outcomes)
     idle = 3
     await pair.write_both(F.REG_IDLE_TMO, idle)
+
+    # Flows of a pool in flowlet mode, marked at the active and sent without the mark
+    await pair.pool(FLOWLET_POOL, FLOWLET_BASE, 3, FLOWLET_MEMBERS, gap=FLOWLET_GAP)
+    await active.run_lookups([active.random_flow(FLOWLET_POOL, flags=F.SYN) for _ in range(40)])
+    homes = homes_of(active.scoreboard.outcomes)
+    flowlets = {key: home for key, home in homes.items() if home[1] in FLOWLET_MEMBERS}
+    await pair.quiesce()
+    pair.check_tables(active, standby)
 
     # The standby's tick runs past the idle timeout of every applied stamp
     await standby.advance_tick(idle + 2)
     await pair.write_role(active, sync.ALONE)
     await promote(pair, standby)
     await pair.quiesce()
+
+    # Two ticks passed, so a marked entry would start a new flowlet, and these keep their members
+    records = await standby.run_lookups([lookup for lookup, _ in flowlets.values()])
+    for _, lookup, decision in records:
+        member = flowlets[flow_key(lookup)][1]
+        assert (decision.status, decision.hit, decision.flowlet, decision.member) == (F.HIT, 1, 0, member), \
+            f"first hit of flow {flow_key(lookup):#x} after the promotion: {decision}, member was {member}"
+    assert len(records) >= 30, f"only {len(records)} flowlet flows held"
 
     # The restamp pass ages nothing, and the pass after the timeout ages every flow
     standby.scoreboard.call(standby.cycle, standby.model.restamp)
