@@ -70,6 +70,22 @@ def fingerprints(bench):
     return {entry.fp for _, entry in bench.model.table.valid_entries()}
 
 
+def watch_stalls(bench):
+    """Cycles at which a lookup was offered and not taken, and the hook that collects them."""
+    stalls = []
+
+    def hook(cycle):
+        if bench.monitor.lookup_valid and not bench.monitor.lookup_accepted:
+            stalls.append(cycle)
+
+    bench.monitor.on_cycle.append(hook)
+    return stalls, hook
+
+
+def walk_end_cycle(pair, first):
+    return next((cycle for cycle, raw in pair.ab.taken[first:] if sync.Record(raw).kind == sync.WALK_END), None)
+
+
 # ----------------------------------------------------------------------------
 # A walk from an empty standby
 # ----------------------------------------------------------------------------
@@ -123,32 +139,49 @@ async def test_walk_from_empty(dut):
 # ----------------------------------------------------------------------------
 
 @cocotb.test()
-async def test_walk_under_mission_mix(dut):
+async def test_walk_under_load(dut):
     pair, build = await pair_bench(dut, 702)
     active, standby = pair.a, pair.b
     active.monitor.limit = active.cycle + 600000
+    buckets = 1 << build.bkt_w
 
     known = []
     homes = homes_of(await active.run_lookups(mission_mix(active, 300, known)))
 
-    # Lookups in every clock while walk 1 runs, so walk ops take forced slots
-    stream = mission_mix(active, 8 * (1 << build.bkt_w) * sync.WALK_SPACING // 4, known)
+    # Lookups in every clock while walk 1 runs, so every walk op takes a forced slot
+    stream = mission_mix(active, buckets * 2 * sync.WALK_SPACING + 4000, known)
     await active.settle(extra=0)
     first = len(active.scoreboard.outcomes)
+    taken = len(pair.ab.taken)
     for lookup in stream:
         active.send_lookup(lookup)
     await active.clocks(64)
+    stalls, hook = watch_stalls(active)
+    start = active.cycle
     await pair.roles(active=active, standby=standby)
     await active.settle()
+    active.monitor.on_cycle.remove(hook)
+    last_lookup = active.scoreboard.outcomes[-1][0]
     homes.update(homes_of(active.scoreboard.outcomes[first:]))
-    stalls = active.monitor.lookup_stalls
-    dut._log.info("%d lookups during the walk, %d stalled clocks", len(stream), stalls)
+
+    # One forced slot a walk op, none closer than W, and the walk over before the stream
+    end = walk_end_cycle(pair, taken)
+    assert end is not None and end < last_lookup, f"WALK_END at {end}, the stream ended at {last_lookup}"
+    forced = [cycle for cycle in stalls if cycle < end]
+    spacing = [later - earlier for earlier, later in zip(forced, forced[1:])]
+    clocks = end - start
+    dut._log.info("walk of %d ops under load: %d clocks from the role writes, %.1f a walk op, %d forced slots, "
+                  "closest %s", buckets, clocks, clocks / buckets, len(forced), min(spacing, default=None))
+    assert len(forced) == buckets, f"{len(forced)} forced slots for {buckets} walk ops"
+    assert min(spacing) >= sync.WALK_SPACING, f"forced slots {min(spacing)} clocks apart"
+    assert len(forced) <= clocks // sync.WALK_SPACING + 1
+    assert stalls == forced, f"lookup port stalled after the walk at {stalls[len(forced):][:4]}"
 
     await pair.wait_in_sync(active, standby)
     await pair.quiesce()
     pair.check_tables(active, standby)
     assert active.model.sync.counters[sync.SC_DROPPED] == 0, "records were dropped in the mission's mix"
-    assert standby.model.sync.counters[sync.SC_WALKS] >= 1
+    assert standby.model.sync.counters[sync.SC_WALKS] == 1
     await pair.check_sync_registers(active)
     await pair.check_sync_registers(standby)
 
@@ -158,6 +191,53 @@ async def test_walk_under_mission_mix(dut):
     await pair.quiesce()
     await check_promoted(pair, standby, homes)
     await pair.finish(conn=True)
+    reached("walk completed under traffic")
+
+
+# ----------------------------------------------------------------------------
+# Walk op spacing at two values of WALK_INTVL
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_walk_spacing(dut):
+    pair, build = await pair_bench(dut, 704)
+    active, standby = pair.a, pair.b
+    active.monitor.limit = active.cycle + 400000
+    buckets = 1 << build.bkt_w
+    await active.run_lookups(mission_mix(active, 100, []))
+    await pair.roles(active=active, standby=standby)
+    await pair.wait_in_sync(active, standby)
+
+    for interval in (9, 20):
+        await pair.write_both(F.REG_WALK_INTVL, interval)
+        await pair.quiesce()
+
+        # Lookups of a pool never configured change no flow state, so the walk has the link
+        await active.settle(extra=0)
+        taken = len(pair.ab.taken)
+        for frame in active.filler(buckets * interval + 800):
+            active.send_lookup(frame)
+        await active.clocks(64)
+        stalls, hook = watch_stalls(active)
+        await active.write(F.REG_SYNC_CTRL, 1)
+        await active.settle()
+        active.monitor.on_cycle.remove(hook)
+        last_lookup = active.scoreboard.outcomes[-1][0]
+        end = walk_end_cycle(pair, taken)
+        assert end is not None and end < last_lookup, f"WALK_END at {end}, the stream ended at {last_lookup}"
+
+        # Every walk op takes a forced slot exactly W clocks after the one before
+        spacing = sorted({later - earlier for earlier, later in zip(stalls, stalls[1:])})
+        dut._log.info("WALK_INTVL %d: %d forced slots, spacing %s", interval, len(stalls), spacing)
+        assert len(stalls) == buckets, f"WALK_INTVL {interval}: {len(stalls)} forced slots for {buckets} walk ops"
+        assert spacing == [interval], f"WALK_INTVL {interval}: forced slots at spacings {spacing}"
+        await pair.wait_in_sync(active, standby)
+        await pair.quiesce()
+        pair.check_tables(active, standby)
+
+    await pair.check_sync_registers(active)
+    await pair.check_sync_registers(standby)
+    await pair.finish()
 
 
 # ----------------------------------------------------------------------------
