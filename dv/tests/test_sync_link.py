@@ -235,3 +235,58 @@ async def test_unexpected_records(dut):
     await pair.finish()
     for role in ("ALONE", "ACTIVE", "STANDBY"):
         reached(f"unexpected record at {role}")
+
+
+# ----------------------------------------------------------------------------
+# A reset of one block in mid-traffic and in mid-walk
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_reset_of_one_block(dut):
+    pair, build, known = await pair_in_sync(dut, 716)
+    active, standby = pair.a, pair.b
+    await pair.write_both(F.REG_SYNC_HB, 200)
+    await pair.write_both(F.REG_SYNC_TIMEOUT, 2000)
+    walk = (1 << build.bkt_w) * sync.WALK_SPACING
+    bound = 2 * walk + sync.RST_STATUS_PERIOD + 400
+
+    for victim_role, cut in (("standby", "traffic"), ("standby", "walk"), ("active", "traffic"), ("active", "walk")):
+        victim = standby if victim_role == "standby" else active
+        await pair.quiesce()
+
+        # The traffic or the walk that the reset cuts
+        if cut == "walk":
+            await active.write(F.REG_SYNC_CTRL, 1)
+            await active.clocks(walk // 3)
+        else:
+            for lookup in mission_mix(active, 1500, known):
+                active.send_lookup(lookup)
+            await active.clocks(600)
+        if victim is active:
+            active.lookups.clear()
+        await pair.restart(victim)
+        await active.settle()
+        await victim.pool(POOL, BASE, SIZE_LOG, MEMBERS)
+        for address, value in ((F.REG_SYNC_HB, 200), (F.REG_SYNC_TIMEOUT, 2000)):
+            await victim.write(address, value)
+
+        # A reset active leaves the standby to its timer, and the host promotes it
+        if victim is active:
+            await pair.wait_state(standby, sync.OUT, 4000, step=32)
+            await pair.write_role(standby, sync.ACTIVE)
+            status = await standby.read(F.REG_SYNC_STATUS)
+            assert status >> 16 & 3 == sync.OUT and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
+            active, standby = standby, victim
+
+        # The reset block returns as STANDBY and is IN_SYNC within two walks and a STATUS period
+        await pair.write_role(standby, sync.STANDBY)
+        start = standby.cycle
+        await pair.wait_in_sync(active, standby, limit=bound)
+        dut._log.info("%s reset in mid-%s: IN_SYNC %d clocks after the write of STANDBY", victim_role, cut,
+                      standby.cycle - start)
+        await pair.quiesce()
+        pair.check_tables(active, standby)
+        await pair.check_sync_registers(active)
+        await pair.check_sync_registers(standby)
+
+    await pair.finish(conn=True)
