@@ -86,6 +86,8 @@ class SyncChecker:
 
     def reset(self):
         """Forget the stream of a block that was reset, whose table is empty again."""
+        self.model = self.bench.model
+        self.block = self.model.sync
         self.events = []
         self.ops.clear()
         self.mirror = {}
