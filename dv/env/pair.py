@@ -664,14 +664,9 @@ class PairBench:
         """SYNC_STATUS, SYNC_SEQ, SYNC_PEER and the counters against the model at a quiet point.
 
         Nothing is delivered to the block while it is read, so heartbeats of the peer do not race the reads.
-        Its m_sync_tready is held low as well, because a STATUS or heartbeat that left between the model's
-        update and the read of SYNC_SENT would put the two a record apart.
         """
         incoming = self.ba if bench is self.a else self.ab
-        outgoing = self.ab if bench is self.a else self.ba
         incoming.gate = True
-        held = outgoing.hold
-        outgoing.hold = True
         for _ in range(64):
             if incoming.presented is None:
                 break
@@ -681,7 +676,6 @@ class PairBench:
             await self.read_sync_registers(bench, counters)
         finally:
             incoming.gate = False
-            outgoing.hold = held
 
     async def read_sync_registers(self, bench, counters):
         checker = self.checker(bench)
@@ -693,10 +687,19 @@ class PairBench:
                                 block.status_word())
         scoreboard.expect_equal(f"{bench.prefix}SYNC_SEQ", await bench.read(F.REG_SYNC_SEQ), block.seq_word())
         scoreboard.expect_equal(f"{bench.prefix}SYNC_PEER", await bench.read(F.REG_SYNC_PEER), block.peer)
-        if counters:
-            for index, name in enumerate(sync.SCNT_NAMES):
-                scoreboard.expect_equal(f"{bench.prefix}SYNC counter {name}",
-                                        await bench.read(F.REG_SCNT_BASE + 4 * index), block.counters[index])
+        if not counters:
+            return
+        for index, name in enumerate(sync.SCNT_NAMES):
+            outgoing = self.ab if bench is self.a else self.ba
+            taken = len(outgoing.taken)
+            expected = block.counters[index]
+            value = await bench.read(F.REG_SCNT_BASE + 4 * index)
+
+            # A STATUS or heartbeat can leave between the model's update and the read
+            late = len(outgoing.taken) - taken if index == sync.SC_SENT else 0
+            if expected < value <= min(expected + late, 0xFFFFFFFF):
+                continue
+            scoreboard.expect_equal(f"{bench.prefix}SYNC counter {name}", value, expected)
 
     async def finish(self, conn=False):
         await self.quiesce()
