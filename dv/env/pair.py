@@ -681,6 +681,8 @@ class PairBench:
         checker = self.checker(bench)
         bench.scoreboard.process()
         checker.process(final=True)
+        outgoing = self.ab if bench is self.a else self.ba
+        taken = len(outgoing.taken)
         block = bench.model.sync
         scoreboard = bench.scoreboard
         scoreboard.expect_equal(f"{bench.prefix}SYNC_STATUS", await bench.read(F.REG_SYNC_STATUS),
@@ -690,8 +692,6 @@ class PairBench:
         if not counters:
             return
         for index, name in enumerate(sync.SCNT_NAMES):
-            outgoing = self.ab if bench is self.a else self.ba
-            taken = len(outgoing.taken)
             expected = block.counters[index]
             value = await bench.read(F.REG_SCNT_BASE + 4 * index)
 
