@@ -173,6 +173,7 @@ async def test_h3_promotion_out_of_sync(dut):
     for place in (old_place, new_place):
         entry = standby.model.table.entry(place)
         assert entry.valid and entry.fp == fp, f"the replica does not hold the flow in {place!r}"
+        dut._log.info("the replica holds the flow in %r with member %d", place, entry.member)
     assert not active.model.table.entry(old_place).valid and active.model.table.entry(new_place).fp == fp
     assert (await pair.sync_state(standby)) == sync.OUT
 
