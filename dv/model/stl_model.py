@@ -104,6 +104,18 @@ def flowlet_seed(fp, ftick):
     return fp ^ spread
 
 
+ENTRY_FIELDS = ("valid", "closing", "fp", "member", "last_seen", "stamp", "mark", "error", "flips")
+
+
+def entry_fields(entry):
+    return tuple(getattr(entry, name) for name in ENTRY_FIELDS)
+
+
+def restore_fields(entry, values):
+    for name, value in zip(ENTRY_FIELDS, values):
+        setattr(entry, name, value)
+
+
 def flowlet_boundary(gap, stamp, ftick, last_seen, tick):
     """True when a hit in a pool with this gap starts a new flowlet."""
     return (ftick - stamp) % 65536 > gap or (tick - last_seen) % 256 >= 2
@@ -585,6 +597,7 @@ class StlModel:
         self.limit_decisions = 0
         self.full_memo = {}
         self.sync = SyncBlock(build)
+        self.duplicate_write = None
         self.sync_events = []
         self.capture = getattr(self, "capture", False)
         self.on_change = getattr(self, "on_change", None)
@@ -1814,6 +1827,46 @@ class StlModel:
             self.on_change(change)
 
     def resolve(self, cycle, data, decision, future_records=()):
+        """Resolve one lookup, deciding a flow held twice on its copies combined."""
+        copies = self.copies_of(data)
+        if len(copies) < 2:
+            return self.resolve_one(cycle, data, decision, future_records)
+
+        # A replica promoted out of sync can hold a flow twice. The lookup ORs
+        # the fields and the ages of the copies and writes the first location,
+        # but takes alone the copy that the lookup one clock ahead wrote.
+        first = self.table.entry(copies[0])
+        fp = first.fp
+        if self.duplicate_write == (fp, cycle - 1):
+            return self.resolve_one(cycle, data, decision, future_records)
+        ftick = self.flowlet_tick(cycle)
+        original = entry_fields(first)
+        closing = member = mark = coarse = fine = 0
+        for location in copies:
+            entry = self.table.entry(location)
+            closing |= entry.closing
+            member |= entry.member
+            mark |= entry.mark
+            coarse |= (self.tick - entry.last_seen) & 0xFF
+            fine |= (ftick - entry.stamp) & 0xFFFF
+        first.write(fp, member, (self.tick - coarse) & 0xFF, closing, ftick - fine, mark)
+        combined = entry_fields(first)
+        result = self.resolve_one(cycle, data, decision, future_records)
+        if entry_fields(first) == combined:
+            restore_fields(first, original)
+        else:
+            self.duplicate_write = (fp, cycle)
+        return result
+
+    def copies_of(self, data):
+        if self.table is None:
+            return []
+        digest = flow_hash(flow_key(data), self.build.bkt_w)
+        return [location for location in self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
+                if self.table.entry(location).valid and self.table.entry(location).fp == digest.fp
+                and self.table.entry(location).error != LOST]
+
+    def resolve_one(self, cycle, data, decision, future_records=()):
         """Resolve one lookup against the decision the block gave, return mismatches.
 
         future_records are the telemetry records accepted after the lookup and

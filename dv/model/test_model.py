@@ -1563,3 +1563,27 @@ def test_checker_refuses_a_drop_from_an_empty_queue():
     bench.cycle = 300
     checker.finish()
     assert any("never left" in problem for problem in bench.scoreboard.problems), bench.scoreboard.problems
+
+
+# ----------------------------------------------------------------------------
+# A flow held twice by a replica promoted out of sync
+# ----------------------------------------------------------------------------
+
+def test_flow_held_twice():
+    model, cycle = configured(members=(256, 257, 258, 259))
+    key = keys_for_buckets(pack_lookup(12, 0x31, 0x32, 3000, 80, 6), 13, 10, 20)[0]
+    fp = flow_hash(key, 13).fp
+    old = model.table.entry(Location(0, 0, 1, 10))
+    new = model.table.entry(Location(0, 1, 0, 20))
+    old.write(fp, 257, model.tick)
+    new.write(fp, 258, model.tick, closing=1)
+
+    # 257 | 258 is 259, a member that is up, so the hit keeps it and writes A way 1 alone
+    decision = resolve(model, cycle + 1000, key)
+    assert (decision.status, decision.hit, decision.member) == (F.HIT, 1, 259), decision
+    assert (old.member, old.closing) == (257, 0) and (new.member, new.closing) == (258, 1)
+
+    # A SYN clears the combined closing mark, so A way 1 is rewritten with the combined member
+    decision = resolve(model, cycle + 2000, key | F.SYN << 304)
+    assert (decision.status, decision.member) == (F.HIT, 259), decision
+    assert (old.member, old.closing) == (259, 0) and (new.member, new.closing) == (258, 1)
