@@ -2,6 +2,8 @@
 # test_sync_walk.py : walks of the pair from an empty standby to IN_SYNC
 # ============================================================================
 
+from collections import Counter
+
 import cocotb
 
 from env.cover import reached
@@ -170,8 +172,9 @@ async def test_walk_under_load(dut):
     forced = [cycle for cycle in stalls if cycle < end]
     spacing = [later - earlier for earlier, later in zip(forced, forced[1:])]
     clocks = end - start
+    histogram = sorted(Counter(spacing).items())
     dut._log.info("walk of %d ops under load: %d clocks from the role writes, %.1f a walk op, %d forced slots, "
-                  "closest %s", buckets, clocks, clocks / buckets, len(forced), min(spacing, default=None))
+                  "spacing and count %s", buckets, clocks, clocks / buckets, len(forced), histogram)
     assert len(forced) == buckets, f"{len(forced)} forced slots for {buckets} walk ops"
     assert min(spacing) >= sync.WALK_SPACING, f"forced slots {min(spacing)} clocks apart"
     assert len(forced) <= clocks // sync.WALK_SPACING + 1
