@@ -1546,17 +1546,22 @@ Specification. The modules are listed below with what each checks.
 Module                  Builds   Checks                                          Covers
 ======================  =======  ==============================================  ==============
 test_sync_walk          layout   walks of an empty, a half-full and a full       14.4, 14.6,
-                                 table under lookups, every location sent once   I9, I10
-                                 between WALK_START and WALK_END, generations
+                                 table under lookups, every location sent once   I9, I10, H5,
+                                 between WALK_START and WALK_END, generations    6.2
                                  and sequence numbers, walk ops exactly W
                                  clocks apart at WALK_INTVL 9 and 20 with
-                                 forced slots, the first walk op at the
-                                 scanner's next index, aging and closing only
-                                 with SCAN_INTVL not zero and purging always,
-                                 the gate with ``m_sync_tready`` held low and
-                                 no drop, a restart on a STATUS of the running
-                                 generation and none on an older one, sync ops
-                                 over empty, valid and lost entries with LIVE,
+                                 forced slots (``test_walk_spacing``), a walk
+                                 in the mission's mix completed with one
+                                 forced slot for each walk op and none closer
+                                 than ``max(9, WALK_INTVL)`` clocks, its time
+                                 printed (``test_walk_under_load``), the first
+                                 walk op at the scanner's next index, aging
+                                 and closing only with SCAN_INTVL not zero and
+                                 purging always, the gate with
+                                 ``m_sync_tready`` held low and no drop, a
+                                 restart on a STATUS of the running generation
+                                 and none on an older one, sync ops over
+                                 empty, valid and lost entries with LIVE,
                                  SYNC_ADDED, SYNC_REMOVED and live counts
 test_sync_link          layout   each record kind lost once and followed by a    14.3, 14.5,
                                  gap, a walk and IN_SYNC again, records with a   14.8, 14.9,
@@ -1604,15 +1609,13 @@ test_sync_review        layout   H1: the standby's commit of a new member lags  
                                  set, standby scan ops exactly M apart with
                                  ``s_sync_tready`` low at each
                                  (``test_h5_standby_scan_ops``)
-test_sync_traffic       default  the mission's mix of 50,000 lookups, one new    H4, H5, 6.2,
-                                 flow in four and each aged later, with the      14.13
+test_sync_traffic       default  the mission's mix of 50,000 lookups, one new    H4, 14.13
+                                 flow in four and each aged later, with the
                                  pair IN_SYNC and the link always ready, no
-                                 stall and no drop, the record rate printed and
-                                 the tables equal by a dump
-                                 (``test_record_rate``), and a walk in the same
-                                 mix completed with at most one forced slot in
-                                 ``max(9, WALK_INTVL)`` clocks, its time
-                                 printed (``test_walk_under_load``)
+                                 stall and no drop, one record for each insert
+                                 and each deletion, the record rate printed
+                                 and the tables equal by a dump
+                                 (``test_record_rate``)
 test_sync_regs          all      reset values and write masks of the sync        4.1, 4.2, 14.1
                                  registers, SYNC_ROLE 3 refused with
                                  ROLE_REFUSED, SYNC_CTRL ignored outside
