@@ -593,6 +593,10 @@ class PairBench:
         incoming.gate = True
         incoming.clear()
         incoming.presented = None
+
+        # The stream checks run a write's lag behind, so records of the old life must go before the
+        # model is reset, or they would be taken into the new one
+        self.checker(bench).reset()
         await bench.start()
         self.checker(bench).reset()
         incoming.gate = False
