@@ -594,8 +594,10 @@ class PairBench:
         incoming.clear()
         incoming.presented = None
 
-        # The stream checks run a write's lag behind, so records of the old life must go before the
-        # model is reset, or they would be taken into the new one
+        # The stream checks run a write's lag behind. Check what can be checked now and forget the rest,
+        # or records of the old life would reach the model after its reset.
+        bench.scoreboard.process()
+        self.checker(bench).process(final=True)
         self.checker(bench).reset()
         await bench.start()
         self.checker(bench).reset()
