@@ -16,10 +16,16 @@ READ_ONLY = [F.REG_SYNC_ROLE, F.REG_SYNC_STATUS, F.REG_SYNC_SEQ, F.REG_SYNC_PEER
 
 async def expect_model(bench, address):
     value = await bench.read(address)
-    bench.scoreboard.process()
+    catch_up(bench)
     expected = bench.model.register_value(address, bench.cycle)
     bench.scoreboard.expect_equal(f"register {address:#05x}", value, expected)
     return value
+
+
+def catch_up(bench):
+    """Bring the sync part of the model up to the bench, since the stream checks run a write's lag behind."""
+    bench.scoreboard.process()
+    bench.sync_checker.process(final=True)
 
 
 async def expect_all(bench):
@@ -34,6 +40,7 @@ async def test_sync_registers(dut):
     bench = Bench(dut, seed=731)
     build = await bench.start()
     port, checker = solo(bench)
+    bench.sync_checker = checker
     await expect_all(bench)
     await expect_model(bench, F.REG_EVENT_MASK)
 
@@ -90,6 +97,7 @@ async def test_sync_registers(dut):
     await bench.write(F.REG_SYNC_ROLE, 3)
     port.inject(sync.marker_record(sync.HEARTBEAT, 1, 0, sync.OUT, bench.model.sync.geom), bench.cycle)
     await bench.clocks(32)
+    catch_up(bench)
     await bench.write(F.REG_EVENT_MASK, 0xFE)
     port.inject(sync.marker_record(sync.HEARTBEAT, 2, 0, sync.OUT, bench.model.sync.geom), bench.cycle)
     await bench.clocks(32)
