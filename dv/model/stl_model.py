@@ -598,6 +598,7 @@ class StlModel:
         self.full_memo = {}
         self.sync = SyncBlock(build)
         self.duplicate_write = None
+        self.duplicate_change = None
         self.sync_events = []
         self.capture = getattr(self, "capture", False)
         self.on_change = getattr(self, "on_change", None)
@@ -1816,7 +1817,11 @@ class StlModel:
         digest = flow_hash(flow_key(data), self.build.bkt_w)
         locations = self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
         before = {location: flow_state(self.table.entry(location)) for location in locations}
+        self.duplicate_change = None
         result = self.resolve(cycle, data, decision, future_records)
+        if self.duplicate_change is not None:
+            location, state = self.duplicate_change
+            before[location] = state
         self.changed(before, cycle, "lookup")
         return result
 
@@ -1851,11 +1856,15 @@ class StlModel:
             fine |= (ftick - entry.stamp) & 0xFFFF
         first.write(fp, member, (self.tick - coarse) & 0xFF, closing, ftick - fine, mark)
         combined = entry_fields(first)
+        combined_state = flow_state(first)
         result = self.resolve_one(cycle, data, decision, future_records)
         if entry_fields(first) == combined:
             restore_fields(first, original)
         else:
+            # The write is judged against the combined entry, so a rehome to the member already stored
+            # still sends its record, as the table of records by operation has it
             self.duplicate_write = (fp, cycle)
+            self.duplicate_change = (copies[0], combined_state)
         return result
 
     def copies_of(self, data):

@@ -72,6 +72,13 @@ def fingerprints(bench):
     return {entry.fp for _, entry in bench.model.table.valid_entries()}
 
 
+def still_held(bench, homes):
+    """The flows of homes that the block's table still holds with their member, so none was evicted."""
+    held = {(entry.fp, entry.member) for _, entry in bench.model.table.valid_entries()}
+    return {key: (lookup, member) for key, (lookup, member) in homes.items()
+            if (flow_hash(key, bench.build.bkt_w).fp, member) in held}
+
+
 def watch_stalls(bench):
     """Cycles at which a lookup was offered and not taken, and the hook that collects them."""
     stalls = []
@@ -188,11 +195,13 @@ async def test_walk_under_load(dut):
     await pair.check_sync_registers(active)
     await pair.check_sync_registers(standby)
 
-    # The promoted standby decides every flow as the active did
+    # The promoted standby decides every flow that the active still holds as the active did
+    kept = still_held(active, homes)
+    dut._log.info("%d flows held, %d evicted", len(kept), active.model.gcnt[F.GC_EVICTED])
     await pair.write_role(active, sync.ALONE)
     await pair.write_role(standby, sync.ACTIVE)
     await pair.quiesce()
-    await check_promoted(pair, standby, homes)
+    await check_promoted(pair, standby, kept)
     await pair.finish(conn=True)
     reached("walk completed under traffic")
 
