@@ -1587,3 +1587,20 @@ def test_flow_held_twice():
     decision = resolve(model, cycle + 2000, key | F.SYN << 304)
     assert (decision.status, decision.member) == (F.HIT, 259), decision
     assert (old.member, old.closing) == (259, 0) and (new.member, new.closing) == (258, 1)
+
+
+def test_flow_held_twice_rehomed():
+    model, cycle = configured(members=(256, 257, 258))
+    changes = capturing(model)
+    key = keys_for_buckets(pack_lookup(12, 0x41, 0x42, 3100, 80, 6), 13, 11, 21)[0]
+    fp = flow_hash(key, 13).fp
+    model.table.entry(Location(0, 0, 1, 11)).write(fp, 257, model.tick)
+    model.table.entry(Location(0, 1, 0, 21)).write(fp, 258, model.tick)
+
+    # 257 | 258 is 259, no member, so the flow is rehomed in A way 1 and its record is sent
+    decision = resolve(model, cycle + 1000, key)
+    assert decision.rehome == 1 and decision.member in (256, 257, 258), decision
+    items = changes[-1].items
+    assert [location for location, _ in items] == [Location(0, 0, 1, 11)], items
+    assert items[0][1] == (1, 0, fp, decision.member)
+    assert model.table.entry(Location(0, 1, 0, 21)).member == 258
