@@ -76,6 +76,7 @@ class Monitor:
         self.stall_limit = 20000
         self.progress_cycle = 0
         self.on_cycle = []
+        self.in_reset = []
         self.after_process = []
         self.write_addresses = []
         self.write_data = []
@@ -162,6 +163,8 @@ class Monitor:
                 self.write_addresses.clear()
                 self.write_data.clear()
                 self.response_open = False
+                for hook in self.in_reset:
+                    hook(cycle)
                 continue
 
             self.watch_write_responses(cycle, port)

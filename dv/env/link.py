@@ -92,6 +92,9 @@ class Link:
         self.s_valid.value = 0
         source.monitor.on_cycle.append(self.step)
 
+        # The far side takes records while the near side is in reset, so the link must keep stepping then
+        source.monitor.in_reset.append(self.step)
+
     def step(self, cycle):
         # Near side: a record is taken at an edge with both valid and ready
         if self.ready and int(self.m_valid(), 2):
