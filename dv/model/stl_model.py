@@ -8,8 +8,11 @@ from collections import namedtuple
 from operator import itemgetter
 
 from . import fields as F
-from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, syndrome
+from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, Location, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
+from .sync import STANDBY as SYNC_STANDBY
+from .sync import (RST_STATUS_PERIOD, RST_SYNC_HB, RST_TIMEOUT, RST_WALK_INTVL, SC_ADDED, SC_REMOVED, Change,
+                   SyncBlock, diff_states, flow_state)
 
 INFINITY = float("inf")
 stamp_start = itemgetter(0)
@@ -45,13 +48,17 @@ REG_RESET = {
     F.REG_PEND_SHIFT: 8,
     F.REG_TPEND_SHIFT: 2,
     F.REG_STALE_RATE: 0x10,
-    F.REG_EVENT_MASK: 0x7E,
+    F.REG_EVENT_MASK: 0xFE,
     F.REG_ECC_INJECT: 0,
     F.REG_FLOWLET_TICK_PERIOD: 0,
     F.REG_SCAN_FORCE: 0,
     F.REG_RAMP_PERIOD: RAMP_RESET_PERIOD,
     F.REG_CONN_SELECT: 0,
     F.REG_CNT_SELECT: 0,
+    F.REG_SYNC_HB: RST_SYNC_HB,
+    F.REG_SYNC_STATUS_PERIOD: RST_STATUS_PERIOD,
+    F.REG_SYNC_TIMEOUT: RST_TIMEOUT,
+    F.REG_WALK_INTVL: RST_WALK_INTVL,
 }
 REG_MASK = {
     F.REG_TICK_PERIOD: 0xFFFFFFFF,
@@ -62,7 +69,7 @@ REG_MASK = {
     F.REG_PEND_SHIFT: 0xF,
     F.REG_TPEND_SHIFT: 0xF,
     F.REG_STALE_RATE: 0xFFFF,
-    F.REG_EVENT_MASK: 0x7F,
+    F.REG_EVENT_MASK: 0xFF,
     F.REG_CNT_SELECT: 0xFFFF,
 }
 
@@ -72,6 +79,10 @@ FTAB_REG_MASK = {
     F.REG_SCAN_FORCE: 0xFFFF,
     F.REG_RAMP_PERIOD: 0xFFFFFFFF,
     F.REG_CONN_SELECT: 0xFFF,
+    F.REG_SYNC_HB: 0xFFFF,
+    F.REG_SYNC_STATUS_PERIOD: 0xFFFF,
+    F.REG_SYNC_TIMEOUT: 0xFFFF,
+    F.REG_WALK_INTVL: 0xFFFF,
 }
 
 
@@ -91,6 +102,18 @@ def flowlet_seed(fp, ftick):
     ftick &= 0xFFFF
     spread = (ftick & 0x1F) << 59 | (ftick >> 5) << 48 | ftick << 32 | ftick << 16 | ftick
     return fp ^ spread
+
+
+ENTRY_FIELDS = ("valid", "closing", "fp", "member", "last_seen", "stamp", "mark", "error", "flips")
+
+
+def entry_fields(entry):
+    return tuple(getattr(entry, name) for name in ENTRY_FIELDS)
+
+
+def restore_fields(entry, values):
+    for name, value in zip(ENTRY_FIELDS, values):
+        setattr(entry, name, value)
 
 
 def flowlet_boundary(gap, stamp, ftick, last_seen, tick):
@@ -187,6 +210,11 @@ class Build:
     @property
     def name(self):
         return "default" if self.has_ftab else "minimal"
+
+    def register_value(self):
+        """BUILD as the block reads it."""
+        return (self.has_tree | self.has_weight << 1 | self.has_ecc << 2 | self.has_ftab << 3
+                | self.slot_w << 8 | self.bkt_w << 16 | self.pool_w << 24)
 
     @property
     def slots(self):
@@ -568,6 +596,13 @@ class StlModel:
         self.call_cycle = 0
         self.limit_decisions = 0
         self.full_memo = {}
+        self.sync = SyncBlock(build)
+        self.duplicate_write = None
+        self.duplicate_change = None
+        self.sync_events = []
+        self.capture = getattr(self, "capture", False)
+        self.on_change = getattr(self, "on_change", None)
+        self.sync_hook = getattr(self, "sync_hook", None)
 
     # ------------------------------------------------------------------
     # Counters
@@ -617,6 +652,11 @@ class StlModel:
             self.err_info = 0
             self.err_cmd = 0
             self.err_count = 0
+        if address in F.SYNC_REGISTERS:
+            if self.sync_hook is not None:
+                self.sync_hook(address, value, self.call_cycle)
+            else:
+                self.sync_write(address, value, self.call_cycle)
 
     def flowlet_period_write(self, edge, value):
         """A write of FLOWLET_TICK_PERIOD whose response rose at this edge."""
@@ -668,6 +708,10 @@ class StlModel:
             return self.tel_kind
         if address in FTAB_REG_MASK and not self.build.has_ftab:
             return 0
+        if address in (F.REG_SYNC_ROLE, F.REG_SYNC_STATUS, F.REG_SYNC_SEQ, F.REG_SYNC_PEER):
+            return self.sync.register_value(address)
+        if F.REG_SCNT_BASE <= address < F.REG_SCNT_BASE + 4 * len(self.sync.counters):
+            return self.sync.counters[(address - F.REG_SCNT_BASE) // 4]
         return self.regs.get(address, 0)
 
     def slot_dynamics(self, slot):
@@ -1767,6 +1811,71 @@ class StlModel:
     # Lookup
     # ------------------------------------------------------------------
     def lookup(self, cycle, data, decision, future_records=()):
+        """Resolve one lookup, and with capture on record its flow state changes."""
+        if not self.capture or self.table is None:
+            return self.resolve(cycle, data, decision, future_records)
+        digest = flow_hash(flow_key(data), self.build.bkt_w)
+        locations = self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
+        before = {location: flow_state(self.table.entry(location)) for location in locations}
+        self.duplicate_change = None
+        result = self.resolve(cycle, data, decision, future_records)
+        if self.duplicate_change is not None:
+            location, state = self.duplicate_change
+            before[location] = state
+        self.changed(before, cycle, "lookup")
+        return result
+
+    def changed(self, before, cycle, kind):
+        after = {location: flow_state(self.table.entry(location)) for location in before}
+        change = Change(self.operation, cycle, kind, diff_states(before, after))
+        if self.on_change is not None:
+            self.on_change(change)
+
+    def resolve(self, cycle, data, decision, future_records=()):
+        """Resolve one lookup, deciding a flow held twice on its copies combined."""
+        copies = self.copies_of(data)
+        if len(copies) < 2:
+            return self.resolve_one(cycle, data, decision, future_records)
+
+        # A replica promoted out of sync can hold a flow twice. The lookup ORs
+        # the fields and the ages of the copies and writes the first location,
+        # but takes alone the copy that the lookup one clock ahead wrote.
+        first = self.table.entry(copies[0])
+        fp = first.fp
+        if self.duplicate_write == (fp, cycle - 1):
+            return self.resolve_one(cycle, data, decision, future_records)
+        ftick = self.flowlet_tick(cycle)
+        original = entry_fields(first)
+        closing = member = mark = coarse = fine = 0
+        for location in copies:
+            entry = self.table.entry(location)
+            closing |= entry.closing
+            member |= entry.member
+            mark |= entry.mark
+            coarse |= (self.tick - entry.last_seen) & 0xFF
+            fine |= (ftick - entry.stamp) & 0xFFFF
+        first.write(fp, member, (self.tick - coarse) & 0xFF, closing, ftick - fine, mark)
+        combined = entry_fields(first)
+        combined_state = flow_state(first)
+        result = self.resolve_one(cycle, data, decision, future_records)
+        if entry_fields(first) == combined:
+            restore_fields(first, original)
+        else:
+            # The write is judged against the combined entry, so a rehome to the member already stored
+            # still sends its record, as the table of records by operation has it
+            self.duplicate_write = (fp, cycle)
+            self.duplicate_change = (copies[0], combined_state)
+        return result
+
+    def copies_of(self, data):
+        if self.table is None:
+            return []
+        digest = flow_hash(flow_key(data), self.build.bkt_w)
+        return [location for location in self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
+                if self.table.entry(location).valid and self.table.entry(location).fp == digest.fp
+                and self.table.entry(location).error != LOST]
+
+    def resolve_one(self, cycle, data, decision, future_records=()):
         """Resolve one lookup against the decision the block gave, return mismatches.
 
         future_records are the telemetry records accepted after the lookup and
@@ -2094,6 +2203,13 @@ class StlModel:
 
     def scan_op(self, index, cycle=None):
         """Scan op issued at cycle, by default the cycle of the scoreboard call that runs it."""
+        if not self.capture:
+            return self.scan(index, cycle)
+        before = {location: flow_state(self.table.entry(location)) for location in self.table.scan_locations(index)}
+        self.scan(index, cycle)
+        self.changed(before, self.call_cycle if cycle is None else cycle, "scan")
+
+    def scan(self, index, cycle=None):
         self.operation += 1
         cycle = self.call_cycle if cycle is None else cycle
         removed = 0
@@ -2106,7 +2222,9 @@ class StlModel:
                 entry.flips = ()
             if not entry.valid:
                 continue
-            counter = self.removal_reason(entry)
+
+            # A standby's scan ops leave every deletion to the active's records
+            counter = None if self.sync.role == SYNC_STANDBY else self.removal_reason(entry)
             if counter is None:
                 continue
             entry.clear()
@@ -2118,13 +2236,94 @@ class StlModel:
         if index == self.table.buckets - 1:
             self.scan_passes += 1
 
-    def scan_pass(self):
-        """A whole scanner pass with nothing else in between."""
-        indices = {location.index % (1 << self.build.bkt_w) for location, _ in self.table.valid_entries()}
+    def scan_pass(self, first=0):
+        """A whole scanner pass with nothing else in between, from index first on."""
+        buckets = 1 << self.build.bkt_w
+        indices = {location.index % buckets for location, _ in self.table.valid_entries()}
         for sub in (0, 1):
             for index, row in self.table.sub[sub].items():
                 if any(entry.error for entry in row):
                     indices.add(index)
         # The ops ran before the call, so their decrements are in force at its cycle
-        for index in sorted(indices):
+        for index in sorted(indices, key=lambda index: (index - first) % buckets):
             self.scan_op(index, self.call_cycle - COUNT_DELAY - SCAN_SPACING)
+
+    # ------------------------------------------------------------------
+    # State sync
+    # ------------------------------------------------------------------
+    def emit_sync(self):
+        """SYNC events of the sync block that EVENT_MASK lets through."""
+        if not (self.regs[F.REG_EVENT_MASK] >> F.EV_SYNC) & 1:
+            self.sync.events.clear()
+        while self.sync.events:
+            cycle, value, mask = self.sync.events.pop(0)
+            self.sync_events.append((cycle, value, mask))
+
+    def sync_receive(self, raw, cycle):
+        """A record accepted on s_sync, applied as a sync op when it is DATA that the block takes."""
+        record = self.sync.receive(raw, cycle)
+        if record is not None and self.table is not None:
+            self.sync_apply(record, cycle)
+        self.emit_sync()
+        return record
+
+    def sync_write(self, address, value, cycle):
+        self.sync.write_register(address, value, cycle)
+        self.emit_sync()
+
+    def sync_apply(self, record, cycle):
+        """A sync op writes its location with the record's flow state and the block's own ticks.
+
+        It reads its index as a standby scan op does, so corrected ways are
+        scrubbed and lost ones invalidated. LIVE, SYNC_ADDED and SYNC_REMOVED
+        follow the entry it replaces, and the live counts move from the
+        member it replaces to the one it writes.
+        """
+        self.operation += 1
+        location = Location(record.location.stash, record.location.sub, record.location.way, record.location.index)
+        covered = self.table.scan_locations(record.location.index)
+        before = {place: flow_state(self.table.entry(place)) for place in covered + [location]}
+        lost = self.gcnt[F.GC_ECC_LOST]
+        self.read_locations(covered, 0)
+        for place in covered:
+            if self.table.entry(place).error == CORRECTABLE:
+                self.table.entry(place).error = OK
+                self.table.entry(place).flips = ()
+        if self.gcnt[F.GC_ECC_LOST] != lost:
+            self.sync.ecc_lost(cycle)
+        entry = self.table.entry(location)
+        old_valid = entry.valid
+        old_member = entry.member
+        valid, closing, fp, member = record.flow
+        if valid:
+            self.write_way(location, fp, member, closing, True, self.flowlet_tick(cycle), 0)
+        else:
+            entry.clear()
+        if self.capture:
+            self.changed(before, cycle, "sync")
+        if valid and not old_valid:
+            self.count(F.GC_LIVE)
+            self.sync.count(SC_ADDED)
+        if old_valid and not valid:
+            self.count(F.GC_LIVE, -1)
+            self.sync.count(SC_REMOVED)
+        if old_valid and valid and old_member == member:
+            return
+        window = cycle + COUNT_DELAY + 64
+        if old_valid:
+            self.conn_slot(old_member).vague_change(cycle, window, -1)
+        if valid:
+            self.conn_slot(member).vague_change(cycle, window, 1)
+
+    def restamp(self, ftick=0):
+        """The restamp pass after a promotion: purges, and stamps every other valid entry with the op's ticks."""
+        for location, entry in list(self.table.valid_entries()):
+            if self.slot_retired(entry.member):
+                entry.clear()
+                self.count(F.GC_PURGED)
+                self.count(F.GC_LIVE, -1)
+                self.conn_slot(entry.member).vague_change(-INFINITY, INFINITY, -1)
+                continue
+            entry.last_seen = self.tick
+            entry.stamp = ftick & 0xFFFF
+            entry.mark = 0
