@@ -89,6 +89,13 @@ def test_data_record_by_hand():
     assert packed >> BODY_BITS == crc16_bytes(body)
 
 
+def test_heartbeat_of_the_specification():
+    # The worked HEARTBEAT of the interface specification, default build
+    record = marker(KIND_HEARTBEAT, 1, 0, geometry(0x080D0C0F), state=0)
+    assert record.body() == 0x180D0C0F00000104
+    assert record.pack() >> BODY_BITS == 0x4B7F
+
+
 def test_marker_by_hand():
     # WALK_END of generation 0x42, seq 0xFFFF, state WAIT, layout build geometry
     build_word = 0x0809080F
