@@ -442,3 +442,48 @@ async def write_role(bench, link, role):
     while len(link.responses) == before:
         await RisingEdge(bench.dut.clk)
     return link.responses[before]
+
+
+# ----------------------------------------------------------------------------
+# Test start and end
+# ----------------------------------------------------------------------------
+
+async def sync_bench(dut, seed, **options):
+    """Bench with a sync link, started and with the geometry word of the build."""
+    from model import fields as F
+
+    from .bench import Bench
+
+    bench = Bench(dut, seed=seed)
+    link = SyncLink(bench)
+    build = await bench.start(**options)
+    link.build_word = await bench.read(F.REG_BUILD)
+    link.geom = geometry(link.build_word)
+    return bench, link, build
+
+
+def strip_sync_events(bench, link):
+    """Leave only the events of operations for the scoreboard and the model to compare."""
+    events = link.take_events()
+    bench.model.events = [item for item in bench.model.events if item[1] & 0xF != EVT_SYNC]
+    return events
+
+
+async def sync_finish(bench, link, counters=True):
+    bench.release_sinks()
+    await bench.settle(extra=bench.latency + 64)
+    await bench.clocks(200)
+    strip_sync_events(bench, link)
+    if counters:
+        await bench.check_counters()
+        await bench.check_errors()
+        strip_sync_events(bench, link)
+    bench.scoreboard.check_events()
+    bench.scoreboard.report()
+    assert not link.problems, f"{len(link.problems)} sync port problems, first: {link.problems[0]}"
+
+
+async def expect_register(bench, address, expected, label=None):
+    value = await bench.read(address)
+    bench.scoreboard.expect_equal(label or f"register {address:#05x}", value, expected)
+    return value
