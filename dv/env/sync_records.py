@@ -357,15 +357,17 @@ class SyncLink:
                 self.fail(f"unknown handshake bit on the sync or lookup ports at cycle {cycle}")
                 rst = sync_ready = valid = lookup_ready = 0
 
-            # Reset and the initialization sweep after it
+            # Reset and the initialization sweep after it. The first edge of
+            # a reset shows the outputs from before it, so the check of the
+            # outputs starts at the second.
             if rst:
                 if not in_reset:
                     self.resets.append({"first": cycle, "last": cycle, "sweep_end": None, "sync_ready": None})
-                in_reset = True
-                self.resets[-1]["last"] = cycle
-                if sync_ready or valid or lookup_ready:
+                elif sync_ready or valid or lookup_ready:
                     self.fail(f"cycle {cycle} in reset: s_sync_tready {sync_ready}, m_sync_tvalid {valid}, "
                               f"s_lookup_tready {lookup_ready}")
+                in_reset = True
+                self.resets[-1]["last"] = cycle
                 held = None
             else:
                 in_reset = False
