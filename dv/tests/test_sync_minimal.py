@@ -5,7 +5,8 @@
 import cocotb
 
 from env.sync_records import (ACTIVE, ALONE, CAUSE_UNEXPECTED, KIND_HEARTBEAT, KIND_STATUS, KIND_WALK_START, OUT,
-                              REG_SYNC_CTRL, REG_SYNC_HB, REG_SYNC_ROLE, REG_SYNC_STATUS, SCNT_NAMES, STANDBY,
+                              REG_SYNC_CTRL, REG_SYNC_HB, REG_SYNC_PEER, REG_SYNC_ROLE, REG_SYNC_SEQ, REG_SYNC_STATUS,
+                              REG_SYNC_STATUS_PERIOD, REG_SYNC_TIMEOUT, REG_WALK_INTVL, SCNT_NAMES, STANDBY,
                               ST_ROLE_REFUSED, UNEXPECTED, Record, bad_crc, check_counters, data, expect,
                               expect_register, marker, match_events, sync_bench, sync_finish, write_role)
 from model import fields as F
@@ -43,7 +44,16 @@ async def test_sync_minimal(dut):
     assert not build.has_ftab, "this test runs in the build without the flow table"
     link.forbid_valid = True
     await check_counters(bench, [0] * len(SCNT_NAMES), "after reset: ")
-    await expect_register(bench, REG_SYNC_STATUS, 0)
+    for address in (REG_SYNC_STATUS, REG_SYNC_SEQ, REG_SYNC_PEER):
+        await expect_register(bench, address, 0)
+    await expect_register(bench, F.REG_EVENT_MASK, 0xFE, "EVENT_MASK after reset")
+
+    # The sync timers and the walk spacing read zero and keep nothing
+    for address in (REG_SYNC_HB, REG_SYNC_STATUS_PERIOD, REG_SYNC_TIMEOUT, REG_WALK_INTVL):
+        await expect_register(bench, address, 0, f"register {address:#05x} after reset")
+        for pattern in (0xFFFFFFFF, 0x00A5005A):
+            await bench.write(address, pattern)
+            await expect_register(bench, address, 0, f"register {address:#05x} after a write")
 
     # Roles other than ALONE are refused
     for written, refused in ((ACTIVE, True), (STANDBY, True), (ALONE, False), (3, True), (ALONE, False)):
@@ -53,7 +63,6 @@ async def test_sync_minimal(dut):
         await expect_register(bench, REG_SYNC_STATUS, ST_ROLE_REFUSED if refused else 0,
                               f"SYNC_STATUS after a write of {written}")
         assert link.lookup_ready, f"s_lookup_tready low after a write of {written}"
-    await bench.write(REG_SYNC_HB, 8)
     await bench.write(REG_SYNC_CTRL, 1)
     events = link.take_events()
     assert not events, f"SYNC events for role writes that change nothing: {[str(event) for event in events]}"
