@@ -285,6 +285,7 @@ class SyncLink:
         self.offered = None
         self.accepted = []
         self.received = []
+        self.parsed = []
         self.problems = []
         self.ready_pattern = None
         self.ready = 1
@@ -318,7 +319,22 @@ class SyncLink:
         self.ready = level
 
     def records(self, first=0):
-        return [(cycle, Record.parse(raw)) for cycle, raw in self.received[first:]]
+        for cycle, raw in self.received[len(self.parsed):]:
+            self.parsed.append((cycle, Record.parse(raw)))
+        return self.parsed[first:]
+
+    async def wait_for(self, kind, first=0, gen=None, limit=4000):
+        """Position of the first record of a kind (and generation) from position first on."""
+        position = first
+        start = self.cycle
+        while True:
+            for offset, (_, record) in enumerate(self.records(position)):
+                if record.kind == kind and (gen is None or record.gen == gen):
+                    return position + offset
+            position = max(position, len(self.parsed))
+            if self.cycle - start > limit:
+                raise AssertionError(f"no record of kind {kind} on m_sync in {limit} clocks")
+            await ClockCycles(self.dut.clk, 64)
 
     async def wait_records(self, count, first=0, limit=4000):
         start = self.cycle

@@ -128,13 +128,6 @@ async def test_standby_protocol(dut):
 # Active transitions on STATUS records
 # ----------------------------------------------------------------------------
 
-async def wait_for(bench, link, mark, kind, gen, limit):
-    start = link.cycle
-    while not any(r.kind == kind and r.gen == gen for _, r in link.records(mark)):
-        assert link.cycle - start < limit, f"no record of kind {kind} and gen {gen} in {limit} clocks"
-        await bench.clocks(64)
-
-
 def walk_body(records, start, gen, buckets, label):
     """Check the complete walk whose WALK_START is at position start; return the index of its first op."""
     body = records[start + 1:start + 1 + LANES * buckets]
@@ -174,7 +167,7 @@ async def test_active_status(dut):
     await bench.clocks(1000)
     await status(OUT, 0, 6, [], "STATUS(OUT, 0) in walk 1")
     await status(OUT, 1, 7, [event(CAUSE_STATUS, WALK, 2, 7, KIND_STATUS)], "STATUS(OUT, 1) in walk 1")
-    await wait_for(bench, link, 0, KIND_WALK_END, 2, limit)
+    await link.wait_for(KIND_WALK_END, 0, 2, limit)
     await bench.clocks(32)
     end = next(r for _, r in link.records() if r.kind == KIND_WALK_END)
     check_events(bench, link.take_events(), [event(CAUSE_WALK, WAIT, 2, end.seq, KIND_WALK_END)], "WALK_END(2)")
@@ -185,7 +178,7 @@ async def test_active_status(dut):
     await status(IN_SYNC, 2, 9, [event(CAUSE_STATUS, IN_SYNC, 2, 9, KIND_STATUS)], "STATUS(IN_SYNC, 2) at WAIT")
     await expect_register(bench, REG_SYNC_STATUS, status_word(ACTIVE, IN_SYNC, 2))
     mark = len(link.received)
-    await wait_for(bench, link, mark, KIND_HEARTBEAT, 2, 600)
+    await link.wait_for(KIND_HEARTBEAT, mark, 2, 600)
     heartbeat = next(r for _, r in link.records(mark) if r.kind == KIND_HEARTBEAT)
     assert heartbeat.state == IN_SYNC, f"heartbeat at IN_SYNC: {heartbeat}"
 
@@ -195,7 +188,7 @@ async def test_active_status(dut):
     await bench.write(REG_SYNC_CTRL, 1)
     await bench.clocks(32)
     check_events(bench, link.take_events(), [event(CAUSE_WALK, WALK, 4, kind=0)], "SYNC_CTRL.WALK in walk 3")
-    await wait_for(bench, link, 0, KIND_WALK_END, 4, limit)
+    await link.wait_for(KIND_WALK_END, 0, 4, limit)
     await bench.clocks(64)
 
     # The stream: every marker once, complete walks 2 and 4, and no end of walks 1 and 3

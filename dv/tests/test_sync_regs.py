@@ -445,20 +445,15 @@ async def walk_empty_table(bench, link, build, interval, pattern, label):
     sent = active_seqs(link.records())
     last_seq = sent[-1] if sent else 0
     link.set_ready(pattern)
-    before = len(link.responses)
     await bench.write(REG_SYNC_CTRL, 1)
     status = await bench.read(REG_SYNC_STATUS)
     expected_status = status_word(ACTIVE, WALK, gen, flags=ST_WALKING)
     bench.scoreboard.expect_equal(f"{label}: SYNC_STATUS during the walk", status & ~(3 << 16 | 1 << 20),
                                   expected_status)
-    request = link.responses[before]
 
     # Wait for WALK_END
     limit = buckets * spacing * (3 if pattern else 1) + 4000
-    while not any(record.kind == KIND_WALK_END for _, record in link.records(mark)):
-        if link.cycle - request > limit:
-            raise AssertionError(f"{label}: no WALK_END {limit} clocks after the request")
-        await bench.clocks(256)
+    await link.wait_for(KIND_WALK_END, mark, gen, limit)
     link.set_ready(None, 1)
     await bench.clocks(32)
     records = link.records(mark)

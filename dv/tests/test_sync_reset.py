@@ -163,10 +163,7 @@ async def test_reset_active_in_walk(dut):
     await write_role(bench, link, ACTIVE)
     await bench.write(REG_SYNC_CTRL, 1)
     buckets = 1 << build.bkt_w
-    limit = link.cycle + buckets * 9 + 3000
-    while not any(record.kind == KIND_WALK_END for _, record in link.records(mark)):
-        assert link.cycle < limit, "the walk after the reset did not end"
-        await bench.clocks(256)
+    await link.wait_for(KIND_WALK_END, mark, limit=buckets * 9 + 3000)
     records = [record for _, record in link.records(mark)]
     assert [record.seq for record in records] == list(range(1, len(records) + 1)), \
         "sequence numbers after the reset do not start at 1"
