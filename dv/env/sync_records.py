@@ -236,6 +236,16 @@ class SyncEvent:
                 f"kind={self.kind}" + (f" other={self.other:#x}" if self.other else ""))
 
 
+def check_sequence(bench, seqs, first, label):
+    """Sequence numbers one apart from the first expected one, mod 2^16."""
+    if not seqs:
+        return
+    if seqs[0] != first & 0xFFFF:
+        bench.scoreboard.fail(f"{label}: first sequence number {seqs[0]}, expected {first & 0xFFFF}")
+    breaks = [position for position in range(1, len(seqs)) if seqs[position] != (seqs[position - 1] + 1) & 0xFFFF]
+    assert not breaks, f"{label}: sequence number {seqs[breaks[0]]} follows {seqs[breaks[0] - 1]}"
+
+
 def expect(cause, role, state, gen=0, seq=None, kind=None, optional=False):
     fields = {"type": EVT_SYNC, "cause": cause, "role": role, "state": state, "gen": gen, "other": 0}
     if seq is not None:
@@ -484,6 +494,8 @@ def strip_sync_events(bench, link):
     """Leave only the events of operations for the scoreboard and the model to compare."""
     events = link.take_events()
     bench.model.events = [item for item in bench.model.events if item[1] & 0xF != EVT_SYNC]
+    if getattr(bench.model, "sync_events", None) is not None:
+        bench.model.sync_events.clear()
     return events
 
 

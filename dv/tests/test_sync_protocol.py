@@ -9,8 +9,8 @@ from env.sync_records import (ACTIVE, ADDED, ALONE, APPLIED, CAUSE_GAP, CAUSE_PE
                               KIND_HEARTBEAT, KIND_STATUS, KIND_WALK_END, KIND_WALK_START, LANES, OUT,
                               REG_SCNT_BASE, REG_SYNC_CTRL, REG_SYNC_SEQ, REG_SYNC_STATUS, REG_SYNC_STATUS_PERIOD,
                               REG_SYNC_TIMEOUT, SCNT_NAMES, SENT, STANDBY, TIMEOUTS, UNEXPECTED, WAIT, WALK, WALKS,
-                              check_counters, data, expect, expect_register, marker, match_events, status_word,
-                              sync_bench, sync_finish, walk_locations, write_role)
+                              check_counters, check_sequence, data, expect, expect_register, marker, match_events,
+                              status_word, sync_bench, sync_finish, walk_locations, write_role)
 
 STATUS_DELAY = 12
 
@@ -116,6 +116,7 @@ async def test_standby_protocol(dut):
     counts[UNEXPECTED] = 2
     counts[WALKS] = 2
     counts[TIMEOUTS] = 2
+    counts[SENT] = len(link.received)
     await check_counters(bench, counts, "standby protocol: ")
     await expect_register(bench, REG_SYNC_STATUS, status_word(STANDBY, OUT, 6))
     await expect_register(bench, REG_SYNC_SEQ, 25 << 16)
@@ -193,7 +194,7 @@ async def test_active_status(dut):
 
     # The stream: every marker once, complete walks 2 and 4, and no end of walks 1 and 3
     records = [record for _, record in link.records()]
-    assert [record.seq for record in records] == list(range(1, len(records) + 1)), "sequence numbers break"
+    check_sequence(bench, [record.seq for record in records], 1, "active records")
     markers = [(record.kind, record.gen) for record in records if record.kind in (KIND_WALK_START, KIND_WALK_END)]
     assert markers == [(KIND_WALK_START, 1), (KIND_WALK_START, 2), (KIND_WALK_END, 2), (KIND_WALK_START, 3),
                        (KIND_WALK_START, 4), (KIND_WALK_END, 4)], f"walk markers {markers}"

@@ -12,9 +12,9 @@ from env.sync_records import (ACTIVE, ADDED, ALONE, APPLIED, BAD_CRC, BAD_KIND, 
                               REG_SYNC_PEER, REG_SYNC_ROLE, REG_SYNC_SEQ, REG_SYNC_STATUS,
                               REG_SYNC_STATUS_PERIOD, REG_SYNC_TIMEOUT, REG_WALK_INTVL, REMOVED, SCNT_NAMES,
                               SENT, ST_PROMOTED, ST_REFUSED, ST_ROLE_REFUSED, ST_WALKING, STANDBY,
-                              UNEXPECTED, WAIT, WALK, WALKS, Record, bad_crc, check_counters, data, expect,
-                              expect_register, marker, match_events, read_counters, status_word, strip_sync_events,
-                              sync_bench, sync_finish, walk_locations, write_role)
+                              UNEXPECTED, WAIT, WALK, WALKS, Record, bad_crc, check_counters, check_sequence, data,
+                              expect, expect_register, marker, match_events, read_counters, status_word,
+                              strip_sync_events, sync_bench, sync_finish, walk_locations, write_role)
 from model import fields as F
 from model.ftab import Location
 from model.hashes import flow_hash, flow_key, pack_lookup
@@ -308,6 +308,7 @@ async def test_standby_checks(dut):
     counts[APPLIED] += 2
     counts[ADDED] += 1
     check_events(bench, events, [], "records in range")
+    counts[SENT] = len(link.received)
     await check_counters(bench, counts, "STANDBY checks: ")
     await expect_register(bench, REG_SYNC_STATUS, status_word(STANDBY, OUT))
     await expect_register(bench, REG_SYNC_SEQ, 101 << 16)
@@ -325,7 +326,9 @@ async def test_standby_checks(dut):
     counts[UNEXPECTED] += len(after)
     check_events(bench, events, [expect(CAUSE_UNEXPECTED, STANDBY, OUT, 0, record.seq, record.kind)
                                  for record in after], "after the refusal")
+    counts[SENT] = len(link.received)
     await check_counters(bench, counts, "refused peer: ")
+    await expect_register(bench, REG_SYNC_SEQ, 101 << 16, "SYNC_SEQ after the refusal")
     await expect_register(bench, REG_SYNC_STATUS, status_word(STANDBY, OUT, flags=ST_REFUSED))
 
     # A write of SYNC_ROLE ends the refusal, and a later version is refused too
@@ -344,6 +347,7 @@ async def test_standby_checks(dut):
     events = await send_and_wait(bench, link, [data(201, 0, (0, 0, 2, 9), state=OUT)])
     counts[APPLIED] += 1
     check_events(bench, events, [], "after the second restart")
+    counts[SENT] = len(link.received)
     await check_counters(bench, counts, "end of STANDBY checks: ")
 
     await write_role(bench, link, ALONE)
@@ -376,7 +380,8 @@ async def test_active_heartbeat(dut):
     first_cycle = records[0][0]
     assert response + 256 - 2 <= first_cycle <= response + 256 + 8, \
         f"first heartbeat at cycle {first_cycle}, write response at {response}"
-    check_heartbeats(bench, records, 1, (256, 261), "SYNC_HB 256", geom=link.geom)
+    check_sequence(bench, [record.seq for _, record in records], 1, "heartbeats")
+    check_heartbeats(bench, records, records[0][1].seq, (256, 261), "SYNC_HB 256", geom=link.geom)
     await bench.write(REG_SYNC_HB, 40)
     mark = len(link.received) + 1
     await link.wait_records(6, first=mark, limit=600)
@@ -399,7 +404,7 @@ async def test_active_heartbeat(dut):
     await bench.clocks(1500)
     assert len(link.received) == mark, "a heartbeat left with SYNC_HB at zero"
     seqs = active_seqs(link.records())
-    assert seqs == list(range(1, len(seqs) + 1)), f"heartbeat sequence numbers {seqs}"
+    check_sequence(bench, seqs, 1, "heartbeats")
     counts[SENT] = len(seqs)
     await check_counters(bench, counts, "heartbeats: ")
     await expect_register(bench, REG_SYNC_SEQ, seqs[-1])
@@ -459,11 +464,7 @@ async def walk_empty_table(bench, link, build, interval, pattern, label):
     records = link.records(mark)
 
     # Sequence numbers run on without a gap
-    seqs = [record.seq for _, record in records]
-    expected_seqs = [(last_seq + 1 + number) & 0xFFFF for number in range(len(records))]
-    breaks = [position for position, pair in enumerate(zip(seqs, expected_seqs)) if pair[0] != pair[1]]
-    assert not breaks, f"{label}: sequence number {seqs[breaks[0]]} at record {breaks[0]} after the request, " \
-                       f"expected {expected_seqs[breaks[0]]}"
+    check_sequence(bench, [record.seq for _, record in records], last_seq + 1, label)
 
     start = next(position for position, (_, record) in enumerate(records) if record.kind == KIND_WALK_START)
     for cycle, record in records[:start]:
@@ -553,6 +554,7 @@ async def test_standby_walk_and_promotion(dut):
     await bench.write(REG_SYNC_TIMEOUT, 0)
     await bench.write(REG_SYNC_STATUS_PERIOD, 0)
     standby_response = await write_role(bench, link, STANDBY)
+    check_events(bench, await events_after(bench, link), [expect(CAUSE_ROLE, STANDBY, OUT, 0, 0, 0)], "STANDBY")
     await bench.pool(POOL, MEMBERS[0], 3, MEMBERS)
     counts = [0] * len(SCNT_NAMES)
     flows, places = promotion_flows(build)
@@ -587,6 +589,7 @@ async def test_standby_walk_and_promotion(dut):
     counts[ADDED] = 7
     counts[REMOVED] = 1
     counts[WALKS] = 1
+    counts[SENT] = len(link.received)
     await check_counters(bench, counts, "standby walk: ")
     await expect_register(bench, REG_SYNC_STATUS, status_word(STANDBY, IN_SYNC, gen))
     await expect_register(bench, REG_SYNC_SEQ, last << 16)
@@ -654,8 +657,7 @@ async def test_standby_walk_and_promotion(dut):
         f"insert record {insert}"
     assert placed and insert.location() == (placed[0].stash, placed[0].sub, placed[0].way, placed[0].index), \
         f"insert record names {insert.location()}, the model placed the flow at {placed}"
-    seqs = active_seqs(link.records(mark))
-    assert seqs == list(range(1, len(seqs) + 1)), f"sequence numbers after promotion: {seqs}"
+    check_sequence(bench, active_seqs(link.records(mark)), 1, "records after promotion")
 
     # Counters, with the flow count invariant holding the sync terms
     await bench.settle(extra=bench.latency + 32)

@@ -9,8 +9,9 @@ from env import burst_pause
 from env.sync_records import (ACTIVE, ALONE, APPLIED, CAUSE_UNEXPECTED, KIND_DATA, KIND_HEARTBEAT, KIND_STATUS,
                               KIND_WALK_END, KIND_WALK_START, LANES, OUT, REG_SCNT_BASE, REG_SYNC_CTRL, REG_SYNC_PEER,
                               REG_SYNC_ROLE, REG_SYNC_SEQ, REG_SYNC_STATUS, REG_SYNC_TIMEOUT, SCNT_NAMES,
-                              STANDBY, UNEXPECTED, WALK, check_counters, data, expect, expect_register, marker,
-                              match_events, status_word, sync_bench, sync_finish, walk_locations, write_role)
+                              STANDBY, UNEXPECTED, WALK, check_counters, check_sequence, data, expect,
+                              expect_register, marker, match_events, status_word, sync_bench, sync_finish,
+                              walk_locations, write_role)
 from model import fields as F
 
 POOL = 4
@@ -42,7 +43,9 @@ async def reset_block(bench, link, clocks):
     # One record and one lookup stay offered through the reset and the sweep
     link.queue.clear()
     if link.offered is None:
-        link.send(data(0x4321, 2, (0, 0, 1, 6)))
+        link.offered = data(0x4321, 2, (0, 0, 1, 6)).pack()
+    dut.s_sync_tdata.value = link.offered
+    dut.s_sync_tvalid.value = 1
     dut.s_lookup_tdata.value = bench.filler(1)[0]
     dut.s_lookup_tvalid.value = 1
     dut.rst.value = 0
@@ -153,6 +156,7 @@ async def test_reset_active_in_walk(dut):
     assert not any(record.kind == KIND_WALK_END for _, record in link.records()), "the walk ended before the reset"
 
     last = await reset_block(bench, link, 5)
+    bench.log.info("reset of five clocks ending at cycle %d", last)
     offered = await first_access(bench, link, last, sweep)
     await check_after_reset(bench, link, offered, "active reset")
     assert all(cycle <= link.resets[-1]["first"] for cycle, _ in link.received), "m_sync sent after the reset"
@@ -165,8 +169,7 @@ async def test_reset_active_in_walk(dut):
     buckets = 1 << build.bkt_w
     await link.wait_for(KIND_WALK_END, mark, limit=buckets * 9 + 3000)
     records = [record for _, record in link.records(mark)]
-    assert [record.seq for record in records] == list(range(1, len(records) + 1)), \
-        "sequence numbers after the reset do not start at 1"
+    check_sequence(bench, [record.seq for record in records], 1, "records after the reset")
     start = next(position for position, record in enumerate(records) if record.kind == KIND_WALK_START)
     assert all(record.kind == KIND_HEARTBEAT for record in records[:start])
     assert records[start].gen == 1 and records[start].state == WALK, f"first walk after reset: {records[start]}"
@@ -211,6 +214,7 @@ async def test_reset_standby_receiving(dut):
     assert link.queue, "every record was taken before the reset"
 
     last = await reset_block(bench, link, 1)
+    bench.log.info("reset of one clock at cycle %d", last)
     offered = await first_access(bench, link, last, sweep)
     await check_after_reset(bench, link, offered, "standby reset")
 
