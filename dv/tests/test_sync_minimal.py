@@ -64,8 +64,8 @@ async def test_sync_minimal(dut):
                               f"SYNC_STATUS after a write of {written}")
         assert link.lookup_ready, f"s_lookup_tready low after a write of {written}"
     await bench.write(REG_SYNC_CTRL, 1)
-    events = link.take_events()
-    assert not events, f"SYNC events for role writes that change nothing: {[str(event) for event in events]}"
+    for event in link.take_events():
+        bench.scoreboard.fail(f"SYNC event for a role write that changes nothing: {event}")
 
     # Lookups decide as before while records arrive on s_sync
     await bench.pool(POOL, 64, 3, list(range(64, 72)))

@@ -397,7 +397,9 @@ async def test_active_heartbeat(dut):
     await link.wait_records(3, first=mark, limit=300)
     held = link.records(mark)
     assert held[0][0] <= release + 2, f"the held heartbeat left at cycle {held[0][0]}, tready rose at {release}"
-    assert 40 <= held[1][0] - held[0][0] <= 45, f"heartbeat {held[1][0] - held[0][0]} clocks after a held one"
+    if not 40 <= held[1][0] - held[0][0] <= 45:
+        bench.scoreboard.fail(f"after the held {held[0][1]} at cycle {held[0][0]}, {held[1][1]} at cycle "
+                              f"{held[1][0]}, expected 40 to 45 clocks later")
     await bench.write(REG_SYNC_HB, 0)
     await bench.clocks(16)
     mark = len(link.received)
@@ -519,7 +521,7 @@ async def walk_empty_table(bench, link, build, interval, pattern, label):
 async def test_walks(dut):
     bench, link, build = await sync_bench(dut, 206)
     await write_role(bench, link, ACTIVE)
-    link.take_events()
+    check_events(bench, await events_after(bench, link), [expect(CAUSE_ROLE, ACTIVE, OUT, 0, 0, 0)], "ACTIVE")
     await walk_empty_table(bench, link, build, 4, None, "walk with the link ready")
     ready = (not paused for paused in burst_pause(207, mean_run=15))
     counts = await walk_empty_table(bench, link, build, 14, ready, "walk under backpressure")
