@@ -299,6 +299,7 @@ class SyncLink:
         self.problems = []
         self.ready_pattern = None
         self.ready = 1
+        self.driven = 1
         self.cycle = 0
         self.lookup_ready = 0
         self.lookup_ready_changes = []
@@ -425,7 +426,7 @@ class SyncLink:
                         self.fail(f"m_sync_tvalid high at cycle {cycle} in a role that sends nothing")
                     if held is not None and held != value:
                         self.fail(f"m_sync_tdata changed at cycle {cycle} while waiting for tready")
-                    if self.ready:
+                    if self.driven:
                         self.received.append((cycle, value))
                         held = None
                     else:
@@ -444,8 +445,10 @@ class SyncLink:
             if self.offered is not None:
                 dut.s_sync_tdata.value = self.offered
 
-            self.ready = next(self.ready_pattern) if self.ready_pattern is not None else self.ready
-            dut.m_sync_tready.value = 1 if self.ready else 0
+            # The level a test sets reaches the port at this edge, so the
+            # transfer check above uses the level driven before it
+            self.driven = next(self.ready_pattern) if self.ready_pattern is not None else self.ready
+            dut.m_sync_tready.value = 1 if self.driven else 0
 
 
 # ----------------------------------------------------------------------------
