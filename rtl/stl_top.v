@@ -171,6 +171,7 @@ module stl_top #(
     wire                          sop_removed;
     wire                          ecc_lost_any;
     wire                          lookup_hold;
+    wire                          sync_active;
 
     wire                          walk_start;
     wire [7:0]                    walk_gen;
@@ -432,7 +433,18 @@ module stl_top #(
         .win_armed         (win_armed),
         .win_ramp          (win_ramp),
         .win_full0         (win_full0),
-        .win_full1         (win_full1)
+        .win_full1         (win_full1),
+        .role_wr_valid     (role_wr_valid),
+        .role_wr_data      (role_wr_data),
+        .walk_req          (walk_req),
+        .sync_hb           (sync_hb),
+        .sync_status_period (sync_status_period),
+        .sync_timeout      (sync_timeout),
+        .walk_intvl        (walk_intvl),
+        .sync_status       (sync_status),
+        .sync_seq          (sync_seq),
+        .sync_peer         (sync_peer),
+        .scnt_flat         (scnt_flat)
     );
 
     // ------------------------------------------------------------------------
@@ -732,6 +744,7 @@ module stl_top #(
         .gcnt_scan      (gcnt_scan),
         .gcnt_sync_added (gcnt_sync_added),
         .gcnt_sync_removed (gcnt_sync_removed),
+        .sync_active    (sync_active),
         .chg_valid      (chg_valid),
         .chg_mask       (chg_mask),
         .chg_bkt_a      (chg_bkt_a),
@@ -966,6 +979,9 @@ module stl_top #(
         .ev0_data          (ftab_ev_data),
         .ev1_valid         (sel_ev_valid),
         .ev1_data          (sel_ev_data),
+        .ev2_valid         (sync_ev_valid),
+        .ev2_ready         (sync_ev_ready),
+        .ev2_data          (sync_ev_data),
         .event_mask        (event_mask),
         .cnt_valid         (cnt_valid),
         .cnt_pool          (cnt_pool),
@@ -978,6 +994,8 @@ module stl_top #(
         .gcnt_evicted      (gcnt_evicted),
         .gcnt_ecc_lost     (gcnt_ecc_lost),
         .gcnt_purged       (gcnt_purged),
+        .gcnt_sync_added   (gcnt_sync_added),
+        .gcnt_sync_removed (gcnt_sync_removed),
         .gcnt_scan         (gcnt_scan),
         .ecc_corr_count    (ftab_ecc_corr_count),
         .tel_cnt_accept    (tel_cnt_accept),
@@ -1048,6 +1066,7 @@ module stl_top #(
         .sop_removed        (sop_removed && FTAB),
         .ecc_lost           (ecc_lost_any && FTAB),
         .lookup_hold        (lookup_hold),
+        .sync_active        (sync_active),
         .walk_start         (walk_start),
         .walk_gen           (walk_gen),
         .walk_abort         (walk_abort),
@@ -1059,23 +1078,5 @@ module stl_top #(
         .ev_ready           (sync_ev_ready),
         .ev_data            (sync_ev_data)
     );
-
-    // ------------------------------------------------------------------------
-    // Sync registers and events, held at rest
-    // ------------------------------------------------------------------------
-    // These wires meet the register block and the output unit. Until those
-    // take them, no role can be written, every setting keeps its reset
-    // value and SYNC events are taken and dropped.
-    assign role_wr_valid      = 1'b0;
-    assign role_wr_data       = `STL_ROLE_ALONE;
-    assign walk_req           = 1'b0;
-    assign sync_hb            = `STL_RST_SYNC_HB;
-    assign sync_status_period = `STL_RST_SYNC_STATUS_PERIOD;
-    assign sync_timeout       = `STL_RST_SYNC_TIMEOUT;
-    assign walk_intvl         = `STL_RST_WALK_INTVL;
-    assign sync_ev_ready      = 1'b1;
-
-    wire unused_sync = &{1'b0, sync_status, sync_seq, sync_peer, scnt_flat, sync_ev_valid,
-                         sync_ev_data, gcnt_sync_added, gcnt_sync_removed};
 
 endmodule
