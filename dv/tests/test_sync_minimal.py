@@ -4,51 +4,88 @@
 
 import cocotb
 
-from env import Bench
-from env.pair import solo
+from env.sync_records import (ACTIVE, ALONE, CAUSE_UNEXPECTED, KIND_HEARTBEAT, KIND_STATUS, KIND_WALK_START, OUT,
+                              REG_SYNC_CTRL, REG_SYNC_HB, REG_SYNC_PEER, REG_SYNC_ROLE, REG_SYNC_SEQ, REG_SYNC_STATUS,
+                              REG_SYNC_STATUS_PERIOD, REG_SYNC_TIMEOUT, REG_WALK_INTVL, SCNT_NAMES, STANDBY,
+                              ST_ROLE_REFUSED, UNEXPECTED, Record, bad_crc, check_counters, data, expect,
+                              expect_register, marker, match_events, sync_bench, sync_finish, write_role)
 from model import fields as F
-from model import sync
-from model.ftab import Location
+
+PORTS = ["m_sync_tvalid", "m_sync_tready", "m_sync_tdata", "s_sync_tvalid", "s_sync_tready", "s_sync_tdata"]
+POOL = 9
+
+
+def offered_records(link, count, rng):
+    records = []
+    for number in range(count):
+        seq = rng.getrandbits(16)
+        choice = number % 6
+        if choice == 0:
+            records.append(data(seq, 1, (0, 1, 2, rng.randrange(8192)), 1, 0, rng.randrange(4096),
+                                rng.getrandbits(64)).pack())
+        elif choice == 1:
+            records.append(marker(KIND_WALK_START, seq, 1, link.geom).pack())
+        elif choice == 2:
+            records.append(marker(KIND_HEARTBEAT, seq, 1, link.geom ^ 0x100).pack())
+        elif choice == 3:
+            records.append(marker(KIND_STATUS, seq, 0, link.geom, state=OUT).pack())
+        elif choice == 4:
+            records.append(Record(11, 0, seq, 0).pack())
+        else:
+            records.append(bad_crc(data(seq, 1, (1, 0, 0, 3))))
+    return records
 
 
 @cocotb.test()
-async def test_minimal_sync_ports(dut):
-    bench = Bench(dut, seed=741)
-    build = await bench.start()
-    if build.has_ftab:
-        raise AssertionError("this test checks the build without the flow table")
-    port, checker = solo(bench)
-    await bench.pool(3, 64, 4, [64, 66, 69, 75], d_code=1)
+async def test_sync_minimal(dut):
+    missing = [name for name in PORTS if not hasattr(dut, name)]
+    assert not missing, f"stl_top lacks {missing}"
+    bench, link, build = await sync_bench(dut, 301)
+    assert not build.has_ftab, "this test runs in the build without the flow table"
+    link.forbid_valid = True
+    await check_counters(bench, [0] * len(SCNT_NAMES), "after reset: ")
+    for address in (REG_SYNC_STATUS, REG_SYNC_SEQ, REG_SYNC_PEER):
+        await expect_register(bench, address, 0)
+    await expect_register(bench, F.REG_EVENT_MASK, 0xFE, "EVENT_MASK after reset")
 
-    # ACTIVE and STANDBY refused
-    for role in (sync.ACTIVE, sync.STANDBY):
-        await bench.write(F.REG_SYNC_ROLE, role)
-        assert await bench.read(F.REG_SYNC_ROLE) == 0
-        assert (await bench.read(F.REG_SYNC_STATUS)) == 1 << 24
+    # The sync timers and the walk spacing read zero and keep nothing
+    for address in (REG_SYNC_HB, REG_SYNC_STATUS_PERIOD, REG_SYNC_TIMEOUT, REG_WALK_INTVL):
+        await expect_register(bench, address, 0, f"register {address:#05x} after reset")
+        for pattern in (0xFFFFFFFF, 0x00A5005A):
+            await bench.write(address, pattern)
+            await expect_register(bench, address, 0, f"register {address:#05x} after a write")
 
-    # Records of every kind, good and bad, are taken and counted as unexpected while lookups run
-    geom = bench.model.sync.geom
-    records = [sync.marker_record(sync.WALK_START, 1, 1, sync.WALK, geom),
-               sync.data_record(2, 1, sync.WALK, Location(0, 1, 2, 5), (1, 0, 0x1234, 66)),
-               sync.marker_record(sync.WALK_END, 3, 1, sync.WALK, geom),
-               sync.marker_record(sync.HEARTBEAT, 4, 1, sync.WAIT, geom),
-               sync.status_record(sync.OUT, 0, 0, geom),
-               sync.marker_record(sync.HEARTBEAT, 5, 1, sync.WAIT, geom) ^ 1 << 90,
-               sync.with_crc(sync.marker_record(sync.HEARTBEAT, 6, 1, sync.WAIT, geom) | 0xF)]
-    lookups = [bench.random_flow(3) for _ in range(300)]
-    for lookup in lookups:
-        bench.send_lookup(lookup)
-    for record in records:
-        port.inject(record, bench.cycle)
-    await bench.settle()
+    # Roles other than ALONE are refused
+    for written, refused in ((ACTIVE, True), (STANDBY, True), (ALONE, False), (3, True), (ALONE, False)):
+        await write_role(bench, link, written)
+        await bench.clocks(16)
+        await expect_register(bench, REG_SYNC_ROLE, 0, f"SYNC_ROLE after a write of {written}")
+        await expect_register(bench, REG_SYNC_STATUS, ST_ROLE_REFUSED if refused else 0,
+                              f"SYNC_STATUS after a write of {written}")
+        assert link.lookup_ready, f"s_lookup_tready low after a write of {written}"
+    await bench.write(REG_SYNC_CTRL, 1)
+    for event in link.take_events():
+        bench.scoreboard.fail(f"SYNC event for a role write that changes nothing: {event}")
+
+    # Lookups decide as before while records arrive on s_sync
+    await bench.pool(POOL, 64, 3, list(range(64, 72)))
+    records = offered_records(link, 120, bench.rng)
+    link.send(*records)
+    flows = [bench.random_flow(POOL) for _ in range(300)]
+    await bench.run_lookups(flows + flows[:100])
+    await link.drain()
     await bench.clocks(64)
-    bench.scoreboard.process()
-    checker.process()
-    assert len(port.delivered) == len(records), f"{len(port.delivered)} of {len(records)} records taken"
-    assert not port.taken, f"m_sync sent {len(port.taken)} records"
-    assert bench.model.sync.counters[sync.SC_UNEXPECTED] == len(records)
-    for index in range(len(sync.SCNT_NAMES)):
-        bench.scoreboard.expect_equal(f"SYNC counter {sync.SCNT_NAMES[index]}",
-                                      await bench.read(F.REG_SCNT_BASE + 4 * index),
-                                      bench.model.sync.counters[index])
-    await bench.finish()
+
+    counts = [0] * len(SCNT_NAMES)
+    counts[UNEXPECTED] = len(records)
+    await check_counters(bench, counts, "records at the minimal build: ")
+    assert [raw for _, raw in link.accepted] == records, "s_sync did not take every record in order"
+    events = link.take_events()
+    drops = await bench.gcnt(F.GC_EVENT_DROP)
+    assert len(events) + drops == len(records), f"{len(events)} SYNC events and {drops} drops for {len(records)}"
+    expected = [expect(CAUSE_UNEXPECTED, ALONE, OUT, 0, (raw >> 8) & 0xFFFF, raw & 0xF, optional=bool(drops))
+                for raw in records]
+    for problem in match_events(events, expected):
+        bench.scoreboard.fail(problem)
+    assert not link.received, "m_sync transferred a record"
+    await sync_finish(bench, link)
