@@ -556,9 +556,14 @@ module stl_sel #(
     wire [1:0]        new_keep   = kept ? hit_keep : v_sel_keep;
     wire              entry_load = write_new || (sync_op && sync_valid) || stamp_new;
 
-    // Records leave for new flows, new members and closing changes only
+    // Records leave for new flows, new members and closing changes only. A
+    // key held twice by a promoted replica is decided on the OR of its
+    // copies and written at the first, which need not hold that member, so
+    // such a write always sends its record.
+    wire              hit_twice   = |(loc_hit & ~hit_loc);
     wire              new_changes = insert || (write_new && ((new_member != hit_member) ||
-                                                             (closing_new != closing_old)));
+                                                             (closing_new != closing_old) ||
+                                                             hit_twice));
 
     always @(posedge clk) begin
         if (rst) begin

@@ -525,11 +525,13 @@ module stl_hazard_ref #(
             new_one = new_loc[loc] ? new_entry : old_one;
             after_entry[loc*ENT_W +: ENT_W] = new_one;
             after_valid[loc] = new_loc[loc] || (usable[loc] && !inv_loc[loc]);
+            // The write of a key held twice is reported whatever it changes
             changed[loc] = (held[loc] != after_valid[loc]) ||
                            (after_valid[loc] && (!usable[loc] ||
                                                  new_one[`STL_ENT_FP] != old_one[`STL_ENT_FP] ||
                                                  new_one[`STL_ENT_SLOT] != old_one[`STL_ENT_SLOT] ||
-                                                 new_one[`STL_ENT_CLOSING] != old_one[`STL_ENT_CLOSING]));
+                                                 new_one[`STL_ENT_CLOSING] != old_one[`STL_ENT_CLOSING])) ||
+                           (resolved && twice && new_loc[loc]);
         end
 
         chg_stash = scan_stash;
