@@ -2015,7 +2015,8 @@ combined entry. The flow can therefore be given a member that neither copy
 holds. The entry that the lookup writes is placed at the first matching
 location in the order A ways 0 to 3, B ways 0 to 3, stash, and the other copy
 is left in place. When the operation just ahead has written the flow, the
-entry that it wrote is taken alone. The promise of 14.12 on members is made
+entry that it wrote is taken alone. At an ACTIVE block the write queues its
+record even when the flow state at that location does not change. The promise of 14.12 on members is made
 only for a promotion in IN_SYNC.
 
 A write of STANDBY at an ACTIVE block demotes it. ``s_lookup_tready`` is low
