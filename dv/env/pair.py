@@ -29,6 +29,11 @@ WRITE_LAG = 48
 # Entries of doubt per lane in the drop rule (output register and write-back timing)
 QUEUE_SLACK = 2
 
+# Records that have left their lanes and wait in the output stages, and the
+# operation being read beside the mask FIFO, none of which takes a queue place
+OUTPUT_STAGES = 6
+READ_REGISTER = 1
+
 # Clocks by which a STATUS may follow its cause, one STATUS already offered included
 STATUS_SLACK = 16
 
@@ -305,8 +310,9 @@ class SyncChecker:
         need = [0] * sync.LANES
         for lane in change.lanes():
             need[lane] += 1
-        if ops + 1 > sync.QUEUE_DEPTH + QUEUE_SLACK or any(
-                lanes[lane] + need[lane] > sync.QUEUE_DEPTH + QUEUE_SLACK for lane in range(sync.LANES)):
+        lane_room = sync.QUEUE_DEPTH + OUTPUT_STAGES + QUEUE_SLACK
+        if ops + 1 > lane_room + READ_REGISTER or any(
+                lanes[lane] + need[lane] > lane_room for lane in range(sync.LANES)):
             self.fail(f"the operation of cycle {change.cycle} ({self.describe(change)}) was sent with lanes "
                       f"{lanes} and {ops} operations still queued")
 
