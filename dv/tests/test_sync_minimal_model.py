@@ -1,5 +1,5 @@
 # ============================================================================
-# test_sync_minimal.py : sync ports of the build without the flow table
+# test_sync_minimal_model.py : sync ports of the build without the flow table
 # ============================================================================
 
 import cocotb

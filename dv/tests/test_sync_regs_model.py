@@ -1,5 +1,5 @@
 # ============================================================================
-# test_sync_regs.py : sync registers, roles, counters and the SYNC event mask
+# test_sync_regs_model.py : sync registers, roles, counters and the SYNC event mask
 # ============================================================================
 
 import cocotb
@@ -93,6 +93,8 @@ async def test_sync_registers(dut):
             await expect_all(bench)
 
     # EVENT_MASK bit 7 masks SYNC events and counts none as dropped
+    await bench.clocks(8)
+    catch_up(bench)
     await bench.write(F.REG_EVENT_MASK, 0x7E)
     await bench.write(F.REG_SYNC_ROLE, 3)
     port.inject(sync.marker_record(sync.HEARTBEAT, 1, 0, sync.OUT, bench.model.sync.geom), bench.cycle)
