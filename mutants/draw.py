@@ -47,6 +47,14 @@ UNIT_TEST = {
     "stl_conn_store.v":  "default  dv/units/conn/test_stl_conn.py  stl_conn",
     "stl_conn_walk.v":   "default  dv/units/conn/test_stl_conn.py  stl_conn",
     "stl_tick.v":        "default  dv/units/conn/test_stl_conn.py  stl_conn",
+    "stl_sync.v":        "default  dv/units/sync/test_stl_sync.py  stl_sync",
+    "stl_sync_crc.v":    "default  dv/units/sync/test_stl_sync.py  stl_sync",
+    "stl_sync_emit.v":   "default  dv/units/sync/test_stl_sync.py  stl_sync",
+    "stl_sync_proto.v":  "default  dv/units/sync/test_stl_sync.py  stl_sync",
+    "stl_sync_queue.v":  "default  dv/units/sync/test_stl_sync.py  stl_sync",
+    "stl_sync_rx.v":     "default  dv/units/sync/test_stl_sync.py  stl_sync",
+    "stl_out.v":         "default  dv/units/out/test_stl_out.py  stl_out",
+    "stl_out_evq.v":     "default  dv/units/out/test_stl_out.py  stl_out",
 }
 TOP_TEST = "default  dv/tests/test_smoke.py  stl_top"
 
@@ -369,6 +377,12 @@ def read_table():
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
+def test_line(name, arguments):
+    if arguments.unit_files is not None and name not in arguments.unit_files.split(","):
+        return arguments.top_test
+    return UNIT_TEST.get(name, arguments.top_test)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Add drawn mutant rows to the table.")
     parser.add_argument("--control", type=int, required=True, help="control rows to add")
@@ -376,6 +390,8 @@ def main():
     parser.add_argument("--since", help="draw only lines added or changed since this commit")
     parser.add_argument("--top-test", default=TOP_TEST,
                         help="list line for files without a unit test")
+    parser.add_argument("--unit-files",
+                        help="comma-separated files that keep their unit test; the others take the top test")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     arguments = parser.parse_args()
 
@@ -421,7 +437,7 @@ def main():
             "operator": name,
             "old": old.strip(),
             "new": new.strip(),
-            "test": UNIT_TEST.get(Path(file).name, arguments.top_test),
+            "test": test_line(Path(file).name, arguments),
             "waiver": "",
         })
         next_id += 1

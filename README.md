@@ -16,13 +16,17 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 
 This is release 1.0 of the block with four later features added: flowlet
 mode, the forced scan slot, slow-start with connection limits, and the ECN
-mark rate as a second load key. It holds:
+mark rate as a second load key. A fifth, active-standby state sync, is built
+and tested but not yet closed: it has no layout run, no equivalence proof and
+no planted faults of its own yet, and some of its tests fail (see known
+issues). It holds:
 
-- the RTL of all ten units and the connection count unit wired into
-  `stl_top`, in the default, minimal and layout builds, the four later
-  features included,
+- the RTL of all ten units, the connection count unit and the state sync
+  unit wired into `stl_top`, in the default, minimal and layout builds, the
+  later features included,
 - the interface specification, the register header, the design review, the
-  verification plan, the proofs and the sign-off description,
+  verification plan, the proofs, the Murphi models of the state sync
+  protocol and the sign-off description,
 - the cocotb testbench with its reference model, unit and top-level tests,
   random soak and replay tests, coverage, proofs and planted faults,
 - the synthesis and layout scripts with their sign-off checks.
@@ -55,6 +59,10 @@ figures and the make target that measured them.
                                   ramp walker
 
  stl_load serves the sampler's candidate reads and the member maps. stl_ttree serves the pool roots.
+
+ stl_sel ---- flow state changes ----> stl_sync ---- records ----> m_sync
+ stl_ingress <---- sync ops ---------- record queue, emitter, <---- s_sync
+ stl_age <-------- walks, scan mode -- receiver, protocol states
 ```
 
 ## Features
@@ -99,6 +107,18 @@ figures and the make target that measured them.
   outside the key update only their average, and only the kind that shows new
   flows retires pending counts. Records of kinds 2 and 3 are dropped and
   counted in TEL_KIND. Both shipped builds carry it.
+- Active-standby state sync: two blocks on two DPUs run as a pair. The active
+  sends every change of the flow state of its table (valid bit, fingerprint,
+  member, closing mark) as 192-bit records with a sequence number and a
+  CRC on `m_sync`, and walks copy the whole table at a bounded cost in lookup
+  slots. The standby checks each record on `s_sync`, applies it as a sync op
+  in the lookup pipeline's place, and reports its state with STATUS records.
+  Gaps, bad records, timeouts and ECC losses take it out of sync, and the
+  active walks again. On promotion the standby drains its sync ops, restamps
+  its table and takes lookups within 40 clocks, and a flow keeps its member
+  when the pair was in sync. The protocol was checked with two Murphi models
+  (`make model`). The build without the flow table refuses the roles and
+  discards every record.
 
 Four build parameters remove features: `HAS_TREE`, `HAS_WEIGHT`, `HAS_ECC` and
 `HAS_FTAB`. Two builds ship. The default build has all four. The minimal build
@@ -220,7 +240,6 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
 | The count proof covers ramps only to depth 16 | The ramp task of the live count proof (`make formal`, conn tasks) starts ramps at commits and checks the walker's stages and full bits to depth 16, with RAMP_PERIOD below 4 and held from reset. Later visits, long ramps, RAMP_PERIOD writes and the wrap of the ramp time are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker (Stilton-LB Formal Verification, section 4.5). The proof also showed that a dirty word for a slot in the clock right after that slot's MEMBER_ADD word would let the walker use the old ramp code. The command engine never sends that order, because MEMBER_ADD ends 10 clocks after its word and a commit's dirty words follow its rebuild, so the proof assumes it away. |
-| The ECN load has RAMs of its own | The load banks keep the published ECN load in RAMs beside those of the depth load, because the telemetry write port has a write enable for each value. That costs 64 more register-file macros at full size (2,180 against 2,116, `make synth`). Every accepted write of the telemetry unit carries both published values, so the two could share one RAM word, which was not done. |
 | The closed-loop ECN test still overloads the congested link | In test_closed_loop_ecn (`make test`, printed, no target) link 0 can deliver 19.5% of the plant's service. With depth alone it took 27.5% of new flows in the P2C pool, and with depth plus ECN or ECN alone 23.7%, which cut the worst end-to-end delay from 4,073 to 1,594 and 1,822 clocks. The least-loaded pool herds with every key (100%, 51.8% and 51.9% behind link 0). At the plan's gain of 5 the ECN term weighs about as much as 16 pending selections, so link 0 stays above its share. The test runs six full-length closed loops and costs about 670 s of CPU. |
 | A lost entry leaves its member's count one high | An entry lost to an uncorrectable error names no member that can be trusted, so no count is decremented (Stilton-LB Interface Specification, section 6.11). The member looks one flow fuller until it is taken down, retires and is added again. An absent slot that is added again keeps its count, because entries made before a range change can still name it. |
 | The live count store is large at full size | The count store is a live-value table of three banks with a replica for each of four readers, plus the limits and ramp records, all in 1R1W macros: 304 macros at full size and 19 in the layout build (`make synth`, `make pnr-synth`). The full-size build grew from 761,535 to 1,172,570 cells. Counts kept per source were estimated larger and were not built. |
