@@ -126,7 +126,7 @@ module stl_sel_chg #(
     // ------------------------------------------------------------------------
     // The lanes load only for an operation with records, so an operation
     // that changes no flow state leaves them still. Outside ACTIVE nothing
-    // here toggles.
+    // here toggles. A lane's state is read only under its mask bit.
     wire op     = (lookup || scan_op) && sync_active;
     wire record = op && (mask != {LANES{1'b0}});
 
@@ -151,9 +151,21 @@ module stl_sel_chg #(
             chg_bkt_a    <= bkt_a;
             chg_bkt_b    <= bkt_b;
             chg_stash    <= stash_index;
-            chg_state    <= state;
             chg_walk_gen <= walk_gen;
         end
     end
+
+    // Each lane loads under its own mask bit, which keeps the OR of the
+    // mask off the enable of the widest register
+    genvar lane;
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            always @(posedge clk) begin
+                if (op && mask[lane]) begin
+                    chg_state[lane*SF_W +: SF_W] <= state[lane*SF_W +: SF_W];
+                end
+            end
+        end
+    endgenerate
 
 endmodule
