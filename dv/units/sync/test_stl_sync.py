@@ -393,6 +393,10 @@ async def test_role_register(dut):
     assert status["state"] == OUT
     assert int(dut.lookup_hold.value) == 0
 
+    # A write of the role already held changes nothing, except at a standby
+    await bench.write_role(ACTIVE)
+    await bench.write_role(3)
+    await bench.write_role(STANDBY)
     await bench.write_role(STANDBY)
     assert bench.status()["role"] == STANDBY
     await RisingEdge(dut.clk)
@@ -410,8 +414,13 @@ async def test_role_register(dut):
     assert int(dut.scan_mode.value) == 2, "no restamp pass after the promotion"
     await bench.settle()
     roles = [event for event in bench.events if event["cause"] == C_ROLE]
-    assert [event["role"] for event in roles] == [ACTIVE, STANDBY, ALONE], roles
+    assert [event["role"] for event in roles] == [ACTIVE, STANDBY, STANDBY, ALONE], roles
     assert all(event["type"] == 7 and event["high"] == 0 for event in bench.events)
+
+    # PROMOTED and PROMO_STATE stay until the next promotion
+    await bench.write_role(ACTIVE)
+    status = bench.status()
+    assert status["promoted"] == 1 and status["promo_state"] == OUT, status
 
 
 @cocotb.test()
@@ -836,6 +845,12 @@ async def test_standby_protocol(dut):
     await state_is(OUT)
     expected_status.append((OUT, 5, peer.seq))
     assert bench.counter(GAPS) == 1
+
+    # The GAP event names the number that was expected, and the record's kind
+    gap_events = [event for event in bench.events if event["cause"] == C_GAP]
+    assert len(gap_events) == 1, bench.events
+    assert gap_events[0]["seq"] == (peer.seq - 1) & 0xFFFF and gap_events[0]["kind"] == KIND_DATA, gap_events
+    assert gap_events[0]["state"] == OUT and gap_events[0]["gen"] == 5, gap_events
 
     # Peer state OUT during a walk
     await peer.start(6)
