@@ -517,6 +517,11 @@ class SyncChecker:
     # ------------------------------------------------------------------
     # End of a run
     # ------------------------------------------------------------------
+    def settle(self):
+        """At a quiet point, take every operation whose records never left as dropped."""
+        self.process(final=True)
+        self.settle_ops(self.horizon(final=True) - LEAVE_LATEST)
+
     def finish(self):
         self.process(final=True)
         if self.pending:

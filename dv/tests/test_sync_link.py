@@ -103,7 +103,9 @@ async def test_queue_overflow(dut):
     pair.ab.hold = False
     await pair.quiesce()
 
+    # The dropped operations are the last ones, so no later record settles them
     checker = pair.checker(active)
+    checker.settle()
     dropped = active.model.sync.counters[sync.SC_DROPPED]
     dut._log.info("%d records dropped in %d operations", dropped, len(checker.dropped_ops))
     assert dropped >= sync.QUEUE_DEPTH, f"only {dropped} records dropped"
