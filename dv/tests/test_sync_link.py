@@ -101,6 +101,13 @@ async def test_queue_overflow(dut):
     assert active.monitor.lookup_stalls == stalls, "the lookup port waited for the link"
     await active.clocks(64)
     pair.ab.hold = False
+
+    # The queue drains at one record a clock, so wait for a quiet link before taking the rest as dropped
+    while True:
+        taken = len(pair.ab.taken)
+        await active.clocks(2 * sync.QUEUE_DEPTH)
+        if len(pair.ab.taken) == taken:
+            break
     await pair.quiesce()
 
     # The dropped operations are the last ones, so no later record settles them
