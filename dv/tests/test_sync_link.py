@@ -91,8 +91,10 @@ async def test_queue_overflow(dut):
     pair, build, known = await pair_in_sync(dut, 712)
     active, standby = pair.a, pair.b
 
-    # New flows only, so every lookup queues a record, with the link held
+    # New flows only, so every lookup queues a record, with the link held. The standby's STATUS is kept
+    # back until the drops are settled, because a walk that overtook them would be matched too early.
     pair.ab.hold = True
+    pair.ba.gate = True
     await active.clocks(8)
     stalls = active.monitor.lookup_stalls
     new_flows = [active.random_flow(POOL, flags=F.SYN) for _ in range(3 * sync.QUEUE_DEPTH)]
@@ -108,7 +110,7 @@ async def test_queue_overflow(dut):
         await active.clocks(2 * sync.QUEUE_DEPTH)
         if len(pair.ab.taken) == taken:
             break
-    await pair.quiesce()
+    await active.settle()
 
     # The dropped operations are the last ones, so no later record settles them
     checker = pair.checker(active)
@@ -118,6 +120,7 @@ async def test_queue_overflow(dut):
     assert dropped >= sync.QUEUE_DEPTH, f"only {dropped} records dropped"
     drops = [value for _, value, _ in active.model.sync_events if (value >> 16) & 0xF == sync.CAUSE_DROP]
     assert len(drops) == 1, f"{len(drops)} DROP events"
+    pair.ba.gate = False
 
     # The skip shows as one gap, and the walk it starts brings the pair back
     await resync(pair, known)
