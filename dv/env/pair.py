@@ -110,7 +110,8 @@ class SyncChecker:
         self.standby_gen_history = History(0)
         self.accepted_history = History(0)
         self.status_seen = []
-        self.skip_seen = False
+        self.skip_seen = None
+        self.seq_history = History(self.block.seq)
         self.hb_history = History(self.block.hb)
         self.processed_cycle = self.bench.cycle
 
@@ -294,12 +295,20 @@ class SyncChecker:
             self.fail(f"the records of the operation of cycle {change.cycle} ({self.describe(change)}) never left, "
                       f"with lanes {lanes} and {ops} operations queued at its write-back")
         self.dropped_ops.append(change)
-        self.block.dropped(len(change.items), change.cycle + WRITE_BACK)
 
-        # The skip was already seen on a record that left before the stream reached this operation
-        if self.skip_seen:
+        # A drop found late still reports the sequence number sent at its write-back
+        write_back = change.cycle + WRITE_BACK
+        history = self.seq_history
+        sent = self.block.seq
+        self.block.seq = history.values[max(0, bisect.bisect_right(history.cycles, write_back) - 1)]
+        self.block.dropped(len(change.items), write_back)
+        self.block.seq = sent
+
+        # The skip was already seen on a record that left after this drop
+        if self.skip_seen is not None and write_back < self.skip_seen:
             self.block.skip = False
-            self.skip_seen = False
+        else:
+            self.skip_seen = None
         self.bench.model.emit_sync()
         self.walk_gen = None
         self.note_states(change.cycle + WRITE_BACK)
@@ -398,7 +407,9 @@ class SyncChecker:
         if (record.raw >> 6) & 3:
             self.fail(f"{record} sent at {cycle} with bits 7:6 set")
         block.sent(record, cycle)
-        self.skip_seen = self.skip_seen or skipped
+        self.seq_history.set(cycle, record.seq)
+        if skipped:
+            self.skip_seen = cycle
         self.bench.model.emit_sync()
         self.last_emission = cycle
         self.note_states(cycle)
