@@ -178,10 +178,11 @@ async def test_walk_under_load(dut):
     assert end is not None and end < last_lookup, f"WALK_END at {end}, the stream ended at {last_lookup}"
     forced = [cycle for cycle in stalls if cycle < end]
     spacing = [later - earlier for earlier, later in zip(forced, forced[1:])]
-    clocks = end - start
+    assert forced and forced[0] > start
+    clocks = end - forced[0]
     histogram = sorted(Counter(spacing).items())
-    dut._log.info("walk of %d ops under load: %d clocks from the role writes, %.1f a walk op, %d forced slots, "
-                  "spacing and count %s", buckets, clocks, clocks / buckets, len(forced), histogram)
+    dut._log.info("walk of %d ops under load: %d clocks from the first walk op to WALK_END, %.1f a walk op, "
+                  "%d forced slots, spacing and count %s", buckets, clocks, clocks / buckets, len(forced), histogram)
     assert len(forced) == buckets, f"{len(forced)} forced slots for {buckets} walk ops"
     assert min(spacing) >= sync.WALK_SPACING, f"forced slots {min(spacing)} clocks apart"
     assert len(forced) <= clocks // sync.WALK_SPACING + 1
