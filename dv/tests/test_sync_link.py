@@ -91,8 +91,10 @@ async def test_queue_overflow(dut):
     pair, build, known = await pair_in_sync(dut, 712)
     active, standby = pair.a, pair.b
 
-    # New flows only, so every lookup queues a record, with the link held
+    # New flows only, so every lookup queues a record, with the link held. The standby's STATUS is kept
+    # back until the drops are settled, because a walk that overtook them would be matched too early.
     pair.ab.hold = True
+    pair.ba.gate = True
     await active.clocks(8)
     stalls = active.monitor.lookup_stalls
     new_flows = [active.random_flow(POOL, flags=F.SYN) for _ in range(3 * sync.QUEUE_DEPTH)]
@@ -101,14 +103,24 @@ async def test_queue_overflow(dut):
     assert active.monitor.lookup_stalls == stalls, "the lookup port waited for the link"
     await active.clocks(64)
     pair.ab.hold = False
-    await pair.quiesce()
 
+    # The queue drains at one record a clock, so wait for a quiet link before taking the rest as dropped
+    while True:
+        taken = len(pair.ab.taken)
+        await active.clocks(2 * sync.QUEUE_DEPTH)
+        if len(pair.ab.taken) == taken:
+            break
+    await active.settle()
+
+    # The dropped operations are the last ones, so no later record settles them
     checker = pair.checker(active)
+    checker.settle()
     dropped = active.model.sync.counters[sync.SC_DROPPED]
     dut._log.info("%d records dropped in %d operations", dropped, len(checker.dropped_ops))
     assert dropped >= sync.QUEUE_DEPTH, f"only {dropped} records dropped"
     drops = [value for _, value, _ in active.model.sync_events if (value >> 16) & 0xF == sync.CAUSE_DROP]
     assert len(drops) == 1, f"{len(drops)} DROP events"
+    pair.ba.gate = False
 
     # The skip shows as one gap, and the walk it starts brings the pair back
     await resync(pair, known)
