@@ -246,7 +246,8 @@ module stl_sync_proto #(
                     sby_walks      = 1'b1;
                 end
             end else if (((gap_state == `STL_SS_WALK) && (rec_state != `STL_SS_WALK)) ||
-                         ((gap_state == `STL_SS_IN_SYNC) && (rec_state == `STL_SS_OUT))) begin
+                         ((gap_state == `STL_SS_IN_SYNC) &&
+                          ((rec_state == `STL_SS_OUT) || (rec_state == `STL_SS_WALK)))) begin
                 sby_state_next = `STL_SS_OUT;
                 sby_cause      = `STL_SEC_PEER_STATE;
                 sby_event      = 1'b1;
