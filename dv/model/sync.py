@@ -522,7 +522,7 @@ class SyncBlock:
 
         # Peer state of DATA and HEARTBEAT
         if ((self.standby_state == WALK and record.state != WALK)
-                or (self.standby_state == IN_SYNC and record.state == OUT)):
+                or (self.standby_state == IN_SYNC and record.state in (OUT, WALK))):
             self.standby_state = OUT
             self.event(cycle, CAUSE_PEER_STATE, record)
         if record.kind == DATA:

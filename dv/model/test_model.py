@@ -1357,6 +1357,36 @@ def test_standby_walk_gap_and_peer_state():
                                                        sync.WALK_END)
 
 
+def test_standby_leaves_in_sync_on_walk_state():
+    model = standby_block()
+    model.sync_receive(hand_marker(2, 1, 1, 1, GEOM), 100)
+    model.sync_receive(hand_marker(3, 2, 1, 1, GEOM), 101)
+    assert model.sync.standby_state == sync.IN_SYNC
+
+    # WAIT and IN_SYNC keep it, a WALK_START starts the next walk
+    model.sync_receive(hand_marker(4, 3, 1, 2, GEOM), 200)
+    model.sync_receive(hand_marker(4, 4, 1, 3, GEOM), 201)
+    assert model.sync.standby_state == sync.IN_SYNC
+    model.sync_receive(hand_marker(2, 5, 2, 1, GEOM), 202)
+    model.sync_receive(hand_marker(3, 6, 2, 1, GEOM), 203)
+    assert model.sync.standby_state == sync.IN_SYNC and model.sync.standby_gen == 2
+
+    # DATA stamped WALK outside a walk takes it out and is still applied
+    model.sync_receive(hand_data(7, 2, 1, 0, 0, 1, 9, 1, 0, 5, 0xABC), 300)
+    assert model.sync.standby_state == sync.OUT and model.sync.counters[sync.SC_GAPS] == 0
+    assert model.sync.counters[sync.SC_APPLIED] == 1 and model.table.entry(Location(0, 0, 1, 9)).valid == 1
+    assert causes(model) == [sync.CAUSE_ROLE, sync.CAUSE_WALK, sync.CAUSE_WALK, sync.CAUSE_WALK, sync.CAUSE_WALK,
+                             sync.CAUSE_PEER_STATE]
+    assert model.sync.status_record() == hand_marker(5, 7, 2, 0, GEOM)
+
+    # So does a HEARTBEAT stamped WALK
+    model.sync_receive(hand_marker(2, 8, 3, 1, GEOM), 400)
+    model.sync_receive(hand_marker(3, 9, 3, 1, GEOM), 401)
+    model.sync_receive(hand_marker(4, 10, 3, 1, GEOM), 402)
+    assert model.sync.standby_state == sync.OUT
+    assert causes(model)[-1] == sync.CAUSE_PEER_STATE
+
+
 def test_standby_discards():
     layout = Build(slot_w=8, bkt_w=9)
     geom = 0xF | 8 << 8 | 9 << 16 | 8 << 24 | 1 << 28
