@@ -1917,7 +1917,8 @@ number is not valid. The generations are kept across role writes.
 
 The transitions of an ACTIVE block are listed below. A new walk increments
 ``g``, abandons the walk that is running, if any, and starts at the scanner's
-next op (14.4). A STATUS that no row names changes nothing.
+next op (14.4). A STATUS that no row names changes nothing. It is not counted
+in SYNC_UNEXPECTED and raises no event.
 
 ===================  ============================================  =============  ======
 From                 Cause                                         To             Event
@@ -1964,10 +1965,18 @@ any              any other WALK_END                            no change,       
                                                                discarded
 WALK             DATA or HEARTBEAT whose state is not WALK     OUT_OF_SYNC       PEER_STATE
 IN_SYNC          DATA or HEARTBEAT whose state is OUT_OF_SYNC  OUT_OF_SYNC       PEER_STATE
+                 or WALK
 WALK, IN_SYNC    the timer runs out                            OUT_OF_SYNC       TIMEOUT
 WALK, IN_SYNC    a way lost to an uncorrectable error          OUT_OF_SYNC       ECC_LOST
 any              a record refused for its geometry (14.5)      OUT_OF_SYNC       REFUSED
 ===============  ============================================  ================  ==========
+
+A DATA or HEARTBEAT stamped WALK reaches an IN_SYNC standby ahead of the
+WALK_START of a new walk, or after that WALK_START was lost, and by then the
+active's table can differ from the replica with no gap in the sequence,
+because a reset or a discarded queue since the last walk sent no record. A
+walk that the host starts while the pair is IN_SYNC therefore takes the
+standby to OUT_OF_SYNC until its WALK_START arrives, which is safe.
 
 The timer restarts at every record that passes checks 1 to 5 and at a write
 of STANDBY. It runs out SYNC_TIMEOUT clocks later, within four clocks, once
@@ -2130,8 +2139,8 @@ every record that left the active before the reset and then receives none.
 It goes to OUT_OF_SYNC when its timer runs out, unless it already was, and
 the host promotes it (14.11). If the host instead makes the reset block
 ACTIVE again and gives up the replica, every record of that block carries
-OUT_OF_SYNC until its next walk, so the standby leaves IN_SYNC at the first
-one even when its sequence number is the expected one. The standby's STATUS
+OUT_OF_SYNC until its next walk and WALK during it, so the standby leaves
+IN_SYNC at the first one even when its sequence number is the expected one. The standby's STATUS
 then starts a walk of generation 1, and the standby is IN_SYNC once that walk
 has been applied. A STATUS sent by the standby before it saw the new
 WALK_START can carry an old generation equal to that of the new walk, and
