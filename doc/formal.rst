@@ -770,6 +770,10 @@ cex_gate          ``walk op records dropped past the gate``. With the link
                   op that wrote back in the clock of each issue.
 ================  ===========================================================
 
+Each counterexample is replayed at the top level by ``test_sync_cex``
+(Stilton-LB Top-Level Verification, section 3.12), with the amended rule in
+place.
+
 6.5 Left out
 ------------
 

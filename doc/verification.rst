@@ -1536,7 +1536,8 @@ included, and a gap is refused with UNSUPPORTED.
 ---------------------
 
 The state sync tests run on the two-block testbench of 1.5, except for the
-minimal build test, which needs one block, and the unit test of stl_sync.
+minimal build test and test_sync_cex, which need one block, and the unit test
+of stl_sync.
 They run in the layout build, where a walk takes 4,608 clocks, unless the
 table names another build. Review findings are named H1 to H5 as in the
 Stilton-LB Design Review Findings, and sections as in the Stilton-LB Interface
@@ -1609,6 +1610,29 @@ test_sync_review        layout   H1: the standby's commit of a new member lags  
                                  set, standby scan ops exactly M apart with
                                  ``s_sync_tready`` low at each
                                  (``test_h5_standby_scan_ops``)
+test_sync_cex           layout   the counterexamples of the state sync models    14.4, 14.9,
+                                 replayed with forged records. At an ACTIVE      14.14
+                                 block in each state, STATUS(WALK, g),
+                                 STATUS(IN_SYNC, g - 1) and, outside WAIT,
+                                 STATUS(IN_SYNC, g) change no state, count
+                                 nothing and raise no event
+                                 (``test_quiet_status``). A standby IN_SYNC
+                                 after walk 1 leaves on a DATA or HEARTBEAT
+                                 stamped WALK with PEER_STATE and STATUS(OUT),
+                                 the DATA applied, stays on WAIT and IN_SYNC,
+                                 and follows WALK_START(2)
+                                 (``test_standby_walk_stamp``). The streams
+                                 that a standby sees from a reset active whose
+                                 walk 1 starts on a delayed STATUS, and after a
+                                 lost WALK_START(2), with sequence numbers
+                                 lined up (``test_reset_active_restarts_walk``,
+                                 ``test_lost_walk_start``). Lookups that change
+                                 stash entries fill the stash lane around walk
+                                 ops with ``m_sync_tready`` held, at nine
+                                 phases, with SYNC_DROPPED equal to the lookup
+                                 records missing, then a walk with the link
+                                 held in bursts sends all its walk ops
+                                 (``test_walk_gate_stash``)
 test_sync_traffic       default  the mission's mix of 50,000 lookups, one new    H4, 14.13
                                  flow in four and each aged later, with the
                                  pair IN_SYNC and the link always ready, no
