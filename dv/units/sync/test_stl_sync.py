@@ -880,6 +880,18 @@ async def test_standby_protocol(dut):
     dut.ecc_lost.value = 0
     await state_is(OUT)
     expected_status.append((OUT, 9, peer.seq))
+
+    # Peer state WALK in IN_SYNC
+    await peer.start(10)
+    await peer.end(10)
+    await state_is(IN_SYNC, 10)
+    expected_status.append((WALK, 10, peer.seq - 1))
+    expected_status.append((IN_SYNC, 10, peer.seq))
+    await peer.heartbeat(state=IN_SYNC)
+    await state_is(IN_SYNC)
+    await peer.heartbeat(state=WALK)
+    await state_is(OUT)
+    expected_status.append((OUT, 10, peer.seq))
     await bench.clocks(10)
 
     statuses = [(field(w, 4, 2), field(w, 24, 8), field(w, 8, 16)) for w in bench.records()]
@@ -892,7 +904,7 @@ async def test_standby_protocol(dut):
     causes = [event["cause"] for event in bench.events]
     assert causes == [C_ROLE, C_WALK, C_WALK, C_GAP, C_WALK, C_PEER_STATE, C_WALK,
                       C_GAP, C_UNEXPECTED, C_WALK, C_WALK, C_PEER_STATE, C_WALK, C_WALK,
-                      C_ECC_LOST], causes
+                      C_ECC_LOST, C_WALK, C_WALK, C_PEER_STATE], causes
     assert int(dut.sync_seq.value) >> 16 == peer.seq
 
 
