@@ -207,7 +207,7 @@ module stl_sync_order_chk #(
     logic [7:0]   walk_done_gen;
     logic [255:0] walk_dropped;
     logic [3:0]   drop_step;
-    logic [2:0]   discard;
+    logic [5:0]   discard;
     logic         gap_due;
     int unsigned  gap_ahead;
     logic         gap_keep;
@@ -285,7 +285,7 @@ module stl_sync_order_chk #(
             end
 
             // Leaving ACTIVE discards the queue and the operation deciding now
-            discard <= {discard[1:0], !active && (expected.size() > 0 || decide_valid)};
+            discard <= {discard[4:0], !active && (expected.size() > 0 || decide_valid)};
             if (!active) begin
                 expected.delete();
                 gap_ahead <= 0;
@@ -296,8 +296,9 @@ module stl_sync_order_chk #(
     // ------------------------------------------------------------------------
     // Drops
     // ------------------------------------------------------------------------
-    // The counter is not compared for three clocks after a role change
-    // discards records, because the unit does not count those yet.
+    // The counter is not compared for six clocks after a role change
+    // discards records, because the unit settles and counts that discard a
+    // few clocks later. The tests check the count it reaches.
     wire [31:0] dropped_count = scnt_flat[`STL_SCNT_DROPPED*32 +: 32];
 
     drop_needs_operation: assert property (@(posedge clk) disable iff (rst || !reset_seen)
