@@ -40,11 +40,11 @@ cover: smtbmc yices
 window_cover: smtbmc yices
 
 [script]
-dense: read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window_cover: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-window: read_slang -D FORMAL -D HAZARD_GAP=4 -D HAZARD_GAP_MAX=16 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-flowlet01: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=1 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
-flowlet11: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+dense: read_slang -D FORMAL -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel_chg.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window_cover: read_slang -D FORMAL -D HAZARD_GAP=13 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel_chg.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+window: read_slang -D FORMAL -D HAZARD_GAP=4 -D HAZARD_GAP_MAX=16 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel_chg.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+flowlet01: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=1 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel_chg.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
+flowlet11: read_slang -D FORMAL -D HAZARD_LEAD=12 -D HAZARD_GAP=11 -I . stl_defs.vh stl_ram_1r1w.v stl_secded_enc.v stl_secded_dec.v stl_ftab_merge.v stl_ftab_store.v stl_ftab.v stl_sel_view.v stl_sel_place.v stl_sel_conn.v stl_sel_chg.v stl_sel.v stl_hazard_ref.sv stl_hazard_formal.sv --top stl_hazard_formal
 prep -top stl_hazard_formal
 memory_map
 opt -fast
@@ -60,6 +60,7 @@ opt -fast
 ../../rtl/stl_sel_view.v
 ../../rtl/stl_sel_place.v
 ../../rtl/stl_sel_conn.v
+../../rtl/stl_sel_chg.v
 ../../rtl/stl_sel.v
 ../../dv/checkers/stl_hazard_ref.sv
 stl_hazard_formal.sv

@@ -206,6 +206,7 @@ module stl_hazard_formal (
     wire                                      wb_ecc_valid;
     wire [`STL_EV_W-1:0]                      wb_ecc_data;
     wire [3:0]                                wb_ecc_corr;
+    wire                                      wb_restamp;
     wire                                      ftab_ev_valid;
     wire [`STL_EV_W-1:0]                      ftab_ev_data;
     wire [3:0]                                ftab_ecc_corr_count;
@@ -258,6 +259,7 @@ module stl_hazard_formal (
         .wb_ecc_valid      (wb_ecc_valid),
         .wb_ecc_data       (wb_ecc_data),
         .wb_ecc_corr       (wb_ecc_corr),
+        .wb_restamp        (wb_restamp),
         .out_valid         (ftab_valid),
         .out_ctx           (ftab_ctx),
         .out_need_sel      (ftab_need_sel)
@@ -374,6 +376,7 @@ module stl_hazard_formal (
         .wb_ecc_valid      (wb_ecc_valid),
         .wb_ecc_data       (wb_ecc_data),
         .wb_ecc_corr       (wb_ecc_corr),
+        .wb_restamp        (wb_restamp),
         .dec_valid         (dec_valid),
         .dec_data          (dec_data),
         .ev_valid          (ev_valid),
@@ -391,7 +394,8 @@ module stl_hazard_formal (
         .gcnt_evicted      (gcnt_evicted),
         .gcnt_ecc_lost     (gcnt_ecc_lost),
         .gcnt_purged       (gcnt_purged),
-        .gcnt_scan         (gcnt_scan)
+        .gcnt_scan         (gcnt_scan),
+        .sync_active       (1'b0)
     );
 
     // ------------------------------------------------------------------------
@@ -473,6 +477,7 @@ module stl_hazard_formal (
         .idle_timeout  (idle_timeout),
         .close_timeout (close_timeout),
         .inject_lost   (view_inject_lost),
+        .lost_stored   (view_way_lost & view_way_stored),
         .exp_valid     (exp_valid),
         .exp_ctx       (exp_ctx),
         .exp_need      (exp_need),
