@@ -12,16 +12,16 @@
 # The syndrome reaches only the selector, so every other unit and the RAM
 # wrapper are read as black boxes, whose inputs are still compared
 [gold]
-read_verilog -sv -defer -I{gold}/rtl {gold}/rtl/stl_top.v {gold}/rtl/stl_ftab.v {gold}/rtl/stl_ftab_merge.v {gold}/rtl/stl_ftab_store.v {gold}/rtl/stl_secded_enc.v {gold}/rtl/stl_secded_dec.v {gold}/rtl/stl_sel.v {gold}/rtl/stl_sel_view.v {gold}/rtl/stl_sel_conn.v {gold}/rtl/stl_sel_place.v
-read_verilog -sv -lib -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_csr.v {gold}/rtl/stl_ingress.v {gold}/rtl/stl_age.v {gold}/rtl/stl_p2c.v {gold}/rtl/stl_tel.v {gold}/rtl/stl_load.v {gold}/rtl/stl_conn.v {gold}/rtl/stl_ttree.v {gold}/rtl/stl_out.v
+read_verilog -sv -defer -I{gold}/rtl {gold}/rtl/stl_top.v {gold}/rtl/stl_ftab.v {gold}/rtl/stl_ftab_merge.v {gold}/rtl/stl_ftab_store.v {gold}/rtl/stl_secded_enc.v {gold}/rtl/stl_secded_dec.v {gold}/rtl/stl_sel.v {gold}/rtl/stl_sel_view.v {gold}/rtl/stl_sel_conn.v {gold}/rtl/stl_sel_place.v {gold}/rtl/stl_sel_chg.v
+read_verilog -sv -lib -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_csr.v {gold}/rtl/stl_ingress.v {gold}/rtl/stl_age.v {gold}/rtl/stl_p2c.v {gold}/rtl/stl_tel.v {gold}/rtl/stl_load.v {gold}/rtl/stl_conn.v {gold}/rtl/stl_ttree.v {gold}/rtl/stl_out.v {gold}/rtl/stl_sync.v
 hierarchy -top stl_top -chparam HAS_ECC 0 -chparam SLOT_W 6 -chparam POOL_W 3 -chparam BKT_W 5
 prep
 memory_map
 rename -top stl_top
 
 [gate]
-read_verilog -sv -defer -I{gold}/rtl {gold}/rtl/stl_top.v {gold}/rtl/stl_ftab.v {gold}/rtl/stl_ftab_merge.v {gate}/rtl/stl_ftab_store.v {gold}/rtl/stl_secded_enc.v {gold}/rtl/stl_secded_dec.v {gold}/rtl/stl_sel.v {gold}/rtl/stl_sel_view.v {gold}/rtl/stl_sel_conn.v {gold}/rtl/stl_sel_place.v
-read_verilog -sv -lib -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_csr.v {gold}/rtl/stl_ingress.v {gold}/rtl/stl_age.v {gold}/rtl/stl_p2c.v {gold}/rtl/stl_tel.v {gold}/rtl/stl_load.v {gold}/rtl/stl_conn.v {gold}/rtl/stl_ttree.v {gold}/rtl/stl_out.v
+read_verilog -sv -defer -I{gold}/rtl {gold}/rtl/stl_top.v {gold}/rtl/stl_ftab.v {gold}/rtl/stl_ftab_merge.v {gate}/rtl/stl_ftab_store.v {gold}/rtl/stl_secded_enc.v {gold}/rtl/stl_secded_dec.v {gold}/rtl/stl_sel.v {gold}/rtl/stl_sel_view.v {gold}/rtl/stl_sel_conn.v {gold}/rtl/stl_sel_place.v {gold}/rtl/stl_sel_chg.v
+read_verilog -sv -lib -I{gold}/rtl {gold}/rtl/stl_ram_1r1w.v {gold}/rtl/stl_csr.v {gold}/rtl/stl_ingress.v {gold}/rtl/stl_age.v {gold}/rtl/stl_p2c.v {gold}/rtl/stl_tel.v {gold}/rtl/stl_load.v {gold}/rtl/stl_conn.v {gold}/rtl/stl_ttree.v {gold}/rtl/stl_out.v {gold}/rtl/stl_sync.v
 hierarchy -top stl_top -chparam HAS_ECC 0 -chparam SLOT_W 6 -chparam POOL_W 3 -chparam BKT_W 5
 prep
 memory_map
