@@ -821,3 +821,7 @@ The following are outside the proofs.
 * The state sync models are explicit-state checks of small instances with
   bounded numbers of host events, faults and writes (6.1 and 6.5). They check
   the protocol, not the RTL.
+* The flow table proof issues lookups and scan ops only. Sync ops, walk ops
+  and restamp ops, and the change capture of the selector (held off with its
+  sync enable low), are checked only in simulation, where the table reference
+  of the bound checker compares each of their writes and change masks.
