@@ -1849,7 +1849,11 @@ change of protocol state, with one of the causes listed below. A record can
 raise two events, a GAP event first and then the event of its own effect. A
 drop raises an event only when it takes the active to OUT_OF_SYNC, and later
 drops are only counted. SYNC events pass through the event queue, and when it
-is full they are dropped and counted in EVENT_DROP like any event.
+is full they are dropped and counted in EVENT_DROP like any event. Before
+that, a SYNC event waits in a queue of four places in the sync unit, which
+the event queue empties in every clock in which the flow table and the
+selector do not both raise an event. A SYNC event that finds those four
+places full is lost and is not counted.
 
 =====  ==========  ============================================================
 Cause  Name        Raised when
