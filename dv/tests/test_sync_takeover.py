@@ -8,7 +8,7 @@ from env import BenchError
 from env.cover import reached
 from model import fields as F
 from model import sync
-from model.hashes import flow_hash, flow_key
+from model.hashes import flow_hash, flow_key, with_flags
 from test_sync_link import pair_in_sync
 from test_sync_walk import POOL, check_promoted, homes_of, mission_mix
 
@@ -156,6 +156,85 @@ async def test_no_early_aging(dut):
     assert standby.model.gcnt[F.GC_AGED] == held, f"{standby.model.gcnt[F.GC_AGED]} of {held} flows aged"
     await pair.finish()
     reached("restamp pass ended")
+
+
+# ----------------------------------------------------------------------------
+# Closing flows across the pair
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_closing_across_pair(dut):
+    pair, build, known = await pair_in_sync(dut, 724, flows=160)
+    active, standby = pair.a, pair.b
+    close = 2
+    await pair.write_both(F.REG_IDLE_TMO, 0)
+    await pair.write_both(F.REG_CLOSE_TMO, close)
+    held = [lookup for lookup in dict.fromkeys(known) if member_of(active, lookup) is not None]
+    closed, kept = held[:16], held[16:32]
+    assert len(kept) == 16, f"only {len(held)} flows held by the active"
+
+    # FIN on the first group, replicated with the closing mark
+    records = await active.run_lookups([with_flags(lookup, F.FIN) for lookup in closed])
+    assert all(decision.closing and decision.hit for _, _, decision in records)
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+
+    # The standby's own scan ops close nothing, however old its stamps
+    await standby.advance_tick(close)
+    await standby.scan_every_bucket()
+    await pair.quiesce()
+    await standby.check_counters()
+    assert await standby.gcnt(F.GC_CLOSED) == 0, "the standby's scanner closed flows"
+    pair.check_tables(active, standby)
+
+    # The active's scan ops close exactly the closing flows, and the standby follows its records
+    removed = await standby.read(F.REG_SCNT_BASE + 4 * sync.SC_REMOVED)
+    await active.advance_tick(close)
+    await active.scan_every_bucket()
+    await pair.quiesce()
+    await active.check_counters()
+    assert await active.gcnt(F.GC_CLOSED) == len(closed), "closing flows left by the active's scanner"
+    assert all(member_of(active, lookup) is None for lookup in closed)
+    assert all(member_of(active, lookup) is not None for lookup in kept)
+    pair.check_tables(active, standby)
+    removed = await standby.read(F.REG_SCNT_BASE + 4 * sync.SC_REMOVED) - removed
+    assert removed == len(closed), f"SYNC_REMOVED moved by {removed} for {len(closed)} closed flows"
+    assert await standby.gcnt(F.GC_CLOSED) == 0, "the standby counted the active's closings as its own"
+    assert (await pair.sync_state(standby)) == sync.IN_SYNC
+
+    # FIN on the second group, then a promotion once those stamps are old at the standby
+    homes = {flow_key(lookup): (with_flags(lookup, 0), member_of(active, lookup)) for lookup in kept}
+    await active.run_lookups([with_flags(lookup, F.FIN) for lookup in kept])
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+    await standby.advance_tick(close)
+    await pair.write_role(active, sync.ALONE)
+    await promote(pair, standby)
+    await pair.quiesce()
+
+    # The restamp pass closes nothing, and every closing flow still hits on its member
+    standby.scoreboard.call(standby.cycle, standby.model.restamp)
+    await standby.scan_every_bucket()
+    await standby.check_counters()
+    assert await standby.gcnt(F.GC_CLOSED) == 0, "the restamp pass closed flows"
+    await check_promoted(pair, standby, homes)
+    await pair.finish()
+
+
+def location_of(bench, lookup):
+    digest = flow_hash(flow_key(lookup), bench.build.bkt_w)
+    table = bench.model.table
+    for location in table.lookup_locations(digest.bucket_a, digest.bucket_b):
+        entry = table.entry(location)
+        if entry.valid and entry.fp == digest.fp:
+            return location
+    return None
+
+
+def member_of(bench, lookup):
+    """Member of the flow in the block's table as its model holds it, None when absent."""
+    location = location_of(bench, lookup)
+    return None if location is None else bench.model.table.entry(location).member
 
 
 # ----------------------------------------------------------------------------
