@@ -99,34 +99,42 @@ module stl_sel_chg #(
 
     wire [LOCS-1:0] after_valid = new_loc | (loc_valid & ~inv_loc);
 
-    reg [LANES*SF_W-1:0] state;
-    reg [ENT_W-1:0]      stash_entry;
-    reg                  stash_valid;
+    // Stored state of each way and of the stash entry that a scan op covers
+    reg [LANES*SF_W-1:0] old_state;
     integer              location;
 
     always @(*) begin
         for (location = 0; location < WAYS; location = location + 1) begin
-            state[location*SF_W +: SF_W] =
-                flow_state(after_valid[location],
-                           new_loc[location] ? new_entry : loc_entry[location*ENT_W +: ENT_W]);
+            old_state[location*SF_W +: SF_W] = flow_state(1'b1, loc_entry[location*ENT_W +: ENT_W]);
         end
-        stash_entry = {ENT_W{1'b0}};
-        stash_valid = 1'b0;
+        old_state[WAYS*SF_W +: SF_W] = {SF_W{1'b0}};
         for (entry = 0; entry < STASH; entry = entry + 1) begin
-            if (stash_pick[entry]) begin
-                stash_valid = after_valid[WAYS+entry];
-                stash_entry = new_loc[WAYS+entry] ? new_entry : loc_entry[(WAYS+entry)*ENT_W +: ENT_W];
+            if (scan_entry[entry]) begin
+                old_state[WAYS*SF_W +: SF_W] = flow_state(1'b1, loc_entry[(WAYS+entry)*ENT_W +: ENT_W]);
             end
         end
-        state[WAYS*SF_W +: SF_W] = flow_state(stash_valid, stash_entry);
+    end
+
+    // Valid and written bits of each lane
+    reg [LANES-1:0] lane_valid;
+    reg [LANES-1:0] lane_new;
+
+    always @(*) begin
+        lane_valid = {1'b0, after_valid[WAYS-1:0]};
+        lane_new   = {1'b0, new_loc[WAYS-1:0]};
+        for (entry = 0; entry < STASH; entry = entry + 1) begin
+            if (stash_pick[entry]) begin
+                lane_valid[WAYS] = after_valid[WAYS+entry];
+                lane_new[WAYS]   = new_loc[WAYS+entry];
+            end
+        end
     end
 
     // ------------------------------------------------------------------------
     // Write-back register
     // ------------------------------------------------------------------------
-    // The lanes load only for an operation with records, so an operation
-    // that changes no flow state leaves them still. Outside ACTIVE nothing
-    // here toggles. A lane's state is read only under its mask bit.
+    // Outside ACTIVE nothing here toggles. A lane's state is read only
+    // under its mask bit.
     wire op     = (lookup || scan_op) && sync_active;
     wire record = op && (mask != {LANES{1'b0}});
 
@@ -155,17 +163,32 @@ module stl_sel_chg #(
         end
     end
 
-    // Each lane loads under its own mask bit, which keeps the OR of the
-    // mask off the enable of the widest register
-    genvar lane;
-    generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-            always @(posedge clk) begin
-                if (op && mask[lane]) begin
-                    chg_state[lane*SF_W +: SF_W] <= state[lane*SF_W +: SF_W];
-                end
-            end
+    // The lanes pick their state after the register, so the decision ends
+    // at a few flip-flops and not at the enable and select of every lane.
+    // These load on every op, because the mask is as late as the decision.
+    reg [SF_W-1:0]       new_state_reg;
+    reg [LANES*SF_W-1:0] old_state_reg;
+    reg [LANES-1:0]      lane_valid_reg;
+    reg [LANES-1:0]      lane_new_reg;
+
+    always @(posedge clk) begin
+        if (op) begin
+            new_state_reg  <= flow_state(1'b1, new_entry);
+            old_state_reg  <= old_state;
+            lane_valid_reg <= lane_valid;
+            lane_new_reg   <= lane_new;
         end
-    endgenerate
+    end
+
+    // Flow state of each lane
+    integer lane;
+
+    always @(*) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+            chg_state[lane*SF_W +: SF_W] = !lane_valid_reg[lane] ? {SF_W{1'b0}} :
+                                           lane_new_reg[lane] ? new_state_reg :
+                                                                old_state_reg[lane*SF_W +: SF_W];
+        end
+    end
 
 endmodule
