@@ -57,22 +57,8 @@ module stl_sel_chg #(
     wire [LOCS-1:0] held    = loc_valid | {{STASH{1'b0}}, lost_stored};
     wire [LOCS-1:0] changed = (new_loc & {LOCS{new_changes}}) | (inv_loc & held);
 
-    // A scan op covers stash entry bkt_a mod 8, and a lookup changes at most
-    // one stash entry
+    // A scan op covers stash entry bkt_a mod 8
     wire [STASH-1:0] scan_entry = {{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0];
-    wire [STASH-1:0] stash_pick = lookup ? changed[LOCS-1:WAYS] : scan_entry;
-
-    reg [`STL_STASH_W-1:0] stash_index;
-    integer entry;
-
-    always @(*) begin
-        stash_index = {`STL_STASH_W{1'b0}};
-        for (entry = 0; entry < STASH; entry = entry + 1) begin
-            if (stash_pick[entry]) begin
-                stash_index = stash_index | entry[`STL_STASH_W-1:0];
-            end
-        end
-    end
 
     wire [LANES-1:0] mask = walk_op ? {LANES{1'b1}} :
                                       {|changed[LOCS-1:WAYS], changed[WAYS-1:0]};
@@ -102,6 +88,7 @@ module stl_sel_chg #(
     // Stored state of each way and of the stash entry that a scan op covers
     reg [LANES*SF_W-1:0] old_state;
     integer              location;
+    integer              entry;
 
     always @(*) begin
         for (location = 0; location < WAYS; location = location + 1) begin
@@ -115,28 +102,12 @@ module stl_sel_chg #(
         end
     end
 
-    // Valid and written bits of each lane
-    reg [LANES-1:0] lane_valid;
-    reg [LANES-1:0] lane_new;
-
-    always @(*) begin
-        lane_valid = {1'b0, after_valid[WAYS-1:0]};
-        lane_new   = {1'b0, new_loc[WAYS-1:0]};
-        for (entry = 0; entry < STASH; entry = entry + 1) begin
-            if (stash_pick[entry]) begin
-                lane_valid[WAYS] = after_valid[WAYS+entry];
-                lane_new[WAYS]   = new_loc[WAYS+entry];
-            end
-        end
-    end
-
     // ------------------------------------------------------------------------
     // Write-back register
     // ------------------------------------------------------------------------
-    // Outside ACTIVE nothing here toggles. A lane's state is read only
-    // under its mask bit.
-    wire op     = (lookup || scan_op) && sync_active;
-    wire record = op && (mask != {LANES{1'b0}});
+    // Outside ACTIVE nothing here toggles. A lane's state, the buckets and
+    // the stash index are read only under the mask.
+    wire op = (lookup || scan_op) && sync_active;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -154,40 +125,68 @@ module stl_sel_chg #(
         end
     end
 
-    always @(posedge clk) begin
-        if (record) begin
-            chg_bkt_a    <= bkt_a;
-            chg_bkt_b    <= bkt_b;
-            chg_stash    <= stash_index;
-            chg_walk_gen <= walk_gen;
-        end
-    end
-
-    // The lanes pick their state after the register, so the decision ends
-    // at a few flip-flops and not at the enable and select of every lane.
-    // These load on every op, because the mask is as late as the decision.
+    // The lanes and the stash index are formed after the register, so the
+    // decision ends at a few flip-flops and not at the enable and select of
+    // every lane. These load on every op, because the mask is as late as
+    // the decision.
     reg [SF_W-1:0]       new_state_reg;
     reg [LANES*SF_W-1:0] old_state_reg;
-    reg [LANES-1:0]      lane_valid_reg;
-    reg [LANES-1:0]      lane_new_reg;
+    reg [WAYS-1:0]       way_valid_reg;
+    reg [WAYS-1:0]       way_new_reg;
+    reg [STASH-1:0]      stash_valid_reg;
+    reg [STASH-1:0]      stash_new_reg;
+    reg [STASH-1:0]      stash_gone_reg;
+    reg                  changes_reg;
+    reg                  lookup_reg;
 
     always @(posedge clk) begin
         if (op) begin
-            new_state_reg  <= flow_state(1'b1, new_entry);
-            old_state_reg  <= old_state;
-            lane_valid_reg <= lane_valid;
-            lane_new_reg   <= lane_new;
+            chg_bkt_a       <= bkt_a;
+            chg_bkt_b       <= bkt_b;
+            chg_walk_gen    <= walk_gen;
+            new_state_reg   <= flow_state(1'b1, new_entry);
+            old_state_reg   <= old_state;
+            way_valid_reg   <= after_valid[WAYS-1:0];
+            way_new_reg     <= new_loc[WAYS-1:0];
+            stash_valid_reg <= after_valid[LOCS-1:WAYS];
+            stash_new_reg   <= new_loc[LOCS-1:WAYS];
+            stash_gone_reg  <= inv_loc[LOCS-1:WAYS] & held[LOCS-1:WAYS];
+            changes_reg     <= new_changes;
+            lookup_reg      <= lookup;
+        end
+    end
+
+    // Stash entry of the record, the one a lookup changes or a scan op covers
+    wire [STASH-1:0] stash_changed = (stash_new_reg & {STASH{changes_reg}}) | stash_gone_reg;
+    wire [STASH-1:0] stash_cover   = {{(STASH-1){1'b0}}, 1'b1} << chg_bkt_a[`STL_STASH_W-1:0];
+    wire [STASH-1:0] stash_pick    = lookup_reg ? stash_changed : stash_cover;
+
+    reg stash_valid;
+    reg stash_new;
+
+    always @(*) begin
+        chg_stash   = {`STL_STASH_W{1'b0}};
+        stash_valid = 1'b0;
+        stash_new   = 1'b0;
+        for (entry = 0; entry < STASH; entry = entry + 1) begin
+            if (stash_pick[entry]) begin
+                chg_stash   = chg_stash | entry[`STL_STASH_W-1:0];
+                stash_valid = stash_valid_reg[entry];
+                stash_new   = stash_new_reg[entry];
+            end
         end
     end
 
     // Flow state of each lane
-    integer lane;
+    wire [LANES-1:0] lane_valid = {stash_valid, way_valid_reg};
+    wire [LANES-1:0] lane_new   = {stash_new, way_new_reg};
+    integer          lane;
 
     always @(*) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-            chg_state[lane*SF_W +: SF_W] = !lane_valid_reg[lane] ? {SF_W{1'b0}} :
-                                           lane_new_reg[lane] ? new_state_reg :
-                                                                old_state_reg[lane*SF_W +: SF_W];
+            chg_state[lane*SF_W +: SF_W] = !lane_valid[lane] ? {SF_W{1'b0}} :
+                                           lane_new[lane] ? new_state_reg :
+                                                            old_state_reg[lane*SF_W +: SF_W];
         end
     end
 
