@@ -85,7 +85,9 @@ module stl_sel_chg #(
 
     wire [LOCS-1:0] after_valid = new_loc | (loc_valid & ~inv_loc);
 
-    // Stored state of each way and of the stash entry that a scan op covers
+    // Stored state of each way and of the stash entry that a scan op covers.
+    // A lookup changes at most one stash entry and either writes it or
+    // empties it, so its stash lane never reads a stored state.
     reg [LANES*SF_W-1:0] old_state;
     integer              location;
     integer              entry;
