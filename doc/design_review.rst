@@ -608,5 +608,5 @@ Section numbers refer to Stilton-LB Interface Specification.
        running. The scanner of a standby takes clocks with no sync op and
        forces slots by holding ``s_sync_tready`` low as SCAN_FORCE sets
        (6.2, 14.4, 14.7).
-     - ``test_sync_traffic.test_walk_under_load``,
+     - ``test_sync_walk.test_walk_under_load``,
        ``test_sync_review.test_h5_standby_scan_ops``
