@@ -18,8 +18,7 @@ This is release 1.0 of the block with four later features added: flowlet
 mode, the forced scan slot, slow-start with connection limits, and the ECN
 mark rate as a second load key. A fifth, active-standby state sync, is built
 and tested but not yet closed: it has no layout run, no equivalence proof and
-no planted faults of its own yet, and some of its tests fail (see known
-issues). It holds:
+no power test of its own yet (see known issues). It holds:
 
 - the RTL of all ten units, the connection count unit and the state sync
   unit wired into `stl_top`, in the default, minimal and layout builds, the
@@ -194,18 +193,23 @@ the customer's requirements.
 | Power enables, flowlet pool (gap 4, flowlet tick of 64 clocks) | printed | sampler 56.1%, tree 6.2%, table 93.4%, count store writes 50.3% (see known issues) | `make test` (test_power) |
 | Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
 | Fabric paths, a few long flows carrying most packets | busiest path printed | 0 packets out of order; time-averaged busiest path 2.54x the mean in flowlet mode and 2.51x in normal mode (see known issues) | `make test` (test_fabric) |
+| State sync record rate, the mission's mix with every flow later aged | printed, below one record a clock | 0.500 records a clock: 50,000 lookups in 50,028 clocks with sync ACTIVE and the link ready, 12,500 inserts and 12,525 deletions, each one record (default build) | `make test` (test_sync_traffic) |
+| State sync walk under a lookup every clock | at most one lookup slot in max(9, WALK_INTVL) clocks | 512 walk ops in 5,955 clocks with 512 forced slots, none closer than 9 clocks (layout build, WALK_INTVL 9); the full-size walk of an empty table took 73,729 clocks at W = 9 | `make test` (test_sync_walk, test_sync_regs) |
+| State sync takeover | `s_lookup_tready` within 40 clocks of the SYNC_ROLE write response | met in every promotion of the sync tests, and every applied flow of an IN_SYNC pair kept its member | `make test` (test_sync_takeover, test_sync_regs) |
+| State sync recovery after a reset of one block | printed | the pair was IN_SYNC again 4,687 and 7,807 clocks after the write of STANDBY (layout build) | `make test` (test_sync_link) |
+| State sync protocol models | every model under five minutes | 11 runs pass, the largest 5,162,363 states in 145 s on a loaded machine; each of the four counterexample runs stops on its counterexample | `make model` |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 811 mW at WC and 880 mW at BC, with the power test (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,501 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 417 passed, 0 failed in 93 runs (model checks, unit tests, and top-level tests of the default, minimal and layout builds) in the test lane of a clean-clone `.ci/run` at 60f7bcf pinned to two cores, with the two closed-loop runs failing as known issues (5,104 s, 5,741 s of CPU) | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 95.1% and branch 95.0% from the eight coverage lines, 57 of 57 cover points, in the same run. The 34 lines from which the eight were chosen reach 97.0% and 97.0% (Stilton-LB Top-Level Verification, section 2.1) | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 60 rows (10 drawn on the lines of each of flowlet mode, connection limits and the ECN load key): 55 killed, 3 proved equivalent, 2 waived, in the same run | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48, the window depths now in one task) and live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) pass with their cover tasks, in the same run | `make formal` |
-| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +28.8 ps by the synthesis layout estimate; -1,349 ps before buffering (see known issues), at commit ce8baa7, whose RTL is that of this release | `make synth` |
-| Size at full scale | | 1,229,291 cells, 178,608 registers, 2,180 register-file macros (304 of them the live count store), 761,508 um2 | `make synth` |
-| Layout build after synthesis | | 552,927 cells, 129,383 registers, 217 register-file macros (19 of them the live count store) | `make pnr-synth` |
+| Tests | every test passes | 540 passed, 0 failed in the test lane of `make ci` on eight cores at commit cdfbb7f (model checks, unit tests, and top-level tests of the default, minimal and layout builds, 17 runs of the state sync among them), with the two closed-loop runs failing as known issues (1,591 s, 4,037 s of CPU). The commits after it add one test of closing across a pair (4 of 4 passed in test_sync_takeover) and the timing change of the change capture (every sync, smoke, ECC, connection and flowlet line passed) | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.9% and branch 94.1%, 75 of 75 cover points (18 of them the state sync's, taken from the test lane), in the same run | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 64 killed, 3 proved equivalent, 2 waived and m62 survived in the same run; m62 was then killed by the new test_closing_across_pair (`make mutants MUTANT_IDS=m62`), and m45's proof, which needed the new change capture file, passed on its own (`MUTANT_IDS=m45`) | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane) pass with their cover tasks, in the same run | `make formal` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +22.4 ps by the synthesis layout estimate at commit d8c4212, whose RTL is that of this landing; -1,407 ps before buffering at commit 50d6a9a (see known issues) | `make synth` |
+| Size at full scale | | 1,271,062 cells, 187,186 registers, 753,677 um2 at commit d8c4212; 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit 50d6a9a | `make synth` |
+| Layout build after synthesis | | 552,927 cells at the RTL of run 11, before the state sync, 129,383 registers, 217 register-file macros (19 of them the live count store) | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 679,492 of 679,492 signal nets routed, 0 router DRC violations, setup +113.09 ps and hold +49.18 ps at WC, setup +536.00 ps and hold +8.19 ps at BC, every port also met with the insertion delay of each corner (51,744 hold buffers, 42.9% utilization) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | not proved for this release: `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session ended. The routed netlist of run 9, on the RTL with connection limits, was proved equal (see known issues) | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of the release RTL (reset from X and the smoke replay of 6,205 clocks, 2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 5,132 s (85.5 minutes) on two cores at 60f7bcf (`taskset -c 0,1`), of which `make ci` took 5,112 s with 10,148 s of CPU: test 5,741 s, formal 1,960 s, mutants 1,420 s, coverage 949 s, elab and lint 78 s. Eight cores were not measured at this commit | `.ci/run`, `taskset -c 0,1 make ci` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | `make ci` took 1,592 s on eight cores shared with other work at commit cdfbb7f (test 1,591 s, coverage 1,592 s, mutants 1,473 s, formal 860 s, elab and lint 70 s). The lanes took 7,565 s of CPU. Two cores were not measured at this landing; the last two-core figure is 5,132 s at 60f7bcf (see known issues) | `make ci` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
@@ -228,7 +232,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+28.8 ps, `make synth`) but not before buffering (-1,349 ps worst). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+22.4 ps, `make synth`) but not before buffering (-1,407 ps worst, at 50d6a9a). The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
 | The two-core CI run has little margin | `.ci/run` took 85.5 minutes of the 90 on two cores. Every later feature adds runs, so the next one must bring its own cut. About 57% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
@@ -236,7 +240,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
 | Hold repair adds many buffers | The routed layout build meets hold at BC with +8.19 ps (`make pnr`, run 11) after a hold repair with a 15 ps margin that added 51,744 hold buffers. On the RTL with connection limits a 20 ps margin added 92,661 and a 10 ps margin added 11,427 and missed hold at BC by 3.32 ps. Run 10, at 15 ps on the ECN RTL, met hold at BC by only +1.19 ps. |
-| The routed netlist of this RTL was not proved equal to it | `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session that made it ended, and it was not run again. The RTL has not changed since run 11. |
+| No layout of the RTL with state sync | `make pnr`, `make equiv` and `make gates` were not run on the RTL with the state sync and the shared published-load word, so the layout figures above are those of run 11, made on the RTL before them. `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session that made it ended, and it was not run again, so no routed netlist since run 9 has been proved equal to its RTL. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
 | The count proof covers ramps only to depth 16 | The ramp task of the live count proof (`make formal`, conn tasks) starts ramps at commits and checks the walker's stages and full bits to depth 16, with RAMP_PERIOD below 4 and held from reset. Later visits, long ramps, RAMP_PERIOD writes and the wrap of the ramp time are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker (Stilton-LB Formal Verification, section 4.5). The proof also showed that a dirty word for a slot in the clock right after that slot's MEMBER_ADD word would let the walker use the old ramp code. The command engine never sends that order, because MEMBER_ADD ends 10 clocks after its word and a commit's dirty words follow its rebuild, so the proof assumes it away. |
@@ -245,4 +249,10 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | The live count store is large at full size | The count store is a live-value table of three banks with a replica for each of four readers, plus the limits and ramp records, all in 1R1W macros: 304 macros at full size and 19 in the layout build (`make synth`, `make pnr-synth`). The full-size build grew from 761,535 to 1,172,570 cells. Counts kept per source were estimated larger and were not built. |
 | The insertion delays come from the first layout run | The constraints take 500 ps (WC) and 300 ps (BC) from the clock tree of run 10 (441 to 560 ps and 263 to 339 ps). Run 11, whose figures are given above, built a tree of 420 to 537 ps at WC and 267 to 330 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners, and no third run was made. |
 | Count and ECC tests of the connection limits run in the layout build only | test_conn_counts needs about nine scanner passes for purging and retirement, about 74,000 clocks each at full size, so it runs in the layout build only, and its lines do not count in `make coverage`, which merges the default and minimal builds. |
+| A SYNC event can be lost uncounted | The sync unit keeps its SYNC events in a queue of four places until the event queue of the output unit takes them, which it does in every clock in which the flow table and the selector do not both raise an event. A SYNC event that finds those four places full is lost without being counted in EVENT_DROP. No test reaches this case. |
+| A walk stops the scanner while it waits for room | While a walk waits for room in the record queue (Stilton-LB Interface Specification, section 14.4), no scan op is issued, forced or not, so the pass and retirement bounds of section 6.7 do not hold while the link is slower than the changes. |
+| Some sync settings can leave a pair out of sync | With SYNC_STATUS_PERIOD at zero a lost STATUS is never sent again, and with SYNC_HB and SYNC_TIMEOUT both at zero a lost last record before a quiet spell is never seen. The reset values avoid both, and Stilton-LB Interface Specification, section 14.11, states the safe settings. |
+| A flow held twice after a promotion out of sync | A standby promoted while not IN_SYNC can hold one flow at two locations, and a lookup of it is decided on the bitwise OR of both entries, so it can be given a member that neither copy holds (Stilton-LB Interface Specification, section 14.10). The affinity promise holds only for a promotion in IN_SYNC. |
+| The two-core CI time was not measured with the state sync | The state sync adds 17 test runs, one proof and ten planted faults. `make ci` on eight cores shared with other work took 1,592 s with 7,565 s of CPU at cdfbb7f. The two-core run of the last release took 5,132 s with 10,148 s of CPU, and CPU figures of loaded runs overstate the two-core cost, so the two-core time could not be told from this run, and it was not measured. |
+| No power test with sync ACTIVE | The power test (`make test`, test_power) was not run with the state sync ACTIVE, so the sync enables and the three enables under sync are not printed. In ALONE and STANDBY the change capture of the selector holds its registers, and in ACTIVE it loads on every decided operation. |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
