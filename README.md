@@ -199,9 +199,9 @@ the customer's requirements.
 | State sync recovery after a reset of one block | printed | the pair was IN_SYNC again 4,687 and 7,807 clocks after the write of STANDBY (layout build) | `make test` (test_sync_link) |
 | State sync protocol models | every model under five minutes | 11 runs pass, the largest 5,162,363 states in 145 s on a loaded machine; each of the four counterexample runs stops on its counterexample | `make model` |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 811 mW at WC and 880 mW at BC, with the power test (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,501 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 540 passed, 0 failed in the test lane of `make ci` on eight cores at commit cdfbb7f (model checks, unit tests, and top-level tests of the default, minimal and layout builds, 17 runs of the state sync among them), with the two closed-loop runs failing as known issues (1,591 s, 4,037 s of CPU). The commits after it add one test of closing across a pair (4 of 4 passed in test_sync_takeover) and the timing change of the change capture (every sync, smoke, ECC, connection and flowlet line passed) | `make test` |
+| Tests | every test passes | 540 passed, 0 failed in the test lane of a clean-clone `.ci/run` of commit e835172 on eight cores (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues (987 s, 3,652 s of CPU) | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.9% and branch 94.1%, 75 of 75 cover points (18 of them the state sync's, taken from the test lane), in the same run | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 64 killed, 3 proved equivalent, 2 waived and m62 survived in the same run; m62 was then killed by the new test_closing_across_pair (`make mutants MUTANT_IDS=m62`), and m45's proof, which needed the new change capture file, passed on its own (`MUTANT_IDS=m45`) | `make mutants` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in the same run. Row m62 of the state sync survived its first run and is killed by test_closing_across_pair, written for it (mutants/table.rst) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane) pass with their cover tasks, in the same run | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +22.4 ps by the synthesis layout estimate at commit d8c4212, whose RTL is that of this landing; -1,407 ps before buffering at commit 50d6a9a (see known issues) | `make synth` |
 | Size at full scale | | 1,271,062 cells, 187,186 registers, 753,677 um2 at commit d8c4212; 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit 50d6a9a | `make synth` |
@@ -209,7 +209,7 @@ the customer's requirements.
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 679,492 of 679,492 signal nets routed, 0 router DRC violations, setup +113.09 ps and hold +49.18 ps at WC, setup +536.00 ps and hold +8.19 ps at BC, every port also met with the insertion delay of each corner (51,744 hold buffers, 42.9% utilization) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | not proved for this release: `make equiv` on the routed netlist of run 11 was still searching (1,380 s of its 5,400 s budget) when the session ended. The routed netlist of run 9, on the RTL with connection limits, was proved equal (see known issues) | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of the release RTL (reset from X and the smoke replay of 6,205 clocks, 2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | `make ci` took 1,592 s on eight cores shared with other work at commit cdfbb7f (test 1,591 s, coverage 1,592 s, mutants 1,473 s, formal 860 s, elab and lint 70 s). The lanes took 7,565 s of CPU. Two cores were not measured at this landing; the last two-core figure is 5,132 s at 60f7bcf (see known issues) | `make ci` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 992 s for `make ci` on eight cores at e835172, 6,826 s of CPU (test 987 s, coverage 992 s, mutants 840 s, formal 413 s, elab and lint 66 s). Two cores were not measured at this landing; the last two-core figure is 5,132 s at 60f7bcf (see known issues) | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
@@ -253,6 +253,6 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | A walk stops the scanner while it waits for room | While a walk waits for room in the record queue (Stilton-LB Interface Specification, section 14.4), no scan op is issued, forced or not, so the pass and retirement bounds of section 6.7 do not hold while the link is slower than the changes. |
 | Some sync settings can leave a pair out of sync | With SYNC_STATUS_PERIOD at zero a lost STATUS is never sent again, and with SYNC_HB and SYNC_TIMEOUT both at zero a lost last record before a quiet spell is never seen. The reset values avoid both, and Stilton-LB Interface Specification, section 14.11, states the safe settings. |
 | A flow held twice after a promotion out of sync | A standby promoted while not IN_SYNC can hold one flow at two locations, and a lookup of it is decided on the bitwise OR of both entries, so it can be given a member that neither copy holds (Stilton-LB Interface Specification, section 14.10). The affinity promise holds only for a promotion in IN_SYNC. |
-| The two-core CI time was not measured with the state sync | The state sync adds 17 test runs, one proof and ten planted faults. `make ci` on eight cores shared with other work took 1,592 s with 7,565 s of CPU at cdfbb7f. The two-core run of the last release took 5,132 s with 10,148 s of CPU, and CPU figures of loaded runs overstate the two-core cost, so the two-core time could not be told from this run, and it was not measured. |
+| The two-core CI time was not measured with the state sync | The state sync adds 17 test runs, one proof and ten planted faults. The clean-clone `.ci/run` of this landing took 992 s with 6,826 s of CPU on eight cores, against 10,148 s of CPU for the two-core run of the last release (5,132 s), but CPU figures of runs on a shared machine differ by 20 to 60%, so the two-core time was not derived from it, and it was not measured. |
 | No power test with sync ACTIVE | The power test (`make test`, test_power) was not run with the state sync ACTIVE, so the sync enables and the three enables under sync are not printed. In ALONE and STANDBY the change capture of the selector holds its registers, and in ACTIVE it loads on every decided operation. |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
