@@ -237,10 +237,12 @@ pnr-synth:
 pnr-flow:
 	$(call pnr_flow,$(PNR_DIR)/$(TOP).v,$(PNR_FLOW),finish)
 
-# Switching activity of the power test, replayed on the routed netlist
+# Switching activity of the power test, replayed on the routed netlist. Only
+# its test_power runs, so the run with the state sync active stays out of the
+# activity and the recorded traffic is that of the ALONE block as before.
 pnr-activity:
 	mkdir -p $(POWER_DIR)
-	$(PYTHON) syn/gates.py --netlist $(PNR_RESULTS)/6_final.v --models $(GATES_MODELS) \
+	COCOTB_TEST_FILTER='^test_power\.test_power$$' $(PYTHON) syn/gates.py --netlist $(PNR_RESULTS)/6_final.v --models $(GATES_MODELS) \
 	  --out $(POWER_DIR) --rtl-run='$(SIM_RUN)' --param-format='$(SIM_PARAM)' \
 	  --replay-run='$(REPLAY_RUN)' --activity='$(GATES_ACTIVITY)' \
 	  --record dv/tests/test_power.py=$(POWER_DIR)/nets.saif

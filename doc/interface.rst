@@ -1488,7 +1488,8 @@ running. The pair recovers as 14.14 describes.
 =====================
 
 The power test counts three enables by hierarchical name, and prints two more
-of the connection limits. Each is high in a clock in which its unit does work.
+of the connection limits and three of the state sync. Each is high in a clock
+in which its unit does work.
 
 ================================  ==========================================
 Signal                            High when
@@ -1499,6 +1500,10 @@ g_tree.u_ttree.update_accept      the tree accepts an update
 g_ftab.u_ftab.way_write_any       any flow-table way is written
 g_conn.u_conn.count_write_any     any live count is written
 g_conn.u_conn.walker_active       the ramp walker reads or writes a slot
+u_sync.g_ftab.u_queue.enqueue     the record queue takes an operation's
+                                  records into its lanes and mask FIFO
+u_sync.sent                       a record is transferred on ``m_sync``
+u_sync.sop_push                   a received DATA record becomes a sync op
 ================================  ==========================================
 
 13 Port timing

@@ -74,7 +74,9 @@ switching activity of the power test (95% hits, one telemetry record per 64
 clocks). The test runs on the RTL of the layout build, and its port trace is
 replayed on the routed netlist itself (section 4), so every net name matches.
 The simulator records the activity of every net of the netlist for the whole
-test, configuration included, at the 1,739 ps period. ``syn/activity.py`` then
+test, configuration included, at the 1,739 ps period. Only the test's run with
+the block ALONE (``test_power.test_power``) is recorded, and its second run,
+with the state sync ACTIVE, is left out. ``syn/activity.py`` then
 gives each net's activity to every cell pin on that net, because the activity
 file is read pin by pin. It fails when more than 5% of the pins are left
 without activity.

@@ -548,9 +548,14 @@ test_scan_pace                   layout   a lookup in every clock, one new flow 
                                           table size, no eviction and aging at the pace
                                           of inserts after the warm-up, live counts
                                           against the model (3.9)
-test_power                       default  95% hits, one record per 64 clocks at fan-out   power, R8
-                                          four, P2C and least-loaded pools, each enable
-                                          at most 10%
+test_power                       default  95% hits, one record per 64 clocks at fan-out   power, R8,
+                                          four, P2C and least-loaded pools, each enable   14.13
+                                          at most 10%, then both pools again at an
+                                          ACTIVE block with no standby, ``m_sync``
+                                          always ready and ``s_sync`` idle, its
+                                          records checked by the model and none
+                                          dropped, the sync enables printed
+                                          (``test_power_active``)
 test_soak                        all      constrained-random mix of commands, refused     I1, I3, C1,
                                           commands, telemetry, FIN, RST, aging, ECC       C4, C5, C6,
                                           injection and backpressure with a reset in      reset
@@ -2045,6 +2050,12 @@ The three enables of the power test that are held to 10% read as in the
 earlier runs of the table above. The count store is written at about the rate
 of new flows, 5% of the lookups, and the walker is idle because no member of
 the power test ramps.
+
+At an ACTIVE block with no standby (``test_power_active``) the three enables
+read as at ALONE in both builds. The record queue and ``m_sync`` each work in
+4.8% of the clocks of the P2C run and 4.9% of the least-loaded run, the rate
+of new flows, and no sync op is made because ``s_sync`` is idle. The run adds
+about 20 s of simulation to each of the two lines.
 
 6 Readings of the specification
 ===============================

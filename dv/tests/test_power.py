@@ -1,5 +1,5 @@
 # ============================================================================
-# test_power.py : enable rates of the sampler, tree, table and live counts
+# test_power.py : enable rates of the pipeline units and state sync
 # ============================================================================
 
 import itertools
@@ -9,15 +9,20 @@ import random
 import cocotb
 
 from env import Bench
+from env.pair import solo
 from env.plant import Records
 from model import fields as F
+from model import sync
 from model.hashes import pack_lookup
 
 FTICK_PERIOD = 64
 GAP = 4
 
-# Enables held to 10%. Those of the live counts are printed only.
+# Enables held to 10%. Those of the live counts and the state sync are printed only.
 LIMITED = ("sampler", "tree", "table")
+
+# Pools held to 10%
+NORMAL_POOLS = (("P2C", 1, 0, 0), ("least-loaded", 2, 1, 64))
 
 # Each source also reports an ECN rate, which a pool keyed on depth leaves out
 ECN_SEED = 87
@@ -59,6 +64,9 @@ async def power_run(bench, pool, policy, base, clocks=6000, gap=0, key=None):
             "table": dut.g_ftab.u_ftab.way_write_any,
             "count store": dut.g_conn.u_conn.count_write_any,
             "walker": dut.g_conn.u_conn.walker_active,
+            "sync queue": dut.u_sync.g_ftab.u_queue.enqueue,
+            "sync send": dut.u_sync.sent,
+            "sync op": dut.u_sync.sop_push,
         }
     for name, handle in names.items():
         bench.monitor.watch_signal(name, handle)
@@ -83,25 +91,35 @@ async def power_run(bench, pool, policy, base, clocks=6000, gap=0, key=None):
     return rates
 
 
+def show(rates):
+    return ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items())
+
+
+async def normal_runs(bench, role=""):
+    """The P2C and least-loaded runs, giving the enables above 10%."""
+    failures = []
+    for label, pool, policy, base in NORMAL_POOLS:
+        rates = await power_run(bench, pool, policy, base)
+        if rates:
+            bench.dut._log.info("%s%s pool: %s", role, label, show(rates))
+        failures += [f"{role}{label} {name} {100 * rate:.1f}%" for name, rate in rates.items()
+                     if name in LIMITED and rate > 0.10]
+    return failures
+
+
 @cocotb.test()
 async def test_power(dut):
     bench = Bench(dut, seed=83)
     build = await bench.start()
     if not (build.has_tree and build.has_ftab):
         raise AssertionError("the power test counts the tree and table enables, run it in the default build")
-    failures = []
-    for label, pool, policy, base in (("P2C", 1, 0, 0), ("least-loaded", 2, 1, 64)):
-        rates = await power_run(bench, pool, policy, base)
-        if rates:
-            dut._log.info("%s pool: %s", label, ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
-        failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items()
-                     if name in LIMITED and rate > 0.10]
+    failures = await normal_runs(bench)
 
     # A flowlet pool rewrites the stamp of most hits, so its rates are printed only
     await bench.write(F.REG_FLOWLET_TICK_PERIOD, FTICK_PERIOD)
     rates = await power_run(bench, 3, 0, 128, gap=GAP)
     if rates:
-        dut._log.info("flowlet P2C pool: %s", ", ".join(f"{name} {100 * rate:.1f}%" for name, rate in rates.items()))
+        dut._log.info("flowlet P2C pool: %s", show(rates))
 
     # A least-loaded pool keyed on depth and ECN takes a tree update for both
     # kinds of record, so its rates are printed only
@@ -109,5 +127,36 @@ async def test_power(dut):
     if rates:
         dut._log.info("least-loaded pool keyed on depth and ECN: %s",
                       ", ".join(f"{name} {100 * rates[name]:.1f}%" for name in LIMITED))
+    assert not failures, "enables above 10%: " + ", ".join(failures)
+    await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Power with the state sync active
+# ----------------------------------------------------------------------------
+# The block is ACTIVE with no standby, so it stays OUT_OF_SYNC and walks
+# nothing, and it sends the records of its changes as it would to a standby
+# IN_SYNC. m_sync is always ready, its records are checked against the model,
+# and s_sync stays idle.
+
+@cocotb.test()
+async def test_power_active(dut):
+    bench = Bench(dut, seed=83)
+    build = await bench.start()
+    if not (build.has_tree and build.has_ftab):
+        raise AssertionError("the power test counts the tree and table enables, run it in the default build")
+    port, checker = solo(bench)
+    await bench.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+
+    failures = await normal_runs(bench, "ACTIVE ")
+
+    # No record may be dropped while m_sync is always ready
+    await bench.settle(extra=bench.latency + 64)
+    checker.finish()
+    block = checker.block
+    scoreboard = bench.scoreboard
+    scoreboard.expect_equal("SYNC_STATUS", await bench.read(F.REG_SYNC_STATUS), block.status_word())
+    scoreboard.expect_equal("SYNC_DROPPED", await bench.read(F.REG_SCNT_BASE + 4 * sync.SC_DROPPED), 0)
+    dut._log.info("%d records sent on m_sync and checked against the model", len(port.taken))
     assert not failures, "enables above 10%: " + ", ".join(failures)
     await bench.finish()
