@@ -104,6 +104,10 @@ async def normal_runs(bench, role=""):
             bench.dut._log.info("%s%s pool: %s", role, label, show(rates))
         failures += [f"{role}{label} {name} {100 * rate:.1f}%" for name, rate in rates.items()
                      if name in LIMITED and rate > 0.10]
+        # An ALONE block does no sync work while no record arrives
+        if not role:
+            failures += [f"{label} {name} {100 * rate:.1f}%" for name, rate in rates.items()
+                         if name.startswith("sync") and rate > 0]
     return failures
 
 
@@ -127,7 +131,7 @@ async def test_power(dut):
     if rates:
         dut._log.info("least-loaded pool keyed on depth and ECN: %s",
                       ", ".join(f"{name} {100 * rates[name]:.1f}%" for name in LIMITED))
-    assert not failures, "enables above 10%: " + ", ".join(failures)
+    assert not failures, "enables above 10%, or sync enables of an ALONE block: " + ", ".join(failures)
     await bench.finish()
 
 
