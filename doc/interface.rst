@@ -1681,8 +1681,8 @@ another member
 RST deletion                                   1
 FIN or SYN that changes the closing mark       1
 rewrite of the stamps or flowlet mark only     none
-invalidation of a way lost to an               1 for each such way
-uncorrectable error, by a lookup or scan op
+invalidation of a way lost to an               1 for each such way whose
+uncorrectable error, by a lookup or scan op    stored valid bit reads one
 scan op deletion (PURGED, CLOSED, AGED)        1 for each entry deleted
 scrub of a corrected way                       none
 walk op (14.4)                                 9, every location it covers
@@ -1976,7 +1976,8 @@ WALK             DATA or HEARTBEAT whose state is not WALK     OUT_OF_SYNC      
 IN_SYNC          DATA or HEARTBEAT whose state is OUT_OF_SYNC  OUT_OF_SYNC       PEER_STATE
                  or WALK
 WALK, IN_SYNC    the timer runs out                            OUT_OF_SYNC       TIMEOUT
-WALK, IN_SYNC    a way lost to an uncorrectable error          OUT_OF_SYNC       ECC_LOST
+WALK, IN_SYNC    a way lost to an uncorrectable error whose    OUT_OF_SYNC       ECC_LOST
+                 stored valid bit reads one (6.4)
 any              a record refused for its geometry (14.5)      OUT_OF_SYNC       REFUSED
 ===============  ============================================  ================  ==========
 
