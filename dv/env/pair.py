@@ -111,6 +111,7 @@ class SyncChecker:
         self.accepted_history = History(0)
         self.status_seen = []
         self.skip_seen = None
+        self.stall_window = None
         self.seq_history = History(self.block.seq)
         self.hb_history = History(self.block.hb)
         self.processed_cycle = self.bench.cycle
@@ -158,7 +159,12 @@ class SyncChecker:
         while self.events and self.events[0][0] <= horizon:
             when, kind, payload = self.events.pop(0)
             self.time_outs(when)
-            if kind == "write":
+            if kind != "stall" and self.stall_window is not None and self.stall_window[0] < when:
+                self.fail(f"{kind} at {when} falls inside the window {self.stall_window} of a walk stall, "
+                          f"so its order against the stall is not known")
+            if kind == "stall":
+                self.stall(when)
+            elif kind == "write":
                 self.apply_write(when, *payload)
             elif kind == "in":
                 self.bench.model.sync_receive(payload, when)
@@ -175,6 +181,25 @@ class SyncChecker:
             block.time_out(block.last_good + block.timeout)
             self.bench.model.emit_sync()
             self.note_states(cycle)
+
+    def expect_stall(self, earliest, latest):
+        """A walk that waits for queue room is abandoned at some clock from earliest to latest.
+
+        The test computes the window from the hold of the link and the
+        pacing of the walk. Nothing may reach the block inside it, because
+        its order against the stall would not be known.
+        """
+        self.stall_window = (earliest, latest)
+        self.add(latest, "stall", earliest)
+
+    def stall(self, cycle):
+        self.stall_window = None
+        if not self.block.stalled(cycle):
+            self.fail(f"a walk stall was expected by {cycle}, the active is in "
+                      f"{sync.STATE_NAMES[self.block.state]}")
+        self.bench.model.emit_sync()
+        self.walk_gen = None
+        self.note_states(cycle)
 
     def note_states(self, cycle):
         block = self.block

@@ -85,6 +85,9 @@ GCNT_NAMES = [
     "DECISIONS", "SCAN_OPS",
 ]
 
+# Event queue places, the output register included
+EVENT_QUEUE_DEPTH = 32
+
 # Snapshot counter groups
 CG_SLOT_DEC = 0
 CG_SLOT_NEW = 1

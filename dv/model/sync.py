@@ -36,8 +36,9 @@ SC_WALKS = 8
 SC_ADDED = 9
 SC_REMOVED = 10
 SC_TIMEOUTS = 11
+SC_STALLS = 12
 SCNT_NAMES = ["SENT", "DROPPED", "APPLIED", "BAD_CRC", "BAD_KIND", "BAD_RANGE", "UNEXPECTED", "GAPS",
-              "WALKS", "ADDED", "REMOVED", "TIMEOUTS"]
+              "WALKS", "ADDED", "REMOVED", "TIMEOUTS", "STALLS"]
 
 # SYNC event causes
 CAUSE_WALK = 1
@@ -53,6 +54,7 @@ CAUSE_PEER_STATE = 10
 CAUSE_ECC_LOST = 11
 CAUSE_ROLE = 12
 CAUSE_STATUS = 13
+CAUSE_STALL = 14
 EV_SYNC = 7
 
 # Record layout
@@ -69,6 +71,7 @@ QUEUE_DEPTH = 64
 IN_FLIGHT = 24
 RECEIVER_DEPTH = 8
 WALK_SPACING = 9
+SYNC_EVENT_PLACES = 4
 
 # Register reset values
 RST_SYNC_HB = 256
@@ -316,6 +319,7 @@ class SyncBlock:
         self.gen = 0
         self.seq = 0
         self.skip = False
+        self.stall_hold = False
 
         # Standby side
         self.standby_state = OUT
@@ -367,6 +371,7 @@ class SyncBlock:
             return False
         self.role_refused = 0
         self.refused = 0
+        self.stall_hold = False
         old = self.role
         if value == old and value != STANDBY:
             return True
@@ -421,6 +426,10 @@ class SyncBlock:
         if record.state == OUT:
             if self.state == WALK and self.gen != record.gen:
                 return False
+
+            # After a stall the link must carry a record before a STATUS may start another walk
+            if self.stall_hold:
+                return False
             self.new_walk()
             self.event(cycle, CAUSE_STATUS, record)
             return True
@@ -437,6 +446,7 @@ class SyncBlock:
         """A record of the active left m_sync."""
         self.seq = record.seq
         self.skip = False
+        self.stall_hold = False
         self.count(SC_SENT)
         if record.kind == WALK_END and self.state == WALK:
             self.state = WAIT
@@ -450,6 +460,16 @@ class SyncBlock:
         if self.state != OUT:
             self.state = OUT
             self.event(cycle, CAUSE_DROP)
+
+    def stalled(self, cycle):
+        """The walk waited SYNC_TIMEOUT clocks for queue room and is abandoned."""
+        if self.role != ACTIVE or self.state != WALK:
+            return False
+        self.state = OUT
+        self.stall_hold = True
+        self.count(SC_STALLS)
+        self.event(cycle, CAUSE_STALL)
+        return True
 
     def discarded(self, count):
         """Records left in the queue at a role write."""

@@ -11,7 +11,7 @@ from model.ftab import (CODE_BITS, DATA_POSITIONS, LOST, Location, decode_syndro
 from model.hashes import (crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, flow_key, keys_for_buckets,
                           pack_lookup, with_flags)
 from model.stl_model import (Build, StlModel, combined_load, ecn_term, effective_limit, flowlet_boundary,
-                             flowlet_seed)
+                             flowlet_seed, held_event_delivery)
 
 CHECK_STRING = int.from_bytes(b"123456789", "big")
 
@@ -1601,22 +1601,31 @@ def test_checker_refuses_a_drop_from_an_empty_queue():
 
 def test_flow_held_twice():
     model, cycle = configured(members=(256, 257, 258, 259))
+    changes = capturing(model)
     key = keys_for_buckets(pack_lookup(12, 0x31, 0x32, 3000, 80, 6), 13, 10, 20)[0]
     fp = flow_hash(key, 13).fp
-    old = model.table.entry(Location(0, 0, 1, 10))
-    new = model.table.entry(Location(0, 1, 0, 20))
-    old.write(fp, 257, model.tick)
-    new.write(fp, 258, model.tick, closing=1)
+    first = model.table.entry(Location(0, 0, 1, 10))
+    second = model.table.entry(Location(0, 1, 0, 20))
+    first.write(fp, 257, model.tick)
+    second.write(fp, 258, model.tick, closing=1)
 
-    # 257 | 258 is 259, a member that is up, so the hit keeps it and writes A way 1 alone
+    # The first copy alone decides, and a hit that changes no flow state sends no record
     decision = resolve(model, cycle + 1000, key)
-    assert (decision.status, decision.hit, decision.member) == (F.HIT, 1, 259), decision
-    assert (old.member, old.closing) == (257, 0) and (new.member, new.closing) == (258, 1)
+    assert (decision.status, decision.hit, decision.member, decision.closing) == (F.HIT, 1, 257, 0), decision
+    assert changes[-1].items == []
 
-    # A SYN clears the combined closing mark, so A way 1 is rewritten with the combined member
-    decision = resolve(model, cycle + 2000, key | F.SYN << 304)
-    assert (decision.status, decision.member) == (F.HIT, 259), decision
-    assert (old.member, old.closing) == (259, 0) and (new.member, new.closing) == (258, 1)
+    # A FIN marks the first copy closing and leaves the second as it was
+    decision = resolve(model, cycle + 2000, key | F.FIN << 304)
+    assert (decision.status, decision.member, decision.closing) == (F.HIT, 257, 1), decision
+    assert (first.member, first.closing) == (257, 1) and (second.member, second.closing) == (258, 1)
+    assert changes[-1].items == [(Location(0, 0, 1, 10), (1, 1, fp, 257))]
+
+    # A RST deletes the first copy, and the next lookup hits the second
+    decision = resolve(model, cycle + 3000, key | F.RST << 304)
+    assert (decision.status, decision.member, decision.delete) == (F.HIT, 257, 1), decision
+    decision = resolve(model, cycle + 3001, key)
+    assert (decision.status, decision.hit, decision.member) == (F.HIT, 1, 258), decision
+    assert not first.valid and second.valid
 
 
 def test_flow_held_twice_rehomed():
@@ -1624,13 +1633,59 @@ def test_flow_held_twice_rehomed():
     changes = capturing(model)
     key = keys_for_buckets(pack_lookup(12, 0x41, 0x42, 3100, 80, 6), 13, 11, 21)[0]
     fp = flow_hash(key, 13).fp
-    model.table.entry(Location(0, 0, 1, 11)).write(fp, 257, model.tick)
+    model.table.entry(Location(0, 0, 1, 11)).write(fp, 300, model.tick)
     model.table.entry(Location(0, 1, 0, 21)).write(fp, 258, model.tick)
 
-    # 257 | 258 is 259, no member, so the flow is rehomed in A way 1 and its record is sent
+    # The first copy names an absent slot, so the flow is rehomed there, whatever the second holds
     decision = resolve(model, cycle + 1000, key)
     assert decision.rehome == 1 and decision.member in (256, 257, 258), decision
     items = changes[-1].items
     assert [location for location, _ in items] == [Location(0, 0, 1, 11)], items
     assert items[0][1] == (1, 0, fp, decision.member)
     assert model.table.entry(Location(0, 1, 0, 21)).member == 258
+    rehomed = [value for _, value, _ in model.events if value & 0xF == F.EV_REHOMED]
+    assert [(value >> 16) & 0xFFF for value in rehomed] == [300]
+
+
+# ----------------------------------------------------------------------------
+# A walk abandoned for want of queue room, and events lost under a held output
+# ----------------------------------------------------------------------------
+
+def test_walk_stall_and_hold_off():
+    model = StlModel(Build())
+    block = model.sync
+    model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
+    assert not block.stalled(10), "a stall without a walk"
+    model.write_register(F.REG_SYNC_CTRL, 1)
+    block.sent(sync.Record(hand_marker(2, 1, 1, 1, GEOM)), 20)
+    assert block.stalled(500)
+    assert block.state == sync.OUT and block.counters[sync.SC_STALLS] == 1
+    assert model.register_value(F.REG_SCNT_BASE + 4 * sync.SC_STALLS) == 1
+    model.emit_sync()
+    assert model.sync_events[-1][1] == sync.sync_event(sync.CAUSE_STALL, sync.ACTIVE, sync.OUT, 1, 1, 0)
+
+    # A STATUS out of sync waits for a transfer, and changes nothing meanwhile
+    events = len(model.sync_events)
+    model.sync_receive(hand_marker(5, 0, 1, 0, GEOM), 600)
+    assert (block.state, block.gen, len(model.sync_events)) == (sync.OUT, 1, events)
+    block.sent(sync.Record(hand_marker(4, 2, 1, 0, GEOM)), 700)
+    model.sync_receive(hand_marker(5, 0, 1, 0, GEOM), 800)
+    assert (block.state, block.gen) == (sync.WALK, 2)
+    assert causes(model)[-1] == sync.CAUSE_STATUS
+
+    # SYNC_CTRL.WALK starts a walk at once, and a write of the role ends the hold-off
+    assert block.stalled(900)
+    model.write_register(F.REG_SYNC_CTRL, 1)
+    assert (block.state, block.gen) == (sync.WALK, 3)
+    assert block.stalled(1000)
+    model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
+    model.sync_receive(hand_marker(5, 0, 3, 0, GEOM), 1100)
+    assert (block.state, block.gen, block.counters[sync.SC_STALLS]) == (sync.WALK, 4, 3)
+    assert block.seq == 2, "a stall skipped a sequence number"
+
+
+def test_held_event_delivery():
+    raised = list(range(50))
+    delivered, dropped = held_event_delivery(raised)
+    assert delivered == list(range(F.EVENT_QUEUE_DEPTH)) and dropped == 50 - F.EVENT_QUEUE_DEPTH
+    assert held_event_delivery(raised[:5]) == (raised[:5], 0)

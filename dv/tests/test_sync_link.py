@@ -5,7 +5,7 @@
 import cocotb
 
 from env.cover import reached
-from env.pair import PairBench
+from env.pair import LEAVE_LATEST, WRITE_BACK, WRITE_LAG, PairBench
 from model import fields as F
 from model import sync
 from test_sync_walk import BASE, MEMBERS, POOL, SIZE_LOG, homes_of, mission_mix
@@ -302,3 +302,136 @@ async def test_reset_of_one_block(dut):
         await pair.check_sync_registers(standby)
 
     await pair.finish(conn=True)
+
+
+# ----------------------------------------------------------------------------
+# A walk abandoned after waiting SYNC_TIMEOUT clocks for queue room
+# ----------------------------------------------------------------------------
+
+STALL_TIMEOUT = 2000
+STALL_WALK_INTVL = 18
+STALL_SCAN_INTVL = 9
+
+# Walk ops that can enter a held queue before its gate closes, at the most
+GATE_FILL_OPS = 50
+
+# Clocks from the raise of a SYNC event to its transfer with m_event_tready high
+EVENT_LAG = 8
+
+
+def walk_groups(taken, first, buckets):
+    """Walk ops of the first walk on the link from position first, each as (index, cycle of its first record).
+
+    Returns the walk's generation, its ops and the first DATA record after them.
+    """
+    records = [(cycle, sync.Record(raw)) for cycle, raw in taken[first:]]
+    start = next(position for position, (_, record) in enumerate(records) if record.kind == sync.WALK_START)
+    data = [(cycle, record) for cycle, record in records[start + 1:] if record.kind == sync.DATA]
+    groups = []
+    index = data[0][1].location.index if data else None
+    position = 0
+    while position + sync.LANES <= len(data):
+        group = data[position:position + sync.LANES]
+        if [record.location for _, record in group] != sync.walk_locations(index):
+            break
+        groups.append((index, group[0][0]))
+        index = (index + 1) % buckets
+        position += sync.LANES
+    after = data[position][1] if position < len(data) else None
+    return records[start][1].gen, groups, after
+
+
+@cocotb.test()
+async def test_walk_stall(dut):
+    pair, build, known = await pair_in_sync(dut, 717, flows=40)
+    active, standby = pair.a, pair.b
+    buckets = 1 << build.bkt_w
+    spacing = STALL_WALK_INTVL
+    for address, value in ((F.REG_SYNC_TIMEOUT, STALL_TIMEOUT), (F.REG_WALK_INTVL, spacing),
+                           (F.REG_IDLE_TMO, 1), (F.REG_SCAN_INTVL, STALL_SCAN_INTVL)):
+        await pair.write_both(address, value)
+    await pair.quiesce()
+    held = active.model.table.live()
+    assert held, "the active holds no flow"
+
+    # A walk in mid-table, then m_sync_tready held low and the standby's records kept back
+    mark = len(pair.ab.taken)
+    await active.write(F.REG_SYNC_CTRL, 1)
+    await active.clocks(100 * spacing)
+    pair.ba.gate = True
+    pair.ab.hold = True
+    await active.clocks(2)
+    hold = pair.ab.taken[-1][0]
+    latest = hold + GATE_FILL_OPS * spacing + 2 * LEAVE_LATEST + STALL_TIMEOUT + 8
+    pair.checker(active).expect_stall(hold + STALL_TIMEOUT, latest)
+    await active.until(latest + 2 * WRITE_LAG)
+    await pair.read_sync_registers(active, counters=True)
+    block = active.model.sync
+    assert block.state == sync.OUT and block.counters[sync.SC_STALLS] == 1
+    assert standby.model.sync.counters[sync.SC_TIMEOUTS] == 1, "the standby's timer did not run out once"
+    stalls = [cycle for cycle, raw in active.scoreboard.received_events
+              if raw & 0xF == F.EV_SYNC and (raw >> 16) & 0xF == sync.CAUSE_STALL]
+    assert len(stalls) == 1, f"{len(stalls)} STALL events"
+
+    # The standby's STATUS records after its timeout start no walk before a record has left
+    gen = block.gen
+    delivered = len(pair.ba.delivered)
+    pair.ba.gate = False
+    await active.clocks(200)
+    asks = [sync.Record(raw) for _, raw in pair.ba.delivered[delivered:]]
+    assert any(record.state == sync.OUT for record in asks), "no STATUS out of sync reached the active"
+    await pair.read_sync_registers(active, counters=True)
+    assert block.state == sync.OUT and block.gen == gen, "a STATUS started a walk before a record had left"
+
+    # The scanner ages every flow within a pass, with the link still held
+    active.scoreboard.call(active.cycle, setattr, active.model, "scan_unknown", True)
+    aged = await active.gcnt(F.GC_AGED)
+    await active.advance_tick(1)
+    start = active.cycle
+    bound = buckets * STALL_SCAN_INTVL + active.latency + 64
+    while (await active.gcnt(F.GC_AGED)) - aged < held:
+        if active.cycle - start > bound:
+            raise AssertionError(f"AGED moved {await active.gcnt(F.GC_AGED) - aged} of {held} in {bound} clocks")
+        await active.clocks(32)
+    dut._log.info("%d flows aged %d clocks after the tick, a pass takes %d", held, active.cycle - start,
+                  buckets * STALL_SCAN_INTVL)
+    await active.write(F.REG_SCAN_INTVL, 0)
+    await active.settle(extra=active.latency + 32)
+
+    # The link returns, and the walk ops queued before the stall leave
+    pair.ab.hold = False
+    await active.clocks(sync.LANES * (sync.QUEUE_DEPTH + 8) + 400)
+    walk_gen, groups, after = walk_groups(pair.ab.taken, mark, buckets)
+    assert walk_gen == gen and groups, f"walk {walk_gen} with {len(groups)} ops on the link"
+    assert after is not None and not after.location.stash and not after.flow[0], \
+        f"the first record after the walk ops is {after}, not the deletion of an aged way"
+
+    # Walk ops go out every WALK_INTVL clocks, and each leaves 10 to 32 clocks after its issue
+    early = max(cycle - LEAVE_LATEST - number * spacing for number, (_, cycle) in enumerate(groups) if cycle < hold)
+    late = min(cycle - WRITE_BACK - number * spacing for number, (_, cycle) in enumerate(groups) if cycle < hold)
+    assert early <= late, f"walk ops off the WALK_INTVL grid ({early} > {late})"
+    last = len(groups) - 1
+    first_stall = early + last * spacing + STALL_TIMEOUT
+    last_stall = late + last * spacing + spacing + STALL_TIMEOUT + 4
+    dut._log.info("%d walk ops, %d after the hold, last issued at %d to %d; STALL event at %d, %d to %d clocks "
+                  "after the last walk op", len(groups), sum(1 for _, cycle in groups if cycle >= hold),
+                  early + last * spacing, late + last * spacing, stalls[0], stalls[0] - late - last * spacing,
+                  stalls[0] - early - last * spacing)
+    assert first_stall <= stalls[0] <= last_stall + EVENT_LAG, \
+        f"STALL event at {stalls[0]}, expected from {first_stall} to {last_stall + EVENT_LAG}"
+
+    # The scanner stood at the index of the first deletion when the tick moved
+    active.scoreboard.call(active.cycle, active.model.scan_pass, after.location.index)
+    active.scoreboard.call(active.cycle, setattr, active.model, "scan_unknown", False)
+    await active.clocks(2)
+    assert active.model.table.live() == 0 and active.model.gcnt[F.GC_AGED] == held
+    await active.check_counters()
+
+    # A STATUS after the transfers starts a walk, and the pair is in sync again
+    await pair.write_both(F.REG_WALK_INTVL, sync.WALK_SPACING)
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
+    assert active.model.sync.gen == (gen + 1) & 0xFF
+    pair.check_tables(active, standby)
+    await pair.finish()
+    reached("sync_stall")

@@ -4,13 +4,18 @@
 
 import cocotb
 
+from env.cover import reached
 from env.sync_records import (ACTIVE, ADDED, ALONE, APPLIED, CAUSE_GAP, CAUSE_PEER_STATE, CAUSE_ROLE, CAUSE_STATUS,
                               CAUSE_TIMEOUT, CAUSE_UNEXPECTED, CAUSE_WALK, DROPPED, GAPS, IN_SYNC, KIND_DATA,
                               KIND_HEARTBEAT, KIND_STATUS, KIND_WALK_END, KIND_WALK_START, LANES, OUT,
                               REG_SCNT_BASE, REG_SYNC_CTRL, REG_SYNC_SEQ, REG_SYNC_STATUS, REG_SYNC_STATUS_PERIOD,
                               REG_SYNC_TIMEOUT, SCNT_NAMES, SENT, STANDBY, TIMEOUTS, UNEXPECTED, WAIT, WALK, WALKS,
-                              check_counters, check_sequence, data, expect, expect_register, marker, match_events,
-                              status_word, sync_bench, sync_finish, walk_locations, write_role)
+                              bad_crc, check_counters, check_sequence, data, expect, expect_register, marker,
+                              match_events, status_word, sync_bench, sync_finish, walk_locations, write_role)
+from model import fields as F
+from model import sync
+from model.hashes import keys_for_buckets
+from model.stl_model import held_event_delivery
 
 STATUS_DELAY = 12
 
@@ -215,3 +220,100 @@ async def test_active_status(dut):
     await check_counters(bench, counts, "active protocol: ")
     await expect_register(bench, REG_SYNC_STATUS, status_word(ACTIVE, WAIT, 4))
     await sync_finish(bench, link)
+
+
+# ----------------------------------------------------------------------------
+# SYNC events lost while m_event_tready is held low
+# ----------------------------------------------------------------------------
+
+EVENT_POOL = 12
+OLD_MEMBER = 1
+NEW_MEMBER = 3
+SHARED_BUCKET = 10
+REHOMES = 48
+LEADING_RECORDS = 40
+TRAILING_RECORDS = 120
+
+# Clocks by which a raise may follow the acceptance or the decision that the bench sees
+RAISE_SLACK = 8
+
+
+@cocotb.test()
+async def test_sync_event_drop(dut):
+    bench, link, build = await sync_bench(dut, 503)
+    model = bench.model
+    if not build.has_ecc:
+        raise AssertionError("this test needs SECDED, run it in the layout build")
+    await bench.pool(EVENT_POOL, 0, 4, [OLD_MEMBER])
+    await write_role(bench, link, ACTIVE)
+
+    # One flow with a corrected way in bucket A, and flows that share that bucket and sit in B
+    base = bench.random_flow(EVENT_POOL, flags=0)
+    corrected = keys_for_buckets(base, build.bkt_w, SHARED_BUCKET, 1)[0]
+    await bench.write(F.REG_ECC_INJECT, 1 | 33 << 8)
+    await bench.run_lookups([corrected])
+    flows = [keys_for_buckets(bench.random_flow(EVENT_POOL), build.bkt_w, SHARED_BUCKET, 100 + number)[0]
+             for number in range(REHOMES)]
+    await bench.run_lookups(flows)
+    for command in (F.cmd_member_add(NEW_MEMBER, EVENT_POOL), F.cmd_member_down(OLD_MEMBER),
+                    F.cmd_epoch_commit(EVENT_POOL)):
+        await bench.command(command)
+    await bench.clocks(64)
+    assert await bench.gcnt(F.GC_EVENT_DROP) == 0
+
+    # Bad records alone fill the event queue, then every lookup raises ECC_CORR and REHOMED in the
+    # clocks in which more bad records arrive
+    raised_ops = len(model.events)
+    raised_sync = len(model.sync_events)
+    received = len(bench.scoreboard.received_events)
+    accepted = len(link.accepted)
+    bench.events.pause = True
+    await bench.clocks(4)
+    geom = link.geom
+    link.send(*[bad_crc(marker(KIND_HEARTBEAT, 1000 + number, 0, geom)) for number in range(LEADING_RECORDS)])
+    await link.drain()
+    await bench.clocks(32)
+    first = len(bench.scoreboard.outcomes)
+    for lookup in flows:
+        bench.send_lookup(lookup)
+    link.send(*[bad_crc(marker(KIND_HEARTBEAT, 2000 + number, 0, geom)) for number in range(TRAILING_RECORDS)])
+    await link.drain()
+    await bench.settle()
+    await bench.clocks(64)
+    bench.events.pause = False
+    await bench.clocks(200)
+    for cycle, raw in link.accepted[accepted:]:
+        model.sync_receive(raw, cycle)
+
+    # The lookups were decided in consecutive clocks, each with its two events
+    outcomes = bench.scoreboard.outcomes[first:]
+    assert len(outcomes) == REHOMES and all(decision.rehome for _, _, decision in outcomes)
+    cycles = [cycle for cycle, _, _ in outcomes]
+    assert cycles == list(range(cycles[0], cycles[0] + REHOMES)), "the lookups were not back to back"
+    pairs = model.events[raised_ops:]
+    assert len(pairs) == 2 * REHOMES, f"{len(pairs)} events of {REHOMES} lookups"
+
+    # Records whose events are raised while those of the lookups fill every clock
+    early = cycles[0] + bench.latency + RAISE_SLACK
+    late = cycles[-1] + bench.latency - RAISE_SLACK
+    squeezed = sum(1 for cycle, _ in link.accepted[accepted:] if early <= cycle <= late)
+    lost_at_sync_unit = squeezed - sync.SYNC_EVENT_PLACES
+    assert lost_at_sync_unit > 0, f"only {squeezed} records met the lookups' events"
+
+    # The model's events in the order raised: the leading records' SYNC events come first
+    raised = [value for _, value, _ in model.sync_events[raised_sync:raised_sync + LEADING_RECORDS]]
+    raised += [value for _, value, _ in pairs]
+    raised += [value for _, value, _ in model.sync_events[raised_sync + LEADING_RECORDS:]]
+    delivered, dropped = held_event_delivery(raised)
+    seen = [raw for _, raw in bench.scoreboard.received_events[received:]]
+    drops = await bench.gcnt(F.GC_EVENT_DROP)
+    dut._log.info("%d events raised while m_event_tready was low, %d delivered, EVENT_DROP %d, model %d, "
+                  "at least %d SYNC events lost in the sync unit", len(raised), len(seen), drops, dropped,
+                  lost_at_sync_unit)
+    assert seen == delivered, (f"delivered {[F.event_name(raw) for raw in seen[:4]]}..., the model gives "
+                               f"{[F.event_name(raw) for raw in delivered[:4]]}...")
+    assert drops == dropped == len(raised) - len(seen), \
+        f"EVENT_DROP {drops}, the model gives {dropped} for {len(raised)} raised and {len(seen)} delivered"
+    await bench.check_counters()
+    await sync_finish(bench, link, counters=False)
+    reached("sync_event_lost")

@@ -241,3 +241,123 @@ async def test_h5_standby_scan_ops(dut):
     await standby.check_counters()
     await pair.finish()
     reached("standby forced scan slot")
+
+
+# ----------------------------------------------------------------------------
+# A flow held twice, decided on its first copy after a promotion out of sync
+# ----------------------------------------------------------------------------
+
+OTHER_POOL = 14
+OTHER_BASE = 16
+OTHER_SIZE_LOG = 3
+OTHER_MEMBERS = [16, 17, 20]
+ABSENT = 2
+
+
+def free_way(table, sub, index, taken):
+    """Lowest way of a bucket that holds no flow and that no other copy of the test takes."""
+    for way in range(4):
+        location = Location(0, sub, way, index)
+        if not table.entry(location).valid and location not in taken:
+            taken.add(location)
+            return location
+    raise AssertionError(f"bucket {index} of subtable {'AB'[sub]} is full")
+
+
+def in_range(pool, member):
+    base, size_log = {POOL: (0, 4), OTHER_POOL: (OTHER_BASE, OTHER_SIZE_LOG)}[pool]
+    return base <= member < base + (1 << size_log)
+
+
+@cocotb.test()
+async def test_duplicate_first_copy(dut):
+    pair, build, known = await pair_in_sync(dut, 756, flows=40)
+    active, standby = pair.a, pair.b
+    await pair.pool(OTHER_POOL, OTHER_BASE, OTHER_SIZE_LOG, OTHER_MEMBERS)
+    await pair.quiesce()
+
+    # Members of the first and second copy. The OR of the two names another member, the one the old
+    # rule would have decided on.
+    cases = {
+        "first copy in the pool": (1, 16),
+        "first copy absent": (ABSENT, 1),
+        "first copy in another pool": (16, 1),
+        "RST of the first copy": (3, 4),
+        "FIN on the first copy": (6, 16),
+    }
+    flows = {}
+    taken = set()
+    table = standby.model.table
+    for label, members in cases.items():
+        lookup = active.random_flow(POOL, flags=F.SYN)
+        digest = flow_hash(flow_key(lookup), build.bkt_w)
+        places = (free_way(table, 0, digest.bucket_a, taken), free_way(table, 1, digest.bucket_b, taken))
+        flows[label] = (lookup, digest.fp, places, members)
+
+    # The copies reach the standby as DATA records of their own, behind a gap
+    pair.ab.enabled = False
+    await pair.quiesce()
+    block = standby.model.sync
+    seq = (block.accepted_seq + 3) & 0xFFFF
+    for lookup, fp, places, members in flows.values():
+        for place, member in zip(places, members):
+            pair.ab.inject(sync.data_record(seq, block.standby_gen, sync.IN_SYNC, place, (1, 0, fp, member)),
+                           active.cycle)
+            seq = (seq + 1) & 0xFFFF
+    await pair.quiesce()
+    for label, (lookup, fp, places, members) in flows.items():
+        for place, member in zip(places, members):
+            entry = table.entry(place)
+            assert entry.valid and entry.fp == fp and entry.member == member, f"{label}: copy in {place!r}"
+    assert (await pair.sync_state(standby)) == sync.OUT
+
+    # Promotion out of sync, with both links cut
+    pair.ba.enabled = False
+    await pair.write_role(active, sync.ALONE)
+    await pair.write_role(standby, sync.ACTIVE)
+    status = await standby.read(F.REG_SYNC_STATUS)
+    assert status >> 16 & 3 == sync.OUT and status >> 20 & 1, f"SYNC_STATUS {status:#x} after the promotion"
+
+    # One lookup of each flow, or two back to back
+    outcomes = {}
+    flags = {"RST of the first copy": [F.RST, 0], "FIN on the first copy": [F.FIN, 0]}
+    for label, (lookup, _, _, members) in flows.items():
+        lookups = [with_flags(lookup, value) for value in flags.get(label, [0])]
+        outcomes[label] = [decision for _, _, decision in await standby.run_lookups(lookups)]
+        dut._log.info("%s: copies on members %s, decided %s", label, members,
+                      ", ".join(str(decision) for decision in outcomes[label]))
+
+    # Decisions on the first copy alone
+    first = flows["first copy in the pool"][3][0]
+    decision = outcomes["first copy in the pool"][0]
+    assert (decision.status, decision.hit, decision.rehome, decision.member) == (F.HIT, 1, 0, first), str(decision)
+    for label in ("first copy absent", "first copy in another pool"):
+        decision = outcomes[label][0]
+        assert decision.rehome and decision.member in MEMBERS, f"{label}: {decision}"
+        _, _, places, members = flows[label]
+        entry = standby.model.table.entry(places[0])
+        assert entry.member == decision.member and standby.model.table.entry(places[1]).member == members[1]
+    rehomes = [raw for _, raw in standby.scoreboard.received_events if raw & 0xF == F.EV_REHOMED]
+    assert len(rehomes) == 2, f"{len(rehomes)} REHOMED events"
+    olds = sorted((raw >> 16) & 0xFFF for raw in rehomes)
+    assert olds == sorted([ABSENT, 16]), f"REHOMED events name the old members {olds}"
+
+    # RST deletes the first copy, and the lookup in the next clock hits the second
+    rst, after = outcomes["RST of the first copy"]
+    assert (rst.status, rst.hit, rst.delete, rst.member) == (F.HIT, 1, 1, 3), str(rst)
+    assert (after.status, after.hit, after.member) == (F.HIT, 1, 4), str(after)
+
+    # FIN marks the first copy closing, and the next lookup still decides on it
+    fin, after = outcomes["FIN on the first copy"]
+    assert (fin.status, fin.hit, fin.closing, fin.member) == (F.HIT, 1, 1, 6), str(fin)
+    assert (after.status, after.hit, after.member) == (F.HIT, 1, 6), str(after)
+
+    # No decision names a member outside its pool's range
+    for _, lookup, decision in standby.scoreboard.outcomes:
+        if decision.status in (F.HIT, F.P2C, F.ROOT, F.FALLBACK):
+            assert in_range(lookup & 0xFF, decision.member), f"decision {decision} outside pool {lookup & 0xFF}"
+
+    pair.ab.enabled = True
+    pair.ba.enabled = True
+    await pair.finish()
+    reached("promotion out of sync")
