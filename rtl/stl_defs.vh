@@ -616,6 +616,7 @@
 `define STL_SEC_ECC_LOST    4'd11
 `define STL_SEC_ROLE        4'd12
 `define STL_SEC_STATUS      4'd13
+`define STL_SEC_STALL       4'd14
 
 // Sync registers (byte addresses) and reset values
 `define STL_REG_SYNC_ROLE     12'h100
@@ -628,7 +629,7 @@
 `define STL_REG_SYNC_SEQ      12'h11C
 `define STL_REG_SYNC_PEER     12'h120
 `define STL_REG_SCNT_BASE     12'h140
-`define STL_SCNT              12
+`define STL_SCNT              13
 `define STL_SCNT_SENT         4'd0
 `define STL_SCNT_DROPPED      4'd1
 `define STL_SCNT_APPLIED      4'd2
@@ -641,6 +642,7 @@
 `define STL_SCNT_ADDED        4'd9
 `define STL_SCNT_REMOVED      4'd10
 `define STL_SCNT_TIMEOUTS     4'd11
+`define STL_SCNT_STALLS       4'd12
 `define STL_RST_SYNC_HB       16'd256
 `define STL_RST_SYNC_STATUS_PERIOD 16'd1024
 `define STL_RST_SYNC_TIMEOUT  16'd4096
@@ -655,5 +657,6 @@
 `define STL_SST_WALKING       22
 `define STL_SST_DRAINING      23
 `define STL_SST_ROLE_REFUSED  24
+`define STL_SST_STALLED       25
 
 `endif

@@ -58,9 +58,11 @@ module stl_sync #(
     output wire [1:0]                       scan_mode,
     input  wire                             walk_running,
     input  wire                             restamp_running,
+    input  wire                             scan_grant,
     output wire                             ev_valid,
     input  wire                             ev_ready,
-    output wire [`STL_EV_W-1:0]             ev_data
+    output wire [`STL_EV_W-1:0]             ev_data,
+    output wire [1:0]                       ev_lost
 );
 
     // Decision latency of the default and layout builds
@@ -172,6 +174,7 @@ module stl_sync #(
     wire            promoted;
     wire [1:0]      promo_state;
     wire            draining;
+    wire            stalled;
     wire            sop_push;
     wire            sop_empty;
     wire            status_now;
@@ -205,6 +208,7 @@ module stl_sync #(
         .rst               (rst),
         .role              (role_reg),
         .role_write        (role_write),
+        .role_wr_valid     (role_wr_valid),
         .role_new          (role_wr_data),
         .walk_req          (walk_req),
         .sync_timeout      (sync_timeout),
@@ -225,6 +229,10 @@ module stl_sync #(
         .ecc_lost          (ecc_lost),
         .sop_empty         (sop_empty),
         .restamp_running   (restamp_running),
+        .walk_running      (walk_running),
+        .walk_room         (walk_room),
+        .scan_grant        (scan_grant),
+        .sent              (sent),
         .active_state      (active_state),
         .active_gen        (active_gen),
         .standby_state     (standby_state),
@@ -235,6 +243,7 @@ module stl_sync #(
         .promoted          (promoted),
         .promo_state       (promo_state),
         .draining          (draining),
+        .stalled           (stalled),
         .sop_push          (sop_push),
         .status_now        (status_now),
         .lookup_hold       (lookup_hold),
@@ -353,7 +362,7 @@ module stl_sync #(
                                (1 << SRX_DEPTH_W);
             assign sop_empty = !sop_valid;
 
-            wire unused_ftab = &{1'b0, sop_in_ready, start_loaded, walk_running, sop_done};
+            wire unused_ftab = &{1'b0, sop_in_ready, start_loaded, sop_done};
 
         end else begin : g_no_ftab
             assign walk_room     = 1'b0;
@@ -374,7 +383,7 @@ module stl_sync #(
 
             wire unused_ftab = &{1'b0, m_sync_tready, chg_valid, chg_mask, chg_bkt_a, chg_bkt_b,
                                  chg_stash, chg_state, chg_walk, chg_walk_first, chg_walk_last,
-                                 chg_walk_gen, sop_ready, sop_done, walk_running,
+                                 chg_walk_gen, sop_ready, sop_done,
                                  sync_hb, sync_status_period, status_now, rec_loc, rec_flow,
                                  sop_push, rx_in_flight, start_loaded};
         end
@@ -451,6 +460,7 @@ module stl_sync #(
         status_word[`STL_SST_WALKING]      = is_active && (active_state == `STL_SS_WALK);
         status_word[`STL_SST_DRAINING]     = draining;
         status_word[`STL_SST_ROLE_REFUSED] = role_refused_reg;
+        status_word[`STL_SST_STALLED]      = stalled;
     end
 
     assign sync_status = status_word;
@@ -461,8 +471,8 @@ module stl_sync #(
     // Event source
     // ------------------------------------------------------------------------
     // Up to two events a clock, the discarded record's first. An event that
-    // finds the FIFO full is dropped here, because the output unit counts
-    // drops only for events that it takes.
+    // finds the FIFO full is dropped here and reported to the output unit,
+    // which counts it with its own drops.
     localparam EVQ_DEPTH_W = 2;
     localparam EVQ_DEPTH   = 1 << EVQ_DEPTH_W;
     localparam EVQ_W       = 36;
@@ -511,6 +521,9 @@ module stl_sync #(
     wire                 put_first  = first_in && evq_room1;
     wire                 put_second = ev_in0_reg && ev_in1_reg && evq_room2;
 
+    wire                 lose_first  = first_in && !evq_room1;
+    wire                 lose_second = ev_in0_reg && ev_in1_reg && !evq_room2;
+
     wire [EVQ_DEPTH_W-1:0] put_slot0 = evq_wr_reg[EVQ_DEPTH_W-1:0];
     wire [EVQ_DEPTH_W-1:0] put_slot1 = put_slot0 + 1'b1;
 
@@ -537,6 +550,19 @@ module stl_sync #(
     end
 
     wire [EVQ_W-1:0] evq_head = evq_mem[evq_rd_reg[EVQ_DEPTH_W-1:0]];
+
+    // Lost events
+    reg [1:0] ev_lost_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ev_lost_reg <= 2'd0;
+        end else begin
+            ev_lost_reg <= {1'b0, lose_first} + {1'b0, lose_second};
+        end
+    end
+
+    assign ev_lost = ev_lost_reg;
 
     reg [`STL_EV_W-1:0] event_word;
 

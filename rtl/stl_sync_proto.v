@@ -12,6 +12,7 @@ module stl_sync_proto #(
 
     input  wire [1:0]             role,
     input  wire                   role_write,
+    input  wire                   role_wr_valid,
     input  wire [1:0]             role_new,
     input  wire                   walk_req,
     input  wire [15:0]            sync_timeout,
@@ -34,6 +35,10 @@ module stl_sync_proto #(
     input  wire                   ecc_lost,
     input  wire                   sop_empty,
     input  wire                   restamp_running,
+    input  wire                   walk_running,
+    input  wire                   walk_room,
+    input  wire                   scan_grant,
+    input  wire                   sent,
 
     output wire [1:0]             active_state,
     output wire [7:0]             active_gen,
@@ -45,6 +50,7 @@ module stl_sync_proto #(
     output wire                   promoted,
     output wire [1:0]             promo_state,
     output wire                   draining,
+    output wire                   stalled,
 
     output wire                   sop_push,
     output wire                   status_now,
@@ -92,6 +98,9 @@ module stl_sync_proto #(
     reg         restamp_seen_reg;
     reg         walk_start_reg;
     reg         walk_abort_reg;
+    reg  [15:0] stall_count_reg;
+    reg         stall_reg;
+    reg         stalled_reg;
 
     wire is_alone   = (role == `STL_ROLE_ALONE);
     wire is_active  = (role == `STL_ROLE_ACTIVE);
@@ -153,6 +162,33 @@ module stl_sync_proto #(
                         !timed_out_reg;
 
     // ------------------------------------------------------------------------
+    // Walk stall
+    // ------------------------------------------------------------------------
+    // Counts the clocks of a running walk with the queue gate closed, from
+    // its start or its last walk op. The stall is registered, so it is
+    // masked in the clock of a walk start, which may belong to a new walk,
+    // and is not raised again while its abort is on its way to the scanner.
+    wire stall_due = walk_running && (sync_timeout != 16'd0) && (stall_count_reg >= sync_timeout) &&
+                     !scan_grant && !walk_start_reg && !walk_abort_reg && !stall_reg;
+    wire stall     = stall_reg && !walk_start_reg;
+
+    always @(posedge clk) begin
+        if (rst || walk_start_reg || scan_grant || stall_due) begin
+            stall_count_reg <= 16'd0;
+        end else if (walk_running && !walk_room && (stall_count_reg != 16'hFFFF)) begin
+            stall_count_reg <= stall_count_reg + 16'd1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            stall_reg <= 1'b0;
+        end else begin
+            stall_reg <= stall_due;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Active side
     // ------------------------------------------------------------------------
     // Rules in priority order: role write, new walk, drop, WALK_END leaving,
@@ -160,7 +196,7 @@ module stl_sync_proto #(
     wire status_out     = good_status && (rec_state == `STL_SS_OUT);
     wire status_in_sync = good_status && (rec_state == `STL_SS_IN_SYNC);
     wire other_walk     = (act_state_reg == `STL_SS_WALK) && (act_gen_reg != rec_gen);
-    wire walk_by_status = status_out && !other_walk;
+    wire walk_by_status = status_out && !other_walk && !stalled_reg;
     wire walk_by_host   = is_active && walk_req;
     wire role_change    = role_write && (role_new != role);
     wire promote        = role_change && is_standby;
@@ -172,6 +208,7 @@ module stl_sync_proto #(
     reg        act_walk_start;
     reg        act_walk_abort;
     reg        act_walks;
+    reg        act_stalled;
 
     always @(*) begin
         act_state_next = act_state_reg;
@@ -180,6 +217,7 @@ module stl_sync_proto #(
         act_walk_start = 1'b0;
         act_walk_abort = 1'b0;
         act_walks      = 1'b0;
+        act_stalled    = 1'b0;
 
         if (enter_active) begin
             act_state_next = `STL_SS_OUT;
@@ -193,6 +231,11 @@ module stl_sync_proto #(
             act_state_next = `STL_SS_OUT;
             act_cause      = `STL_SEC_DROP;
             act_walk_abort = (act_state_reg == `STL_SS_WALK);
+        end else if (is_active && stall && (act_state_reg == `STL_SS_WALK)) begin
+            act_state_next = `STL_SS_OUT;
+            act_cause      = `STL_SEC_STALL;
+            act_walk_abort = 1'b1;
+            act_stalled    = 1'b1;
         end else if (is_active && end_loaded) begin
             act_state_next = `STL_SS_WAIT;
             act_walks      = 1'b1;
@@ -330,6 +373,18 @@ module stl_sync_proto #(
         end
     end
 
+    // After a stall only a transfer on the link lets a STATUS start a walk
+    // again, so a stuck link cannot restart walk after walk
+    always @(posedge clk) begin
+        if (rst || role_wr_valid) begin
+            stalled_reg <= 1'b0;
+        end else if (act_stalled) begin
+            stalled_reg <= 1'b1;
+        end else if (sent) begin
+            stalled_reg <= 1'b0;
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Peer refusal
     // ------------------------------------------------------------------------
@@ -464,6 +519,7 @@ module stl_sync_proto #(
         pulse[`STL_SCNT_GAPS]       = gap;
         pulse[`STL_SCNT_WALKS]      = act_walks || sby_walks;
         pulse[`STL_SCNT_TIMEOUTS]   = timeout_fire;
+        pulse[`STL_SCNT_STALLS]     = act_stalled;
     end
 
     assign count_pulse = pulse;
@@ -486,6 +542,7 @@ module stl_sync_proto #(
     assign promoted      = promoted_reg;
     assign promo_state   = promo_state_reg;
     assign draining      = draining_reg;
+    assign stalled       = stalled_reg;
 
     assign lookup_hold   = is_standby || draining_reg;
     assign scan_mode     = is_standby  ? 2'd1 :

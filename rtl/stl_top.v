@@ -149,6 +149,7 @@ module stl_top #(
     wire                          sync_ev_valid;
     wire                          sync_ev_ready;
     wire [`STL_EV_W-1:0]          sync_ev_data;
+    wire [1:0]                    sync_ev_lost;
     wire                          gcnt_sync_added;
     wire                          gcnt_sync_removed;
 
@@ -989,6 +990,7 @@ module stl_top #(
         .ev2_valid         (sync_ev_valid),
         .ev2_ready         (sync_ev_ready),
         .ev2_data          (sync_ev_data),
+        .ev2_lost          (sync_ev_lost),
         .event_mask        (event_mask),
         .cnt_valid         (cnt_valid),
         .cnt_pool          (cnt_pool),
@@ -1082,9 +1084,11 @@ module stl_top #(
         .scan_mode          (scan_mode),
         .walk_running       (walk_running),
         .restamp_running    (restamp_running),
+        .scan_grant         (scan_grant),
         .ev_valid           (sync_ev_valid),
         .ev_ready           (sync_ev_ready),
-        .ev_data            (sync_ev_data)
+        .ev_data            (sync_ev_data),
+        .ev_lost            (sync_ev_lost)
     );
 
 endmodule
