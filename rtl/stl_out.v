@@ -32,6 +32,7 @@ module stl_out #(
     input  wire                            ev2_valid,
     output wire                            ev2_ready,
     input  wire [`STL_EV_W-1:0]            ev2_data,
+    input  wire [1:0]                      ev2_lost,
     input  wire [`STL_EVENT_MASK_W-1:0]    event_mask,
 
     input  wire                            cnt_valid,
@@ -147,6 +148,14 @@ module stl_out #(
     wire [1:0] event_drops;
     wire [5:0] event_level;
 
+    // SYNC events lost in the sync unit count as drops unless their type is
+    // masked, in which case they would never have been queued
+    localparam [3:0] SYNC_TYPE = `STL_EVT_SYNC;
+
+    wire       sync_on        = event_mask[SYNC_TYPE[2:0]];
+    wire [1:0] sync_lost      = sync_on ? ev2_lost : 2'd0;
+    wire [2:0] event_drop_sum = {1'b0, event_drops} + {1'b0, sync_lost};
+
     stl_out_evq u_evq (
         .clk            (clk),
         .rst            (rst),
@@ -185,7 +194,7 @@ module stl_out #(
         .tel_old       (tel_cnt_old),
         .tel_unmapped  (tel_cnt_unmapped),
         .tel_kind      (tel_cnt_kind),
-        .event_drop    (event_drops),
+        .event_drop    (event_drop_sum),
         .lookup        (lookup_accept),
         .decision      (decision_sent),
         .scan          (gcnt_scan),

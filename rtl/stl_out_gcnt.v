@@ -21,7 +21,7 @@ module stl_out_gcnt (
     input  wire                            tel_old,
     input  wire                            tel_unmapped,
     input  wire                            tel_kind,
-    input  wire [1:0]                      event_drop,
+    input  wire [2:0]                      event_drop,
     input  wire                            lookup,
     input  wire                            decision,
     input  wire                            scan,
@@ -65,7 +65,7 @@ module stl_out_gcnt (
             inc_reg[`STL_GC_TEL_ACCEPT*INC_W +: INC_W] <= {3'b0, tel_accept};
             inc_reg[`STL_GC_TEL_OLD*INC_W +: INC_W]    <= {3'b0, tel_old};
             inc_reg[`STL_GC_TEL_UNMAPPED*INC_W +: INC_W] <= {3'b0, tel_unmapped};
-            inc_reg[`STL_GC_EVENT_DROP*INC_W +: INC_W] <= {2'b0, event_drop};
+            inc_reg[`STL_GC_EVENT_DROP*INC_W +: INC_W] <= {1'b0, event_drop};
             inc_reg[`STL_GC_LOOKUPS*INC_W +: INC_W]    <= {3'b0, lookup};
             inc_reg[`STL_GC_DECISIONS*INC_W +: INC_W]  <= {3'b0, decision};
             inc_reg[`STL_GC_SCAN_OPS*INC_W +: INC_W]   <= {3'b0, scan};
