@@ -27,6 +27,8 @@ bind stl_out stl_out_chk u_out_chk (
     .ev2_data          (ev2_data),
     .event_mask        (event_mask),
     .event_drops       (event_drops),
+    .ev2_lost          (ev2_lost),
+    .gcnt_flat         (gcnt_flat),
     .event_level       (event_level),
     .cnt_rd_valid      (cnt_rd_valid),
     .cnt_rd_done       (cnt_rd_done),

@@ -25,7 +25,18 @@ bind stl_sync stl_sync_chk #(
     .scan_mode     (scan_mode),
     .walk_start    (walk_start),
     .walk_abort    (walk_abort),
-    .scnt_flat     (scnt_flat)
+    .scnt_flat     (scnt_flat),
+    .sync_timeout  (sync_timeout),
+    .walk_running  (walk_running),
+    .walk_room     (walk_room),
+    .scan_grant    (scan_grant),
+    .active_state  (active_state),
+    .stalled       (stalled),
+    .count_pulse   (count_pulse),
+    .ev_in0        (ev_in0_reg),
+    .ev_in1        (ev_in1_reg),
+    .ev_lost       (ev_lost),
+    .role_wr_valid (role_wr_valid)
 );
 
 bind stl_sync_queue stl_sync_queue_chk #(

@@ -28,6 +28,8 @@ module stl_out_chk (
     input  logic [`STL_EV_W-1:0]  ev2_data,
     input  logic [`STL_EVENT_MASK_W-1:0] event_mask,
     input  logic [1:0]            event_drops,
+    input  logic [1:0]            ev2_lost,
+    input  logic [`STL_GCNT*`STL_CNT_W-1:0] gcnt_flat,
     input  logic [5:0]            event_level,
     input  logic                  cnt_rd_valid,
     input  logic                  cnt_rd_done,
@@ -200,6 +202,22 @@ module stl_out_chk (
     event_drops_as_model: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         event_drops == model_drops);
 
+    // EVENT_DROP takes the drops of this queue and the SYNC events lost in
+    // the sync unit, two clocks later
+    localparam logic [31:0] COUNT_TOP = 32'hFFFF_FFFF;
+
+    wire [31:0] drop_counter = gcnt_flat[`STL_GC_EVENT_DROP*`STL_CNT_W +: 32];
+    wire [31:0] drops_now    = 32'(event_drops) +
+                               (type_enabled(`STL_EV_W'(`STL_EVT_SYNC), event_mask) ? 32'(ev2_lost) : 32'd0);
+
+    event_drop_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        !$past(rst) && !$past(rst, 2) && $past(drop_counter, 2) < COUNT_TOP - 8 |->
+            drop_counter == $past(drop_counter) + $past(drops_now, 2));
+
+    sync_event_drop_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev2_lost != 2'd0 && type_enabled(`STL_EV_W'(`STL_EVT_SYNC), event_mask) &&
+        drop_counter < COUNT_TOP - 8 |-> ##2 drop_counter > $past(drop_counter, 2));
+
     sync_event_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ev2_valid && !ev2_ready |=> ev2_valid && $stable(ev2_data));
 
@@ -230,6 +248,9 @@ module stl_out_chk (
     // ------------------------------------------------------------------------
     queue_full_of_credit: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         !credit_ok && in_flight + queue_count == DEPTH);
+
+    sync_event_lost_counted: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev2_lost != 2'd0 && type_enabled(`STL_EV_W'(`STL_EVT_SYNC), event_mask));
 
     two_events_dropped: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         event_drops == 2'd2);

@@ -26,7 +26,18 @@ module stl_sync_chk #(
     input  logic [1:0]                   scan_mode,
     input  logic                         walk_start,
     input  logic                         walk_abort,
-    input  logic [`STL_SCNT*32-1:0]      scnt_flat
+    input  logic [`STL_SCNT*32-1:0]      scnt_flat,
+    input  logic [15:0]                  sync_timeout,
+    input  logic                         walk_running,
+    input  logic                         walk_room,
+    input  logic                         scan_grant,
+    input  logic [1:0]                   active_state,
+    input  logic                         stalled,
+    input  logic [`STL_SCNT-1:0]         count_pulse,
+    input  logic                         ev_in0,
+    input  logic                         ev_in1,
+    input  logic [1:0]                   ev_lost,
+    input  logic                         role_wr_valid
 );
 
     // First reset
@@ -103,6 +114,77 @@ module stl_sync_chk #(
     event_type_sync: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ev_valid |-> ev_data[`STL_EV_TYPE] == `STL_EVT_SYNC && ev_data[`STL_EV_W-1:52] == '0);
 
+    // The four places of the event FIFO, against a count of their own. Every
+    // event that finds no place is reported as lost a clock later.
+    localparam int EV_PLACES = 4;
+
+    int unsigned ev_held;
+    int unsigned ev_offered;
+    int unsigned ev_dropped;
+    int unsigned ev_dropped_last;
+
+    always_comb begin
+        ev_offered = 32'(ev_in0) + 32'(ev_in1);
+        ev_dropped = (ev_offered > EV_PLACES - ev_held) ? ev_offered - (EV_PLACES - ev_held) : 0;
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            ev_held         <= 0;
+            ev_dropped_last <= 0;
+        end else begin
+            ev_held         <= ev_held + ev_offered - ev_dropped - 32'(ev_valid && ev_ready);
+            ev_dropped_last <= ev_dropped;
+        end
+    end
+
+    event_places_as_count: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_valid == (ev_held != 0));
+
+    event_loss_reported: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        !$past(rst) |-> 32'(ev_lost) == ev_dropped_last);
+
+    // ------------------------------------------------------------------------
+    // Walk stall
+    // ------------------------------------------------------------------------
+    // Clocks of a running walk with the gate closed since its start, its
+    // last walk op or a change of SYNC_TIMEOUT. The stall reaches the state
+    // machine two clocks after the count and the scanner a clock later.
+    localparam int STALL_SLACK = 3;
+
+    int unsigned closed_count;
+    logic [15:0] timeout_seen;
+    wire         stall_taken = count_pulse[`STL_SCNT_STALLS];
+    wire [31:0]  stall_count = scnt_flat[`STL_SCNT_STALLS*32 +: 32];
+
+    always_ff @(posedge clk) begin
+        if (rst || walk_start || scan_grant || !walk_running || sync_timeout != timeout_seen) begin
+            closed_count <= 0;
+        end else if (!walk_room) begin
+            closed_count <= closed_count + 1;
+        end
+        timeout_seen <= sync_timeout;
+    end
+
+    walk_wait_bounded: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        walk_running && sync_timeout != 16'd0 && sync_timeout == timeout_seen |-> closed_count <= 32'(sync_timeout) + STALL_SLACK);
+
+    stall_abandons_walk: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stall_taken |-> role == `STL_ROLE_ACTIVE && active_state == `STL_SS_WALK ##1
+                        active_state == `STL_SS_OUT && walk_abort ##1 !walk_running);
+
+    stall_holds_off: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stall_taken && !role_wr_valid |=> stalled);
+
+    stall_needs_timeout: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stall_taken |-> $past(sync_timeout) != 16'd0);
+
+    stall_counted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stall_taken && stall_count < 32'hFFFF_FFF0 |-> ##2 stall_count == $past(stall_count, 2) + 1);
+
+    stalled_only_active: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        stalled |-> role == `STL_ROLE_ACTIVE);
+
     // ------------------------------------------------------------------------
     // Roles
     // ------------------------------------------------------------------------
@@ -125,6 +207,18 @@ module stl_sync_chk #(
                 !m_sync_tvalid && !sop_valid && !walk_start && !walk_abort);
         end
     endgenerate
+
+    // ------------------------------------------------------------------------
+    // Cover points
+    // ------------------------------------------------------------------------
+    walk_stalled: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        stall_taken);
+
+    sync_event_lost: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_lost != 2'd0);
+
+    two_sync_events_lost: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        ev_lost == 2'd2);
 
     // ------------------------------------------------------------------------
     // Counters

@@ -92,6 +92,7 @@ module stl_sync_formal (
     wire [1:0]                   scan_mode;
     wire                         ev_valid;
     wire [`STL_EV_W-1:0]         ev_data;
+    wire [1:0]                   ev_lost;
     reg  [LANES*SF_W-1:0]        chg_state;
 
     stl_sync #(
@@ -147,9 +148,11 @@ module stl_sync_formal (
         .scan_mode          (scan_mode),
         .walk_running       (1'b0),
         .restamp_running    (1'b0),
+        .scan_grant         (1'b0),
         .ev_valid           (ev_valid),
         .ev_ready           (ev_ready),
-        .ev_data            (ev_data)
+        .ev_data            (ev_data),
+        .ev_lost            (ev_lost)
     );
 
     // The queue decides an operation in its input register, one clock after
