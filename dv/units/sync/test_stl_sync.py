@@ -31,11 +31,13 @@ SOP_LOC_W = 17
 # SYNC event causes
 C_WALK, C_BAD_CRC, C_BAD_KIND, C_BAD_RANGE, C_UNEXPECTED = 1, 2, 3, 4, 5
 C_GAP, C_REFUSED, C_DROP, C_TIMEOUT, C_PEER_STATE = 6, 7, 8, 9, 10
-C_ECC_LOST, C_ROLE, C_STATUS = 11, 12, 13
+C_ECC_LOST, C_ROLE, C_STATUS, C_STALL = 11, 12, 13, 14
 
 # Counter indexes
 SENT, DROPPED, APPLIED, BAD_CRC, BAD_KIND, BAD_RANGE = 0, 1, 2, 3, 4, 5
 UNEXPECTED, GAPS, WALKS, ADDED, REMOVED, TIMEOUTS = 6, 7, 8, 9, 10, 11
+STALLS = 12
+COUNTERS = 13
 
 
 def crc16(body):
@@ -170,6 +172,9 @@ class Bench:
         self.walk_aborts = []
         self.hold_low = None
         self.tready_random = 0.0
+        self.scanner = False
+        self.gate_closed = None
+        self.lost = []
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
     def idle(self):
@@ -202,6 +207,7 @@ class Bench:
         dut.ecc_lost.value = 0
         dut.walk_running.value = 0
         dut.restamp_running.value = 0
+        dut.scan_grant.value = 0
         dut.ev_ready.value = 1
 
     async def start(self, hb=0, period=0, timeout=0):
@@ -232,9 +238,13 @@ class Bench:
     async def monitor(self):
         dut = self.dut
         was_valid = False
+        walk_on = None
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
+            if self.scanner and walk_on is not None:
+                dut.walk_running.value = walk_on
+            walk_on = None
             if self.tready_random:
                 dut.m_sync_tready.value = int(self.rng.random() >= self.tready_random)
             await ReadOnly()
@@ -250,17 +260,25 @@ class Bench:
                 self.events.append(decode_event(int(dut.ev_data.value)))
             if int(dut.sop_valid.value) and int(dut.sop_ready.value):
                 self.sops.append(int(dut.sop_data.value))
+            if self.gate_closed is None and int(dut.walk_running.value) and not int(dut.walk_room.value):
+                self.gate_closed = self.cycle
+            if int(dut.ev_lost.value):
+                self.lost.append((self.cycle, int(dut.ev_lost.value)))
+            # The scanner takes a start or an abort at the next edge, and a
+            # start wins
             if int(dut.walk_start.value):
                 self.walk_starts.append((self.cycle, int(dut.walk_gen.value)))
-            if int(dut.walk_abort.value):
+                walk_on = 1
+            elif int(dut.walk_abort.value):
                 self.walk_aborts.append(self.cycle)
+                walk_on = 0
 
     # Register views
     def counter(self, index):
         return field(int(self.dut.scnt_flat.value), 32 * index, 32)
 
     def counters(self):
-        return [self.counter(i) for i in range(12)]
+        return [self.counter(i) for i in range(COUNTERS)]
 
     def status(self):
         word = int(self.dut.sync_status.value)
@@ -274,6 +292,7 @@ class Bench:
             "walking": field(word, 22, 1),
             "draining": field(word, 23, 1),
             "role_refused": field(word, 24, 1),
+            "stalled": field(word, 25, 1),
         }
 
     # Drivers
@@ -764,7 +783,7 @@ async def test_standby_checks(dut):
         await bench.clocks(2)
     await bench.clocks(10)
     counts = bench.counters()
-    expected = [0] * 12
+    expected = [0] * COUNTERS
     for _, cause in cases:
         index = {C_BAD_CRC: BAD_CRC, C_BAD_KIND: BAD_KIND, C_BAD_RANGE: BAD_RANGE,
                  C_UNEXPECTED: UNEXPECTED}[cause]
@@ -1098,9 +1117,147 @@ async def test_event_fifo_full(dut):
     assert int(dut.ev_valid.value) == 1
     dut.ev_ready.value = 1
     await bench.clocks(10)
-    # The four places of the event FIFO keep the oldest events
+    # The four places of the event FIFO keep the oldest events, and the
+    # other three are reported lost, one a clock
     assert [event["seq"] for event in bench.events] == [0, 1, 2, 3], bench.events
     assert bench.counter(UNEXPECTED) == 7
+    assert [count for _, count in bench.lost] == [1, 1, 1], bench.lost
+
+
+@cocotb.test()
+async def test_two_events_lost(dut):
+    bench = await started(dut)
+    if not bench.has_ftab:
+        await refuses_roles_without_table(bench)
+        return
+    dut.ev_ready.value = 0
+    peer = Peer(bench)
+
+    # ROLE, WALK, WALK and BAD_CRC fill the four places
+    await bench.write_role(STANDBY)
+    await peer.start(1)
+    await peer.end(1)
+    await bench.receive(marker(KIND_HB, IN_SYNC, 500, 0, bench.geom) ^ (1 << 180))
+    await bench.clocks(6)
+    assert bench.status()["state"] == IN_SYNC
+    assert not bench.lost
+
+    # A WALK_START after a gap raises GAP and WALK in one clock
+    await peer.start(2, skip=1)
+    await bench.clocks(6)
+    assert bench.status()["state"] == WALK and bench.counter(GAPS) == 1
+    assert [count for _, count in bench.lost] == [2], bench.lost
+
+    dut.ev_ready.value = 1
+    await bench.clocks(10)
+    causes = [event["cause"] for event in bench.events]
+    assert causes == [C_ROLE, C_WALK, C_WALK, C_BAD_CRC], bench.events
+
+
+# ----------------------------------------------------------------------------
+# Walk stall
+# ----------------------------------------------------------------------------
+
+async def close_gate(bench, operations=50):
+    """Hold the link and queue changes in lane A0 until the walk gate closes."""
+    dut = bench.dut
+    dut.m_sync_tready.value = 0
+    ops = []
+    for number in range(operations):
+        ops.append(await bench.operation(0b1, bkt_a=number))
+    await bench.clocks(4)
+    assert bench.gate_closed is not None, "the walk gate must close"
+    return ops
+
+
+@cocotb.test()
+async def test_walk_stall(dut):
+    timeout = 100
+    bench = await started(dut, timeout=timeout)
+    if not bench.has_ftab:
+        await refuses_roles_without_table(bench)
+        assert bench.counter(STALLS) == 0 and bench.status()["stalled"] == 0
+        return
+    bench.scanner = True
+    await bench.write_role(ACTIVE)
+    await bench.request_walk()
+    await bench.clocks(3)
+    assert int(dut.walk_running.value) == 1
+
+    # The first walk op leaves, then the link sticks with no walk op issued
+    model = ActiveModel(bench.geom)
+    model.operation(0x1FF, *(await bench.operation(0x1FF, walk_gen=1, first=True)), start_gen=1)
+    await bench.clocks(30)
+    assert len(bench.sent) == 10
+    ops = await close_gate(bench)
+    closed = bench.gate_closed
+    for op in ops:
+        model.operation(0b1, *op)
+
+    while bench.status()["state"] == WALK:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert bench.cycle - closed <= timeout + 4, "no stall"
+    elapsed = bench.cycle - closed
+    assert timeout <= elapsed <= timeout + 4, f"stall after {elapsed} clocks"
+    await bench.clocks(4)
+    status = bench.status()
+    assert status["state"] == OUT and status["walking"] == 0 and status["stalled"] == 1, status
+    assert len(bench.walk_aborts) == 1 and int(dut.walk_running.value) == 0
+    assert bench.counter(STALLS) == 1 and bench.counter(DROPPED) == 0
+    stall = bench.events[-1]
+    assert (stall["cause"], stall["role"], stall["state"], stall["gen"], stall["kind"]) == \
+        (C_STALL, ACTIVE, OUT, 1, 0), stall
+    assert stall["seq"] == 10 == field(int(dut.sync_seq.value), 0, 16), stall
+
+    # A STATUS asking for a walk changes nothing before a transfer
+    events = len(bench.events)
+    await bench.receive(seal(header(KIND_STATUS, OUT, 0, 1) | (bench.geom << 32)))
+    await bench.receive(seal(header(KIND_STATUS, OUT, 0, 0) | (bench.geom << 32)))
+    await bench.clocks(6)
+    assert [gen for _, gen in bench.walk_starts] == [1]
+    assert bench.status()["state"] == OUT and len(bench.events) == events
+    assert bench.counter(UNEXPECTED) == 0
+
+    # The queued records leave with no skip, the first as it was loaded
+    dut.m_sync_tready.value = 1
+    await bench.clocks(80)
+    assert bench.status()["stalled"] == 0
+    records = bench.records()
+    assert len(records) == 60 == bench.counter(SENT)
+    for number, word in enumerate(records):
+        state = WALK if number <= 10 else OUT
+        expected = model.expect(state, number + 1, 1)
+        assert word == expected, f"record {number}: {word:#x}, expected {expected:#x}"
+
+    # After a transfer a STATUS starts a walk again
+    await bench.receive(seal(header(KIND_STATUS, OUT, 0, 1) | (bench.geom << 32)))
+    await bench.clocks(4)
+    assert [gen for _, gen in bench.walk_starts] == [1, 2]
+    assert bench.status()["state"] == WALK and bench.events[-1]["cause"] == C_STATUS
+
+    # SYNC_TIMEOUT at zero never stalls
+    dut.sync_timeout.value = 0
+    await close_gate(bench)
+    await bench.clocks(3 * timeout)
+    assert bench.status()["state"] == WALK and bench.counter(STALLS) == 1
+
+    # The gate was closed all along, so a timeout written now stalls at once
+    dut.sync_timeout.value = timeout
+    await bench.clocks(6)
+    assert bench.status()["state"] == OUT and bench.status()["stalled"] == 1
+    await bench.clocks(2)
+    assert bench.counter(STALLS) == 2 and bench.events[-1]["cause"] == C_STALL
+
+    # A write of SYNC_ROLE ends the hold-off, the link still stuck
+    await bench.write_role(ACTIVE)
+    assert bench.status()["stalled"] == 0
+    await bench.receive(seal(header(KIND_STATUS, OUT, 0, 2) | (bench.geom << 32)))
+    await bench.clocks(4)
+    assert [gen for _, gen in bench.walk_starts] == [1, 2, 3]
+    dut.m_sync_tready.value = 1
+    await bench.clocks(80)
+    assert bench.counter(DROPPED) == 0
 
 
 @cocotb.test()
