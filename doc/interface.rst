@@ -279,13 +279,14 @@ Offset   Name                 Type  Reset        Description
 0x164    SYNC_ADDED           RO    0            sync ops that wrote a flow over an empty location
 0x168    SYNC_REMOVED         RO    0            sync ops that removed a flow
 0x16C    SYNC_TIMEOUTS        RO    0            standby timeouts
+0x170    SYNC_STALLS          RO    0            walks abandoned for a stall (14.4)
 =======  ===================  ====  ===========  ========================================
 
 Register widths narrower than 32 bits read zero in their unused bits. The
-sync counters at 0x140 to 0x16C are 32 bits, saturating and live, and are
+sync counters at 0x140 to 0x170 are 32 bits, saturating and live, and are
 cleared only by reset. The register header ``sw/stl_regs.h`` holds the same
 map for software, with the sync counters also as indices from 0 (SYNC_SENT)
-to 11 (SYNC_TIMEOUTS) at 0x140 + 4 x index.
+to 12 (SYNC_STALLS) at 0x140 + 4 x index.
 
 4.2 Register fields
 -------------------
@@ -331,6 +332,7 @@ SYNC_STATUS  21      REFUSED, a record of the peer was refused for its geometry
 SYNC_STATUS  22      WALKING, the active is sending a walk
 SYNC_STATUS  23      DRAINING, the takeover drain has not ended (14.10)
 SYNC_STATUS  24      ROLE_REFUSED, the last write of SYNC_ROLE was refused
+SYNC_STATUS  25      STALLED, STATUS records start no walk until a transfer (14.4)
 SYNC_SEQ     15:0    SENT, sequence number of the last record sent as active
 SYNC_SEQ     31:16   ACCEPTED, sequence number of the last record accepted as standby
 ===========  ======  ==========================================================
@@ -822,10 +824,13 @@ force slots more often than the stream leaves idle, and then costs line rate.
 
 State sync adds three kinds of scan op, listed below with what each removes.
 A walk op (14.4) is paced by WALK_INTVL instead of the rules above, and while
-a walk waits for room in the record queue no scan op is issued, so the
-figures above hold only while the link has room. Every kind scrubs corrected
-ways and invalidates uncorrectable ones, counts in SCAN_OPS and takes the
-next index.
+a walk waits for room in the record queue no scan op is issued. A walk that
+has waited SYNC_TIMEOUT clocks is abandoned (14.4), and while the link is
+stuck at most one walk starts for each transfer on ``m_sync`` or host write.
+The pass and retirement bounds above therefore grow by at most SYNC_TIMEOUT +
+4 clocks for each walk started, when SYNC_TIMEOUT is not zero. Every kind
+scrubs corrected ways and invalidates uncorrectable ones, counts in SCAN_OPS
+and takes the next index.
 
 =====================================  ======  ======  ====  =========
 Scan op                                PURGED  CLOSED  AGED  Stamps
@@ -1422,7 +1427,8 @@ Index  Name            Counts
 9      TEL_ACCEPT      accepted telemetry records
 10     TEL_OLD         records dropped as old
 11     TEL_UNMAPPED    records dropped as unmapped
-12     EVENT_DROP      events dropped because the event queue was full
+12     EVENT_DROP      events dropped because the event queue or the queue
+                       of the sync unit was full (14.8)
 13     LOOKUPS         accepted lookups
 14     DECISIONS       decisions transferred
 15     SCAN_OPS        scan ops decided
@@ -1585,9 +1591,10 @@ STANDBY  2      holds ``s_lookup_tready`` low, applies the active's records
 A write of 3, or of ACTIVE or STANDBY in a build without the flow table, is
 refused. The role is then unchanged and SYNC_STATUS.ROLE_REFUSED is set until
 the next write that is taken. Every write that is taken clears ROLE_REFUSED
-and REFUSED (14.5). A write of the role that the block already has changes
-nothing else, except that a write of STANDBY at a STANDBY block starts it
-again in OUT_OF_SYNC (14.9). A write made during the initialization sweep
+and REFUSED (14.5), and every write, taken or refused, clears STALLED (14.4).
+A write of the role that the block already has changes nothing else, except
+that a write of STANDBY at a STANDBY block starts it again in OUT_OF_SYNC
+(14.9). A write made during the initialization sweep
 takes effect, and the sync ports start work when the sweep ends. Telemetry
 and commands work in every role.
 
@@ -1750,12 +1757,31 @@ A walk takes ``2^BKT_W x W`` clocks when the link has room, which is 73,728
 clocks at full size and 4,608 in the layout build with ``W`` at 9. Its cost
 in lookup slots is given in 6.2.
 
-A walk is abandoned by a drop (14.3) and replaced by a new walk (14.9). Walk
-ops issued before that still queue their records, which then leave as DATA
-records outside any walk. A WALK_START or WALK_END of an abandoned or
-replaced walk that has not left the queue is not sent and takes no sequence
-number. SYNC_STATUS.WALKING is set from the start of a walk until its
-WALK_END has left or a drop has abandoned it.
+A walk is abandoned by a drop (14.3) or a stall, and replaced by a new walk
+(14.9). Walk ops issued before that still queue their records, which then
+leave as DATA records outside any walk. A WALK_START or WALK_END of an
+abandoned or replaced walk that has not left the queue is not sent and takes
+no sequence number. SYNC_STATUS.WALKING is set from the start of a walk until
+its WALK_END has left or a drop or a stall has abandoned it.
+
+A link that stays stuck would hold the scanner for as long as it stays
+stuck, so a walk is bounded by a stall. While a walk runs, the active counts
+the clocks in which the gate is closed. The count restarts at every walk op
+issued and at every new walk. When it reaches SYNC_TIMEOUT, the walk is
+abandoned within four clocks, the active goes to OUT_OF_SYNC with a STALL
+event, and SYNC_STALLS counts the stall. Nothing is dropped, so no sequence
+number is skipped. The scanner then goes back to SCAN_INTVL and SCAN_FORCE at
+once, so aging, closing and purging resume, and the records of their changes
+are queued or dropped as in 14.3. SYNC_TIMEOUT at zero never stalls a walk.
+
+After a stall SYNC_STATUS.STALLED is set, and a STATUS record that would
+start a walk (14.9) changes nothing. It raises no event and is not counted.
+STALLED clears at the first transfer on ``m_sync`` at an edge after the
+stall, at every write of SYNC_ROLE and at reset. A write of SYNC_CTRL.WALK
+starts a walk in any case. While the link is stuck, each walk therefore holds
+the scanner for at most SYNC_TIMEOUT + 4 clocks, and at most one walk starts
+for each transfer on ``m_sync`` or host write, which bounds the growth of the
+figures of 6.7.
 
 14.5 Receiver
 -------------
@@ -1853,7 +1879,9 @@ is full they are dropped and counted in EVENT_DROP like any event. Before
 that, a SYNC event waits in a queue of four places in the sync unit, which
 the event queue empties in every clock in which the flow table and the
 selector do not both raise an event. A SYNC event that finds those four
-places full is lost and is not counted.
+places full is lost there and counted in EVENT_DROP as well, unless
+EVENT_MASK disables type 7. The two events that a record can raise in one
+clock are both counted when both are lost, and every lost event counts once.
 
 =====  ==========  ============================================================
 Cause  Name        Raised when
@@ -1877,6 +1905,7 @@ Cause  Name        Raised when
                    STANDBY block
 13     STATUS      a STATUS record starts a walk or takes the active to
                    IN_SYNC
+14     STALL       a stall abandons the walk of the active (14.4)
 =====  ==========  ============================================================
 
 The role, state and gen fields hold the values of the block after the event.
@@ -1906,6 +1935,7 @@ SYNC_WALKS       WALK_END records sent by an ACTIVE block, and WALK_END
 SYNC_ADDED       sync ops that wrote a flow over an empty location (14.6)
 SYNC_REMOVED     sync ops that left a location empty over a flow
 SYNC_TIMEOUTS    timeouts of the standby (14.9)
+SYNC_STALLS      walks of the active abandoned for a stall (14.4)
 ===============  ==============================================================
 
 14.9 Protocol states
@@ -1940,11 +1970,15 @@ WALK                 STATUS with state OUT_OF_SYNC and another     no change    
 WALK                 WALK_END of the walk leaves                   WAIT           WALK
 WAIT                 STATUS with state IN_SYNC and gen ``g``       IN_SYNC        STATUS
 WALK, WAIT, IN_SYNC  drop (14.3)                                   OUT_OF_SYNC    DROP
+WALK                 stall (14.4)                                  OUT_OF_SYNC    STALL
 OUT_OF_SYNC          drop                                          no change      none
 ===================  ============================================  =============  ======
 
 A STATUS that asks for a walk with another generation while a walk runs was
 sent before the standby saw WALK_START(g), so it does not restart the walk.
+While SYNC_STATUS.STALLED is set, a STATUS with state OUT_OF_SYNC changes
+nothing in any state (14.4). A drop and a stall in the same clock are taken
+as a drop, and a new walk in that clock wins over both.
 The state field of a record is the state of the active when the record
 leaves, so records queued before a walk started and leaving after it carry
 WALK, and so does WALK_END.
@@ -2075,7 +2109,9 @@ The protocol stays live and sees every loss only with the settings below.
   so a run of 65,536 lost records, which the 16-bit sequence numbers cannot
   show, lasts longer than the largest timeout. With SYNC_HB and SYNC_TIMEOUT
   both zero the loss of the last records before a quiet spell is never seen,
-  and the standby can stay IN_SYNC while the tables differ.
+  and the standby can stay IN_SYNC while the tables differ. With SYNC_TIMEOUT
+  at zero a walk also never stalls (14.4), so a stuck link stops the
+  active's aging, closing and purging for as long as it stays stuck.
 * SYNC_STATUS_PERIOD is not zero on a link that can lose records. A lost
   STATUS is sent again only by the period, so with a period of zero a lost
   STATUS, or a lost WALK_START whose WALK_END the standby then discards,

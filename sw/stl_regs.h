@@ -68,6 +68,7 @@
 #define STL_REG_SYNC_ADDED      0x164u
 #define STL_REG_SYNC_REMOVED    0x168u
 #define STL_REG_SYNC_TIMEOUTS   0x16Cu
+#define STL_REG_SYNC_STALLS     0x170u
 #define STL_REG_SCNT(index)     (STL_REG_SYNC_SENT + 4u * (unsigned)(index))
 
 /* ----------------------------------------------------------------------------
@@ -181,6 +182,8 @@
 #define STL_SYNC_STATUS_DRAINING_MASK   0x00800000u
 #define STL_SYNC_STATUS_ROLE_REFUSED_SHIFT 24
 #define STL_SYNC_STATUS_ROLE_REFUSED_MASK  0x01000000u
+#define STL_SYNC_STATUS_STALLED_SHIFT   25
+#define STL_SYNC_STATUS_STALLED_MASK    0x02000000u
 
 #define STL_SYNC_SEQ_SENT_SHIFT         0
 #define STL_SYNC_SEQ_SENT_MASK          0x0000FFFFu
@@ -389,7 +392,8 @@
 #define STL_SCNT_ADDED                  9u
 #define STL_SCNT_REMOVED                10u
 #define STL_SCNT_TIMEOUTS               11u
-#define STL_SCNT_COUNT                  12u
+#define STL_SCNT_STALLS                 12u
+#define STL_SCNT_COUNT                  13u
 
 /* ----------------------------------------------------------------------------
  * Sync record (m_sync_tdata, s_sync_tdata), 64-bit words 0 to 2
@@ -473,5 +477,6 @@
 #define STL_SEC_ECC_LOST                11u
 #define STL_SEC_ROLE                    12u
 #define STL_SEC_STATUS                  13u
+#define STL_SEC_STALL                   14u
 
 #endif
