@@ -38,7 +38,8 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification.
+specification. H7 and H8 were found in the RTL of the state sync, and their
+fixes are part of the specification and the RTL.
 
 2 Findings
 ==========
@@ -610,3 +611,28 @@ Section numbers refer to Stilton-LB Interface Specification.
        (6.2, 14.4, 14.7).
      - ``test_sync_walk.test_walk_under_load``,
        ``test_sync_review.test_h5_standby_scan_ops``
+   * - H7
+     - A walk runs and ``m_sync_tready`` is held low, because the standby's
+       DPU has failed or its link has stopped, while no lookup changes a
+       flow. The queue gate closes, no scan op is issued, no drop ends the
+       walk, and the active neither ages, closes nor purges while the link
+       stays stuck.
+     - high
+     - A walk whose gate has been closed for SYNC_TIMEOUT clocks since its
+       start or its last walk op is abandoned with a STALL event and counted
+       in SYNC_STALLS, and the scanner returns to its own pacing. STATUS
+       records start no walk until a record has been transferred, so each
+       walk start costs the scanner at most SYNC_TIMEOUT + 4 clocks (6.7,
+       14.4).
+     - ``test_sync_link.test_walk_stall``
+   * - H8
+     - Records reach a standby in consecutive clocks and each raises two
+       SYNC events, as a WALK_START after a gap raises GAP and WALK. The
+       event queue takes at most one SYNC event a clock, and none in a clock
+       in which the flow table and the selector both raise an event, so the
+       sync unit's four places fill. The events beyond them are lost, and
+       EVENT_DROP does not count them.
+     - medium
+     - Every SYNC event lost at the sync unit's queue is counted in
+       EVENT_DROP, both events of a record when both are lost (10.1, 14.8).
+     - ``test_sync_protocol.test_sync_event_drop``

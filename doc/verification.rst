@@ -1662,7 +1662,10 @@ checks the lane and mask FIFO order, the drop rule and the skip, the gate at
 25 free places, the CRC against an independent implementation and the check
 value of section 14.2, the checks of 14.5 in their order, every row of both
 transition tables of 14.9, the heartbeat, STATUS and timeout timers, the
-takeover drain and the demotion.
+takeover drain and the demotion. It also checks the walk stall of 14.4 with
+the gate closed in mid-walk, its STALL event, SYNC_STALLS and the hold-off
+until a transfer, and that every SYNC event lost at the unit's own queue is
+reported to the counter of EVENT_DROP, two in one clock included.
 
 4 Cover points
 ==============
@@ -1753,6 +1756,8 @@ demotion of the active                    test_sync_takeover
 standby forced scan slot                  test_h5_standby_scan_ops
 restamp pass ended                        test_no_early_aging
 sync op replacing a valid entry           test_sync_walk
+walk abandoned by a stall                 test_walk_stall
+SYNC event lost at the sync unit's queue  test_sync_event_drop
 ========================================  ==============================================
 
 4.1 Line and branch coverage
