@@ -1764,15 +1764,16 @@ abandoned or replaced walk that has not left the queue is not sent and takes
 no sequence number. SYNC_STATUS.WALKING is set from the start of a walk until
 its WALK_END has left or a drop or a stall has abandoned it.
 
-A link that stays stuck would hold the scanner for as long as it stays
-stuck, so a walk is bounded by a stall. While a walk runs, the active counts
-the clocks in which the gate is closed. The count restarts at every walk op
-issued and at every new walk. When it reaches SYNC_TIMEOUT, the walk is
-abandoned within four clocks, the active goes to OUT_OF_SYNC with a STALL
-event, and SYNC_STALLS counts the stall. Nothing is dropped, so no sequence
-number is skipped. The scanner then goes back to SCAN_INTVL and SCAN_FORCE at
-once, so aging, closing and purging resume, and the records of their changes
-are queued or dropped as in 14.3. SYNC_TIMEOUT at zero never stalls a walk.
+A walk that waits for room holds the scanner, so a stuck link would stop
+aging, closing and purging. A walk is therefore bounded by a stall. While a
+walk runs, the active counts the clocks in which the gate is closed, and the
+count restarts at every walk op issued and at every new walk. When it
+reaches SYNC_TIMEOUT, the walk is abandoned within four clocks, the active
+goes to OUT_OF_SYNC with a STALL event, and SYNC_STALLS counts the stall.
+Nothing is dropped, so no sequence number is skipped. The scanner then goes
+back to SCAN_INTVL and SCAN_FORCE at once, so aging, closing and purging
+resume, and the records of their changes are queued or dropped as in 14.3.
+SYNC_TIMEOUT at zero never stalls a walk.
 
 After a stall SYNC_STATUS.STALLED is set, and a STATUS record that would
 start a walk (14.9) changes nothing. It raises no event and is not counted.
