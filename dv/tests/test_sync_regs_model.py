@@ -53,7 +53,7 @@ async def test_sync_registers(dut):
     await bench.write(F.REG_SYNC_HB, 0)
 
     # Read-only registers keep no write
-    for address in READ_ONLY[1:] + [F.REG_SCNT_BASE + 4 * index for index in range(12)]:
+    for address in READ_ONLY[1:] + [F.REG_SCNT_BASE + 4 * index for index in range(len(sync.SCNT_NAMES))]:
         await bench.write(address, 0xFFFFFFFF)
         await expect_model(bench, address)
 
