@@ -355,7 +355,8 @@ class SyncBlock:
     def status_word(self):
         walking = int(self.role == ACTIVE and self.state == WALK)
         return (self.role | self.current_state() << 4 | self.current_gen() << 8 | self.promo_state << 16
-                | self.promoted << 20 | self.refused << 21 | walking << 22 | self.role_refused << 24)
+                | self.promoted << 20 | self.refused << 21 | walking << 22 | self.role_refused << 24
+                | int(self.stall_hold) << 25)
 
     def seq_word(self):
         return self.seq | self.accepted_seq << 16
@@ -366,12 +367,12 @@ class SyncBlock:
     def write_role(self, value, cycle):
         """SYNC_ROLE write, returns True when it was taken."""
         value &= 3
+        self.stall_hold = False
         if value == 3 or (value in (ACTIVE, STANDBY) and not self.build.has_ftab):
             self.role_refused = 1
             return False
         self.role_refused = 0
         self.refused = 0
-        self.stall_hold = False
         old = self.role
         if value == old and value != STANDBY:
             return True
