@@ -36,7 +36,7 @@ help:
 	@echo "make mutants   planted one-line faults against their tests"
 	@echo "make formal    SymbiYosys proofs of the tree, the flow-table merge and the live counts"
 	@echo "make model     Murphi models of the state sync protocol and walk (not part of CI)"
-	@echo "TEST_FILTER=text runs the list lines whose name holds the text"
+	@echo "TEST_FILTER="text ..." runs the list lines whose name holds one of the texts"
 
 # ----------------------------------------------------------------------------
 # CI

@@ -448,7 +448,7 @@ def main():
     parser.add_argument("--random-start", help="template of the options for a random start state")
     parser.add_argument("--top-only", help="run only the lines with this toplevel")
     parser.add_argument("--builds", help="run only the lines of these builds, separated by commas")
-    parser.add_argument("--filter", help="run only the lines whose name contains this text")
+    parser.add_argument("--filter", help="run only the lines whose name contains one of these space-separated texts")
     parser.add_argument("--coverage", action="store_true", help="leave out the lines marked coverage=no")
     parser.add_argument("--no-checkers", action="store_true", help="leave the bound checkers out")
     parser.add_argument("--jobs", type=int, default=CORES)
@@ -467,7 +467,8 @@ def main():
     if arguments.coverage:
         entries = [entry for entry in entries if entry.coverage]
     if arguments.filter:
-        entries = [entry for entry in entries if arguments.filter in entry.name]
+        texts = arguments.filter.split()
+        entries = [entry for entry in entries if any(text in entry.name for text in texts)]
     names = [entry.name for entry in entries]
     duplicates = {name for name in names if names.count(name) > 1}
     if duplicates:
