@@ -140,12 +140,8 @@ module stl_sel #(
     wire [WAYS-1:0]         v_lost;
     wire [WAYS-1:0]         v_stored;
     wire [WAYS*CHK_W-1:0]   v_syndrome;
-    wire                    v_hit_closing;
-    wire [SLOT_F-1:0]       v_hit_member;
-    wire                    v_hit_mark;
-    wire [TICK_W-1:0]       v_hit_age;
-    wire [FTICK_W-1:0]      v_hit_flowlet_age;
     wire [LOCS*TICK_W-1:0]  v_age;
+    wire [LOCS*FTICK_W-1:0] v_flowlet_age;
     wire [TICK_W-1:0]       v_age_new;
     wire [FTICK_W-1:0]      v_flowlet_age_new;
     wire                    v_key_eq;
@@ -197,12 +193,8 @@ module stl_sel #(
         .out_lost          (v_lost),
         .out_stored        (v_stored),
         .out_syndrome      (v_syndrome),
-        .out_hit_closing   (v_hit_closing),
-        .out_hit_member    (v_hit_member),
-        .out_hit_mark      (v_hit_mark),
-        .out_hit_age       (v_hit_age),
-        .out_hit_flowlet_age (v_hit_flowlet_age),
         .out_age           (v_age),
+        .out_flowlet_age   (v_flowlet_age),
         .out_age_new       (v_age_new),
         .out_flowlet_age_new (v_flowlet_age_new),
         .out_key_eq        (v_key_eq),
@@ -254,8 +246,10 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Write of one ahead, applied as masks
     // ------------------------------------------------------------------------
-    // Keep bits of the member that the write of one ahead stores
+    // Keep bits of the member that the write of one ahead stores, or live
+    // when that write is a kept rewrite
     reg  [1:0]      wb_keep_reg;
+    reg             wb_keep_live_reg;
 
     // A restamp of one ahead keeps each entry's key, member and hit, and
     // gives its ways and stash entry the stamps of that op
@@ -278,6 +272,7 @@ module stl_sel #(
     reg  [LOCS*SLOT_W-1:0]  loc_member;
     reg  [LOCS-1:0]         loc_closing;
     reg  [LOCS*TICK_W-1:0]  loc_age;
+    reg  [LOCS*FTICK_W-1:0] loc_flowlet_age;
     reg  [ENT_W-1:0]        one_entry;
 
     integer location;
@@ -291,6 +286,8 @@ module stl_sel #(
             loc_closing[location] = loc_entry[location*ENT_W + `STL_ENT_CLOSING];
             loc_age[location*TICK_W +: TICK_W] = near_stamp[location] ? v_age_new :
                                                  v_age[location*TICK_W +: TICK_W];
+            loc_flowlet_age[location*FTICK_W +: FTICK_W] =
+                near_stamp[location] ? v_flowlet_age_new : v_flowlet_age[location*FTICK_W +: FTICK_W];
         end
         loc_valid = (loc_valid & ~near_inv & ~near_new) | (near_new & ~near_lost_loc);
         loc_hit   = (v_hit & ~near_inv & ~near_key) |
@@ -310,21 +307,45 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Hit and member check
     // ------------------------------------------------------------------------
-    wire              hit_by_near = |(near_key & ~near_lost_loc) && v_key_eq;
-    wire              hit_stamped = wb_restamp && (|(loc_hit & near_stamp));
+    function [LOCS-1:0] lowest;
+        input [LOCS-1:0] bits;
+        begin
+            lowest = bits & (~bits + {{(LOCS-1){1'b0}}, 1'b1});
+        end
+    endfunction
+
+    // A promoted replica can hold a key at several locations. The lookup
+    // decides on the first of them alone and leaves the others in place,
+    // because fields combined across copies can name a member of no pool.
+    wire [LOCS-1:0]   hit_loc  = lowest(loc_hit);
+    wire [LOCS-1:0]   loc_keep;
+
+    reg  [ENT_W-1:0]   hit_entry;
+    reg  [TICK_W-1:0]  hit_age;
+    reg  [FTICK_W-1:0] hit_flowlet_age;
+
+    always @(*) begin
+        hit_entry       = {ENT_W{1'b0}};
+        hit_age         = {TICK_W{1'b0}};
+        hit_flowlet_age = {FTICK_W{1'b0}};
+        for (location = 0; location < LOCS; location = location + 1) begin
+            hit_entry       = hit_entry |
+                              (loc_entry[location*ENT_W +: ENT_W] & {ENT_W{hit_loc[location]}});
+            hit_age         = hit_age |
+                              (loc_age[location*TICK_W +: TICK_W] & {TICK_W{hit_loc[location]}});
+            hit_flowlet_age = hit_flowlet_age |
+                              (loc_flowlet_age[location*FTICK_W +: FTICK_W] & {FTICK_W{hit_loc[location]}});
+        end
+    end
+
     wire              hit_any     = |loc_hit;
-    wire [SLOT_F-1:0] hit_member  = hit_by_near ? wb_entry[`STL_ENT_SLOT] : v_hit_member;
-    wire              hit_closing = hit_by_near ? wb_entry[`STL_ENT_CLOSING] : v_hit_closing;
-    wire              hit_mark    = hit_by_near ? wb_entry[`STL_ENT_MARK] : v_hit_mark;
-    wire [TICK_W-1:0] hit_age     = (hit_by_near || hit_stamped) ? v_age_new : v_hit_age;
-    wire [FTICK_W-1:0] hit_flowlet_age = (hit_by_near || hit_stamped) ? v_flowlet_age_new :
-                                                                        v_hit_flowlet_age;
-    wire [1:0]        view_keep   = {keep_map1[v_hit_member[SLOT_W-1:0]],
-                                     keep_map0[v_hit_member[SLOT_W-1:0]]};
-    wire [1:0]        hit_keep    = hit_by_near ? wb_keep_reg : view_keep;
+    wire [SLOT_F-1:0] hit_member  = hit_entry[`STL_ENT_SLOT];
+    wire              hit_closing = hit_entry[`STL_ENT_CLOSING];
+    wire              hit_mark    = hit_entry[`STL_ENT_MARK];
+    wire              hit_keep    = |(loc_keep & hit_loc);
     wire [SLOT_F-1:0] range_mask  = {SLOT_F{1'b1}} << size_log;
     wire              in_range    = (((hit_member ^ base) & range_mask) == {SLOT_F{1'b0}});
-    wire              member_ok   = (parity ? hit_keep[1] : hit_keep[0]) && in_range;
+    wire              member_ok   = hit_keep && in_range;
 
     // ------------------------------------------------------------------------
     // Rules
@@ -363,13 +384,6 @@ module stl_sel #(
     // ------------------------------------------------------------------------
     // Insert placement
     // ------------------------------------------------------------------------
-    function [LOCS-1:0] lowest;
-        input [LOCS-1:0] bits;
-        begin
-            lowest = bits & (~bits + {{(LOCS-1){1'b0}}, 1'b1});
-        end
-    endfunction
-
     wire [LOCS-1:0] place_loc;
     wire            evict;
     wire [2:0]      victim;
@@ -443,10 +457,13 @@ module stl_sel #(
         .loc_member      (loc_member),
         .loc_closing     (loc_closing),
         .loc_age         (loc_age),
+        .parity          (parity),
         .near_new        (near_key),
         .near_keep       (wb_keep_reg),
+        .near_live       (wb_keep_live_reg),
         .keep_map0       (keep_map0),
         .keep_map1       (keep_map1),
+        .loc_keep        (loc_keep),
         .idle_timeout    (idle_timeout),
         .close_timeout   (close_timeout),
         .purge           (purge),
@@ -503,7 +520,6 @@ module stl_sel #(
     // A restamp rewrites every valid entry it covers and does not remove
     // with the op's ticks, the ways through the scrub path and the stash
     // entry as a new entry of the same key.
-    wire [LOCS-1:0] hit_loc   = lowest(loc_hit);
     wire            write_new = refresh || rehome || insert || flowlet;
     wire [LOCS-1:0] cover_loc = {({{(STASH-1){1'b0}}, 1'b1} << bkt_a[`STL_STASH_W-1:0]), {WAYS{1'b1}}};
     wire [LOCS-1:0] stamp_loc = restamp_op ? (loc_valid & cover_loc & ~scan_delete &
@@ -553,17 +569,11 @@ module stl_sel #(
     wire [ENT_W-1:0]  look_entry = {flowlet_mode, op_ftick, 1'b1, (insert ? 1'b0 : closing_new),
                                     fp, new_member, op_tick};
     wire [ENT_W-1:0]  new_entry  = sync_op ? sync_entry : (stamp_new ? stamp_entry : look_entry);
-    wire [1:0]        new_keep   = kept ? hit_keep : v_sel_keep;
     wire              entry_load = write_new || (sync_op && sync_valid) || stamp_new;
 
-    // Records leave for new flows, new members and closing changes only. A
-    // key held twice by a promoted replica is decided on the OR of its
-    // copies and written at the first, which need not hold that member, so
-    // such a write always sends its record.
-    wire              hit_twice   = |(loc_hit & ~hit_loc);
+    // Records leave for new flows, new members and closing changes only
     wire              new_changes = insert || (write_new && ((new_member != hit_member) ||
-                                                             (closing_new != closing_old) ||
-                                                             hit_twice));
+                                                             (closing_new != closing_old)));
 
     always @(posedge clk) begin
         if (rst) begin
@@ -592,8 +602,9 @@ module stl_sel #(
         end
         // Builds without the table or without SECDED tie these off
         if (entry_load || !FTAB) begin
-            wb_entry    <= FTAB ? new_entry : {ENT_W{1'b0}};
-            wb_keep_reg <= new_keep;
+            wb_entry         <= FTAB ? new_entry : {ENT_W{1'b0}};
+            wb_keep_reg      <= v_sel_keep;
+            wb_keep_live_reg <= kept;
         end
         if ((|scrub) || !FTAB) begin
             wb_scrub_data <= FTAB ? scrub_data : {(WAYS*ENT_W){1'b0}};

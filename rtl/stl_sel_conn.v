@@ -23,6 +23,15 @@ module stl_sel_conn #(
     input  wire [SLOT_W-1:0]                    sync_member,
     input  wire [SLOT_W-1:0]                    sync_old_member,
 
+    // Keep bits of the op's epoch
+    input  wire                                 parity,
+    input  wire [`STL_LOC_N-1:0]                near_new,
+    input  wire [1:0]                           near_keep,
+    input  wire                                 near_live,
+    input  wire [(1<<SLOT_W)-1:0]               keep_map0,
+    input  wire [(1<<SLOT_W)-1:0]               keep_map1,
+    output reg  [`STL_LOC_N-1:0]                loc_keep,
+
     // Scan op being decided
     input  wire                                 scan_op,
     input  wire                                 no_age,
@@ -32,10 +41,6 @@ module stl_sel_conn #(
     input  wire [`STL_LOC_N*SLOT_W-1:0]         loc_member,
     input  wire [`STL_LOC_N-1:0]                loc_closing,
     input  wire [`STL_LOC_N*`STL_TICK_W-1:0]    loc_age,
-    input  wire [`STL_LOC_N-1:0]                near_new,
-    input  wire [1:0]                           near_keep,
-    input  wire [(1<<SLOT_W)-1:0]               keep_map0,
-    input  wire [(1<<SLOT_W)-1:0]               keep_map1,
     input  wire [`STL_TICK_W-1:0]               idle_timeout,
     input  wire [`STL_TICK_W-1:0]               close_timeout,
 
@@ -97,20 +102,36 @@ module stl_sel_conn #(
     end
 
     // ------------------------------------------------------------------------
-    // Scan op removals
+    // Keep bits of each location
     // ------------------------------------------------------------------------
-    wire [N_SLOTS-1:0] keep_any = keep_map0 | keep_map1;
-    wire [LOCS-1:0]    scan_loc = {({{(STASH-1){1'b0}}, 1'b1} << stash_index), {WAYS{1'b1}}};
-
-    reg                retired;
-    reg  [TICK_W-1:0]  one_age;
+    // A lookup reads the copy of its epoch and a scan op either copy. The
+    // write of one ahead carries the keep bits of the member it stores. A
+    // kept rewrite carries none, so its member is read from the map, which
+    // does not move for an epoch while a lookup of that epoch is in flight.
+    wire [N_SLOTS-1:0] keep_op   = scan_op ? (keep_map0 | keep_map1) :
+                                             (parity ? keep_map1 : keep_map0);
+    wire               keep_near = scan_op ? (|near_keep) : (parity ? near_keep[1] : near_keep[0]);
     reg  [SLOT_W-1:0]  one_member;
 
     always @(*) begin
         for (location = 0; location < LOCS; location = location + 1) begin
-            one_age    = loc_age[location*TICK_W +: TICK_W];
             one_member = loc_member[location*SLOT_W +: SLOT_W];
-            retired    = near_new[location] ? !(|near_keep) : !keep_any[one_member];
+            loc_keep[location] = (near_new[location] && !near_live) ? keep_near : keep_op[one_member];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Scan op removals
+    // ------------------------------------------------------------------------
+    wire [LOCS-1:0]    scan_loc = {({{(STASH-1){1'b0}}, 1'b1} << stash_index), {WAYS{1'b1}}};
+
+    reg                retired;
+    reg  [TICK_W-1:0]  one_age;
+
+    always @(*) begin
+        for (location = 0; location < LOCS; location = location + 1) begin
+            one_age    = loc_age[location*TICK_W +: TICK_W];
+            retired    = !loc_keep[location];
 
             purge[location]  = retired;
             closed[location] = !retired && loc_closing[location] && (one_age >= close_timeout);

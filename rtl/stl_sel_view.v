@@ -52,12 +52,8 @@ module stl_sel_view #(
     output wire [`STL_LOC_WAYS-1:0]                  out_lost,
     output wire [`STL_LOC_WAYS-1:0]                  out_stored,
     output wire [`STL_LOC_WAYS*`STL_ENT_CHECK_W-1:0] out_syndrome,
-    output wire                                      out_hit_closing,
-    output wire [`STL_SLOT_MAX_W-1:0]                out_hit_member,
-    output wire                                      out_hit_mark,
-    output wire [`STL_TICK_W-1:0]                    out_hit_age,
-    output wire [`STL_FTICK_W-1:0]                   out_hit_flowlet_age,
     output wire [`STL_LOC_N*`STL_TICK_W-1:0]         out_age,
+    output wire [`STL_LOC_N*`STL_FTICK_W-1:0]        out_flowlet_age,
     output wire [`STL_TICK_W-1:0]                    out_age_new,
     output wire [`STL_FTICK_W-1:0]                   out_flowlet_age_new,
     output wire                                      out_key_eq,
@@ -143,33 +139,26 @@ module stl_sel_view #(
     end
 
     // ------------------------------------------------------------------------
-    // Hit entry and ages
+    // Ages of each location
     // ------------------------------------------------------------------------
+    // The flowlet age is taken here beside the key compare, so the selector
+    // is left with the compare against the gap.
     wire [LOCS*ENT_W-1:0] loc_entry = {stash_data, way_data};
     wire [LOCS-1:0]       loc_hit   = {stash_hit, way_hit};
 
-    // A key is stored at most once, so the hit entry is an OR of the hits.
-    // The flowlet age is taken per location beside the key compare, so the
-    // selector is left with the compare against the gap.
-    reg  [ENT_W-1:0]        hit_entry;
-    reg  [FTICK_W-1:0]      hit_flowlet_age;
-    reg  [TICK_W-1:0]       hit_age;
     reg  [LOCS*TICK_W-1:0]  age;
+    reg  [LOCS*FTICK_W-1:0] flowlet_age;
+    // Only the stamps are read here
+    // verilator lint_off UNUSEDSIGNAL
     reg  [ENT_W-1:0]        one_entry;
+    // verilator lint_on UNUSEDSIGNAL
 
     integer location;
     always @(*) begin
-        hit_entry       = {ENT_W{1'b0}};
-        hit_flowlet_age = {FTICK_W{1'b0}};
-        hit_age         = {TICK_W{1'b0}};
         for (location = 0; location < LOCS; location = location + 1) begin
             one_entry = loc_entry[location*ENT_W +: ENT_W];
-            age[location*TICK_W +: TICK_W] = tick - one_entry[`STL_ENT_TICK];
-            if (loc_hit[location]) begin
-                hit_entry       = hit_entry | one_entry;
-                hit_flowlet_age = hit_flowlet_age | (ftick - one_entry[`STL_ENT_FSTAMP]);
-                hit_age         = hit_age | age[location*TICK_W +: TICK_W];
-            end
+            age[location*TICK_W +: TICK_W]           = tick - one_entry[`STL_ENT_TICK];
+            flowlet_age[location*FTICK_W +: FTICK_W] = ftick - one_entry[`STL_ENT_FSTAMP];
         end
     end
 
@@ -189,8 +178,7 @@ module stl_sel_view #(
     // L15 register
     // ------------------------------------------------------------------------
     localparam L15_W   = `STL_CTX_W + 1 + 3 + SLOT_W + 2 + LOCS*ENT_W + LOCS +
-                         3*WAYS + WAYS*CHK_W + 1 + `STL_SLOT_MAX_W + 1 + TICK_W + FTICK_W +
-                         LOCS*TICK_W + TICK_W + FTICK_W + 3;
+                         3*WAYS + WAYS*CHK_W + LOCS*TICK_W + LOCS*FTICK_W + TICK_W + FTICK_W + 3;
     localparam COPIES  = `STL_VIEW_COPIES;
     localparam GROUP_W = (L15_W + COPIES - 1) / COPIES;
 
@@ -209,12 +197,8 @@ module stl_sel_view #(
                        way_lost,
                        way_stored,
                        way_syndrome,
-                       hit_entry[`STL_ENT_CLOSING],
-                       hit_entry[`STL_ENT_SLOT],
-                       hit_entry[`STL_ENT_MARK],
-                       hit_age,
-                       hit_flowlet_age,
                        age,
+                       flowlet_age,
                        tick - ahead_tick,
                        ftick - ahead_ftick,
                        view_key_eq[0],
@@ -260,12 +244,8 @@ module stl_sel_view #(
             out_lost,
             out_stored,
             out_syndrome,
-            out_hit_closing,
-            out_hit_member,
-            out_hit_mark,
-            out_hit_age,
-            out_hit_flowlet_age,
             out_age,
+            out_flowlet_age,
             out_age_new,
             out_flowlet_age_new,
             out_key_eq,
