@@ -394,6 +394,7 @@ module stl_ftab #(
     reg  [STASH-1:0]   stash_hit5_reg;
     reg  [SLOT_F-1:0]  early_member_reg;
     reg                early_hit_reg;
+    reg                early_twice_reg;
     reg                ecc_any_reg;
     reg                early_mark_reg;
     reg  [FTICK_W-1:0] early_flowlet_age_reg;
@@ -414,6 +415,13 @@ module stl_ftab #(
 
     integer way_index;
     integer entry;
+
+    // A key held at two or more locations always starts the sampler, because
+    // the selector decides on the first of them, which the OR of the fields
+    // here does not show
+    wire [`STL_LOC_N-1:0] early_hits  = {stash_hit5, merge_hit[5]};
+    wire                  early_twice = (early_hits & (early_hits - {{(`STL_LOC_N-1){1'b0}}, 1'b1})) !=
+                                        {`STL_LOC_N{1'b0}};
 
     // Both ages are taken per location, beside the key compare, so that only
     // the compare against the gap is left for L6.
@@ -463,6 +471,7 @@ module stl_ftab #(
             stash_hit5_reg        <= stash_hit5;
             early_member_reg      <= early_member;
             early_hit_reg         <= (|merge_hit[5]) || (|stash_hit5);
+            early_twice_reg       <= early_twice;
             ecc_any_reg           <= (|merge_corr[5]) || (|merge_lost[5]);
             early_mark_reg        <= early_mark;
             early_flowlet_age_reg <= early_flowlet_age;
@@ -520,7 +529,8 @@ module stl_ftab #(
     end
 
     assign need_sel = active_reg[5] &&
-                    (!early_hit_reg || !keep || !in_range || ecc_any_reg || hazard || new_flowlet);
+                    (!early_hit_reg || early_twice_reg || !keep || !in_range || ecc_any_reg || hazard ||
+                     new_flowlet);
 
     assign out_valid    = valid_reg[6];
     assign out_ctx      = ctx_reg[6];
