@@ -199,70 +199,21 @@ module stl_hazard_ref #(
         hit        = |match;
     end
 
-    // A standby promoted outside IN_SYNC can hold a key twice. The selector
-    // then decides on the OR of the matching entries, fields and ages, or on
-    // the entry that the operation one ahead has just written with that key,
-    // and writes the lowest match.
-    logic [LOCS-1:0]    row_mask;
-    logic [LOCS-1:0]    near_loc;
-    logic [ENT_W-1:0]   near_entry;
-    logic [ENT_W-1:0]   seen_one;
+    // A standby promoted outside IN_SYNC can hold a key twice. The lookup
+    // then decides on the first matching location alone.
     logic               twice;
-    logic               near;
-    logic               restamp_near;
     logic               hit_closing;
     logic               hit_mark;
     logic [TICK_W-1:0]  hit_age;
     logic [FTICK_W-1:0] hit_fage;
 
     always @(*) begin
-        for (int l = 0; l < LOCS; l++) begin
-            if (l < 4) begin
-                row_mask[l] = (exp_ctx[`STL_CTX_BKT_A] & {BKT_W{1'b1}}) == bkt_a;
-            end else if (l < WAYS) begin
-                row_mask[l] = (exp_ctx[`STL_CTX_BKT_B] & {BKT_W{1'b1}}) == bkt_b;
-            end else begin
-                row_mask[l] = 1'b1;
-            end
-        end
-        near_loc   = exp_valid ? (exp_new & row_mask & match) : {LOCS{1'b0}};
-        near_entry = {ENT_W{1'b0}};
-        for (int l = LOCS - 1; l >= 0; l--) begin
-            if (near_loc[l]) begin
-                near_entry = entry[l*ENT_W +: ENT_W];
-            end
-        end
-        twice   = $countones(match) > 1;
-        near    = twice && (near_loc != '0) && !exp_ctx[`STL_CTX_RESTAMP];
-        restamp_near = twice && (near_loc != '0) && exp_ctx[`STL_CTX_RESTAMP];
-
-        seen_one = near ? near_entry : hit_entry;
-        hit_member  = seen_one[`STL_ENT_SLOT];
-        hit_closing = seen_one[`STL_ENT_CLOSING];
-        hit_mark    = seen_one[`STL_ENT_MARK];
-        hit_age     = op_tick - seen_one[`STL_ENT_TICK];
-        hit_fage    = op_ftick - seen_one[`STL_ENT_FSTAMP];
-        if (twice && !near) begin
-            hit_member  = {SLOT_F{1'b0}};
-            hit_closing = 1'b0;
-            hit_mark    = 1'b0;
-            hit_age     = {TICK_W{1'b0}};
-            hit_fage    = {FTICK_W{1'b0}};
-            for (int l = 0; l < LOCS; l++) begin
-                if (match[l]) begin
-                    seen_one    = entry[l*ENT_W +: ENT_W];
-                    hit_member  = hit_member | seen_one[`STL_ENT_SLOT];
-                    hit_closing = hit_closing | seen_one[`STL_ENT_CLOSING];
-                    hit_mark    = hit_mark | seen_one[`STL_ENT_MARK];
-                    hit_age     = hit_age | (op_tick - seen_one[`STL_ENT_TICK]);
-                    hit_fage    = hit_fage | (op_ftick - seen_one[`STL_ENT_FSTAMP]);
-                end
-            end
-            if (restamp_near) begin
-                hit_age  = op_tick - near_entry[`STL_ENT_TICK];
-                hit_fage = op_ftick - near_entry[`STL_ENT_FSTAMP];
-            end
-        end
+        twice       = $countones(match) > 1;
+        hit_member  = hit_entry[`STL_ENT_SLOT];
+        hit_closing = hit_entry[`STL_ENT_CLOSING];
+        hit_mark    = hit_entry[`STL_ENT_MARK];
+        hit_age     = op_tick - hit_entry[`STL_ENT_TICK];
+        hit_fage    = op_ftick - hit_entry[`STL_ENT_FSTAMP];
 
         member_ok = (((hit_member ^ base) >> size_log) == {SLOT_F{1'b0}}) &&
                     (parity ? keep_map1[hit_member[SLOT_W-1:0]] :
@@ -525,13 +476,11 @@ module stl_hazard_ref #(
             new_one = new_loc[loc] ? new_entry : old_one;
             after_entry[loc*ENT_W +: ENT_W] = new_one;
             after_valid[loc] = new_loc[loc] || (usable[loc] && !inv_loc[loc]);
-            // The write of a key held twice is reported whatever it changes
             changed[loc] = (held[loc] != after_valid[loc]) ||
                            (after_valid[loc] && (!usable[loc] ||
                                                  new_one[`STL_ENT_FP] != old_one[`STL_ENT_FP] ||
                                                  new_one[`STL_ENT_SLOT] != old_one[`STL_ENT_SLOT] ||
-                                                 new_one[`STL_ENT_CLOSING] != old_one[`STL_ENT_CLOSING])) ||
-                           (resolved && twice && new_loc[loc]);
+                                                 new_one[`STL_ENT_CLOSING] != old_one[`STL_ENT_CLOSING]));
         end
 
         chg_stash = scan_stash;
