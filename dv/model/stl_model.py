@@ -597,8 +597,6 @@ class StlModel:
         self.limit_decisions = 0
         self.full_memo = {}
         self.sync = SyncBlock(build)
-        self.duplicate_write = None
-        self.duplicate_change = None
         self.sync_events = []
         self.capture = getattr(self, "capture", False)
         self.on_change = getattr(self, "on_change", None)
@@ -1817,11 +1815,7 @@ class StlModel:
         digest = flow_hash(flow_key(data), self.build.bkt_w)
         locations = self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
         before = {location: flow_state(self.table.entry(location)) for location in locations}
-        self.duplicate_change = None
         result = self.resolve(cycle, data, decision, future_records)
-        if self.duplicate_change is not None:
-            location, state = self.duplicate_change
-            before[location] = state
         self.changed(before, cycle, "lookup")
         return result
 
@@ -1832,48 +1826,10 @@ class StlModel:
             self.on_change(change)
 
     def resolve(self, cycle, data, decision, future_records=()):
-        """Resolve one lookup, deciding a flow held twice on its copies combined."""
-        copies = self.copies_of(data)
-        if len(copies) < 2:
-            return self.resolve_one(cycle, data, decision, future_records)
-
-        # A replica promoted out of sync can hold a flow twice. The lookup ORs
-        # the fields and the ages of the copies and writes the first location,
-        # but takes alone the copy that the lookup one clock ahead wrote.
-        first = self.table.entry(copies[0])
-        fp = first.fp
-        if self.duplicate_write == (fp, cycle - 1):
-            return self.resolve_one(cycle, data, decision, future_records)
-        ftick = self.flowlet_tick(cycle)
-        original = entry_fields(first)
-        closing = member = mark = coarse = fine = 0
-        for location in copies:
-            entry = self.table.entry(location)
-            closing |= entry.closing
-            member |= entry.member
-            mark |= entry.mark
-            coarse |= (self.tick - entry.last_seen) & 0xFF
-            fine |= (ftick - entry.stamp) & 0xFFFF
-        first.write(fp, member, (self.tick - coarse) & 0xFF, closing, ftick - fine, mark)
-        combined = entry_fields(first)
-        combined_state = flow_state(first)
-        result = self.resolve_one(cycle, data, decision, future_records)
-        if entry_fields(first) == combined:
-            restore_fields(first, original)
-        else:
-            # The write is judged against the combined entry, so a rehome to the member already stored
-            # still sends its record, as the table of records by operation has it
-            self.duplicate_write = (fp, cycle)
-            self.duplicate_change = (copies[0], combined_state)
-        return result
-
-    def copies_of(self, data):
-        if self.table is None:
-            return []
-        digest = flow_hash(flow_key(data), self.build.bkt_w)
-        return [location for location in self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
-                if self.table.entry(location).valid and self.table.entry(location).fp == digest.fp
-                and self.table.entry(location).error != LOST]
+        """Resolve one lookup, deciding a flow held twice on its first copy."""
+        # A replica promoted out of sync can hold a flow twice. The lookup decides on the
+        # first location in lookup order alone, writes only there and leaves the other copies.
+        return self.resolve_one(cycle, data, decision, future_records)
 
     def resolve_one(self, cycle, data, decision, future_records=()):
         """Resolve one lookup against the decision the block gave, return mismatches.

@@ -1603,20 +1603,20 @@ def test_flow_held_twice():
     model, cycle = configured(members=(256, 257, 258, 259))
     key = keys_for_buckets(pack_lookup(12, 0x31, 0x32, 3000, 80, 6), 13, 10, 20)[0]
     fp = flow_hash(key, 13).fp
-    old = model.table.entry(Location(0, 0, 1, 10))
-    new = model.table.entry(Location(0, 1, 0, 20))
-    old.write(fp, 257, model.tick)
-    new.write(fp, 258, model.tick, closing=1)
+    first = model.table.entry(Location(0, 0, 1, 10))
+    other = model.table.entry(Location(0, 1, 0, 20))
+    first.write(fp, 257, model.tick)
+    other.write(fp, 258, model.tick, closing=1)
 
-    # 257 | 258 is 259, a member that is up, so the hit keeps it and writes A way 1 alone
+    # A way 1 comes first, so the hit keeps 257 and not 257 | 258, and B way 0 is left alone
     decision = resolve(model, cycle + 1000, key)
-    assert (decision.status, decision.hit, decision.member) == (F.HIT, 1, 259), decision
-    assert (old.member, old.closing) == (257, 0) and (new.member, new.closing) == (258, 1)
+    assert (decision.status, decision.hit, decision.member) == (F.HIT, 1, 257), decision
+    assert (first.member, first.closing) == (257, 0) and (other.member, other.closing) == (258, 1)
 
-    # A SYN clears the combined closing mark, so A way 1 is rewritten with the combined member
-    decision = resolve(model, cycle + 2000, key | F.SYN << 304)
-    assert (decision.status, decision.member) == (F.HIT, 259), decision
-    assert (old.member, old.closing) == (259, 0) and (new.member, new.closing) == (258, 1)
+    # The closing mark of B way 0 is not seen, and a FIN marks only A way 1
+    decision = resolve(model, cycle + 2000, key | F.FIN << 304)
+    assert (decision.status, decision.member, decision.closing) == (F.HIT, 257, 1), decision
+    assert (first.member, first.closing) == (257, 1) and (other.member, other.closing) == (258, 1)
 
 
 def test_flow_held_twice_rehomed():
@@ -1624,10 +1624,10 @@ def test_flow_held_twice_rehomed():
     changes = capturing(model)
     key = keys_for_buckets(pack_lookup(12, 0x41, 0x42, 3100, 80, 6), 13, 11, 21)[0]
     fp = flow_hash(key, 13).fp
-    model.table.entry(Location(0, 0, 1, 11)).write(fp, 257, model.tick)
+    model.table.entry(Location(0, 0, 1, 11)).write(fp, 300, model.tick)
     model.table.entry(Location(0, 1, 0, 21)).write(fp, 258, model.tick)
 
-    # 257 | 258 is 259, no member, so the flow is rehomed in A way 1 and its record is sent
+    # 300 is no member, so the flow is rehomed in A way 1 and only that record is sent
     decision = resolve(model, cycle + 1000, key)
     assert decision.rehome == 1 and decision.member in (256, 257, 258), decision
     items = changes[-1].items
