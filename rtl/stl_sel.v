@@ -273,14 +273,13 @@ module stl_sel #(
     reg  [LOCS-1:0]         loc_closing;
     reg  [LOCS*TICK_W-1:0]  loc_age;
     reg  [LOCS*FTICK_W-1:0] loc_flowlet_age;
-    reg  [ENT_W-1:0]        one_entry;
 
     integer location;
     always @(*) begin
         for (location = 0; location < LOCS; location = location + 1) begin
-            one_entry = v_entry[location*ENT_W +: ENT_W];
-            loc_valid[location] = one_entry[`STL_ENT_VALID];
-            loc_entry[location*ENT_W +: ENT_W] = near_new[location] ? wb_entry : one_entry;
+            loc_valid[location] = v_entry[location*ENT_W + `STL_ENT_VALID];
+            loc_entry[location*ENT_W +: ENT_W] = near_new[location] ? wb_entry :
+                                                 v_entry[location*ENT_W +: ENT_W];
             loc_member[location*SLOT_W +: SLOT_W] =
                 loc_entry[location*ENT_W + `STL_ENT_SLOT_LSB +: SLOT_W];
             loc_closing[location] = loc_entry[location*ENT_W + `STL_ENT_CLOSING];
@@ -323,14 +322,15 @@ module stl_sel #(
     reg  [ENT_W-1:0]   hit_entry;
     reg  [TICK_W-1:0]  hit_age;
     reg  [FTICK_W-1:0] hit_flowlet_age;
+    reg  [ENT_W-1:0]   one_entry;
 
     always @(*) begin
         hit_entry       = {ENT_W{1'b0}};
         hit_age         = {TICK_W{1'b0}};
         hit_flowlet_age = {FTICK_W{1'b0}};
         for (location = 0; location < LOCS; location = location + 1) begin
-            hit_entry       = hit_entry |
-                              (loc_entry[location*ENT_W +: ENT_W] & {ENT_W{hit_loc[location]}});
+            one_entry       = loc_entry[location*ENT_W +: ENT_W] & {ENT_W{hit_loc[location]}};
+            hit_entry       = hit_entry | one_entry;
             hit_age         = hit_age |
                               (loc_age[location*TICK_W +: TICK_W] & {TICK_W{hit_loc[location]}});
             hit_flowlet_age = hit_flowlet_age |
