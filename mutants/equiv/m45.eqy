@@ -52,9 +52,9 @@ use sby
 pin stl_top.g_ftab.u_ftab.early_coarse_age
 pin stl_top.g_ftab.u_ftab.early_flowlet_age
 pin stl_top.g_ftab.u_ftab.early_member
-pin stl_top.u_sel.u_view.hit_age
-pin stl_top.u_sel.u_view.hit_entry
-pin stl_top.u_sel.u_view.hit_flowlet_age
+pin stl_top.u_sel.hit_age
+pin stl_top.u_sel.hit_entry
+pin stl_top.u_sel.hit_flowlet_age
 engine abc pdr
 xprop off
 timeout 300
