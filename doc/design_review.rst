@@ -38,7 +38,8 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification.
+specification. H6 was found later in the selector RTL, and its fix is part of
+the specification, the model and the RTL.
 
 2 Findings
 ==========
@@ -610,3 +611,15 @@ Section numbers refer to Stilton-LB Interface Specification.
        (6.2, 14.4, 14.7).
      - ``test_sync_walk.test_walk_under_load``,
        ``test_sync_review.test_h5_standby_scan_ops``
+   * - H6
+     - A standby is promoted out of sync while it holds flow F at two
+       locations, and the two members lie in two different pools. The
+       selector combined the matching entries by a bitwise OR, which can name
+       a slot outside the lookup's pool or an up member of another pool. Rule
+       2 then accepted that member as a hit.
+     - high
+     - A lookup decides on the first matching location alone, in the order
+       of 6.4, as every older operation has left the table, including the
+       write of the operation just ahead. Only that location is rewritten or
+       deleted, and the other copies are left in place (6.3, 14.10).
+     - ``test_sync_review.test_duplicate_first_copy``

@@ -566,7 +566,11 @@ Lookups never stall for telemetry, commands or the sync link.
 ------------------
 
 Each lookup is resolved under the epoch it was tagged with, by the first rule
-that applies.
+that applies. The hit of these rules is the entry at the first matching
+location in the order of 6.4, as every older operation has left the table.
+When a flow is held at more than one location (14.10), its member, marks and
+ages are taken from that entry alone, and only that location is rewritten or
+deleted.
 
 1. The pool has no active descriptor: status NOPOOL, no member, no table
    change.
@@ -2021,16 +2025,14 @@ advance while SCAN_INTVL is zero and no walk runs. Entries written by sync
 ops carry no flowlet mark, so the first hit of a flow in a flowlet pool
 keeps its member (6.10, rule 2).
 
-A standby promoted in a state other than IN_SYNC can hold one flow at two
-locations (14.12). A lookup of such a flow combines the matching entries by a
-bitwise OR of their fields and ages, and rule 2 or 3 of 6.3 applies to the
-combined entry. The flow can therefore be given a member that neither copy
-holds. The entry that the lookup writes is placed at the first matching
-location in the order A ways 0 to 3, B ways 0 to 3, stash, and the other copy
-is left in place. When the operation just ahead has written the flow, the
-entry that it wrote is taken alone. At an ACTIVE block the write queues its
-record even when the flow state at that location does not change. The promise of 14.12 on members is made
-only for a promotion in IN_SYNC.
+A standby promoted in a state other than IN_SYNC can hold one flow at two or
+more locations (14.12). A lookup of such a flow is decided on the first
+matching location in the order A ways 0 to 3, B ways 0 to 3, stash entries 0
+to 7, and rule 2 or 3 of 6.3 applies to that entry alone. The other copies are
+left in place, so the scanner ages them as usual and the next lookup decides
+on the first copy again. At an ACTIVE block a record is queued only when the
+flow state at the first location changes. The promise of 14.12 on members is
+made only for a promotion in IN_SYNC.
 
 A write of STANDBY at an ACTIVE block demotes it. ``s_lookup_tready`` is low
 from the edge at which the write response rises, the lookups accepted before
@@ -2110,8 +2112,8 @@ A standby promoted in another state can hold an old entry of a flow beside a
 newer one, so it makes no such promise. For example, a flow in way 1 of its
 bucket in subtable A is deleted by a RST whose record is lost, and it is then
 inserted again in way 0 of its bucket in subtable B, whose record is applied.
-After the promotion both entries match, and the flow is decided on the
-combined entry (14.10). The host reads PROMO_STATE to know which case holds.
+After the promotion both entries match, and the flow is decided on the old
+entry in subtable A (14.10). The host reads PROMO_STATE to know which case holds.
 
 14.13 Rates and power
 ---------------------
