@@ -754,3 +754,39 @@ def solo(bench):
     port.on_delivered.append(checker.delivered)
     port.start()
     return port, checker
+
+
+class Mirror:
+    """The active's bench, with each register write and command copied to the standby after it (14.11).
+
+    Every other attribute is the active's, so a test written for one bench
+    drives the pair through it. ECC_INJECT and the sync controls belong to
+    one block and are not copied. swap turns the roles round at a takeover.
+    """
+
+    OWN_REGISTERS = (F.REG_ECC_INJECT, F.REG_SYNC_ROLE, F.REG_SYNC_CTRL)
+
+    def __init__(self, active, standby):
+        self.active = active
+        self.standby = standby
+
+    def __getattr__(self, name):
+        return getattr(self.active, name)
+
+    def swap(self):
+        self.active, self.standby = self.standby, self.active
+
+    async def write(self, address, value, **options):
+        response = await self.active.write(address, value, **options)
+        if address & 0xFFC not in self.OWN_REGISTERS:
+            await self.standby.write(address, value, **options)
+        return response
+
+    async def push(self, command, expect="okay"):
+        response = await self.active.push(command, expect)
+        await self.standby.push(command, expect)
+        return response
+
+    async def wait_done(self, limit=20000):
+        await self.active.wait_done(limit)
+        await self.standby.wait_done(limit)

@@ -2214,7 +2214,9 @@ class StlModel:
         cycle = self.call_cycle if cycle is None else cycle
         removed = 0
         locations = self.table.scan_locations(index)
+        lost = self.gcnt[F.GC_ECC_LOST]
         self.read_locations(locations, 0)
+        self.standby_loss(lost, cycle)
         for location in locations:
             entry = self.table.entry(location)
             if entry.error == CORRECTABLE:
@@ -2235,6 +2237,12 @@ class StlModel:
         self.count(F.GC_SCAN_OPS)
         if index == self.table.buckets - 1:
             self.scan_passes += 1
+
+    def standby_loss(self, lost, cycle):
+        """A flow that a standby's own scan op loses takes the standby out of sync, as a sync op's loss does."""
+        if self.gcnt[F.GC_ECC_LOST] != lost:
+            self.sync.ecc_lost(cycle)
+            self.emit_sync()
 
     def scan_pass(self, first=0):
         """A whole scanner pass with nothing else in between, from index first on."""

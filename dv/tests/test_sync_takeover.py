@@ -9,8 +9,9 @@ from env.cover import reached
 from model import fields as F
 from model import sync
 from model.hashes import flow_hash, flow_key, with_flags
+from model.stl_model import COUNT_DELAY
 from test_sync_link import pair_in_sync
-from test_sync_walk import POOL, check_promoted, homes_of, mission_mix
+from test_sync_walk import POOL, check_promoted, homes_of, mission_mix, pair_bench
 
 DRAIN_LIMIT = 40
 FLOWLET_POOL = 13
@@ -264,3 +265,125 @@ async def test_demotion(dut):
     pair.check_tables(standby, active)
     await pair.finish()
     reached("demotion of the active")
+
+
+# ----------------------------------------------------------------------------
+# Connection limits across a takeover
+# ----------------------------------------------------------------------------
+
+# Pool, base, size_log and the limit of each slot, 0 for none
+LIMITED_POOLS = [
+    (21, 32, 2, {32: 3, 33: 5, 34: 2, 35: 4}),
+    (22, 48, 2, {48: 2, 49: 6, 50: 0, 51: 3}),
+    (23, 64, 0, {64: 8}),
+]
+OVERSHOOT = 10
+
+
+def new_flows(bench, pool, count):
+    return [bench.random_flow(pool, flags=F.SYN) for _ in range(count)]
+
+
+def limit_count(records):
+    return sum(1 for _, _, decision in records if decision.status == F.LIMIT)
+
+
+def entries_by_slot(bench):
+    counts = {}
+    for _, entry in bench.model.table.valid_entries():
+        counts[entry.member] = counts.get(entry.member, 0) + 1
+    return counts
+
+
+async def read_limits(bench, wanted=None):
+    """Window of every limited slot against the model, and each count against the flows that name the slot."""
+    await bench.settle(extra=bench.latency + COUNT_DELAY + 16)
+    held = entries_by_slot(bench)
+    counts = {}
+    for _, _, _, limits in LIMITED_POOLS:
+        for slot, limit in limits.items():
+            count, word, state = await bench.read_conn(slot)
+            expected = held.get(slot, 0) if wanted is None else wanted.get(slot, 0)
+            assert count == expected == bench.model.live_count(slot), \
+                f"{bench.prefix}slot {slot}: CONN_COUNT {count}, model {bench.model.live_count(slot)}, " \
+                f"flows {expected}"
+            assert word == F.conn_limit_word(limit, limit), f"slot {slot}: CONN_LIMIT {word:#x}, limit {limit}"
+            full = int(bool(limit) and count >= limit)
+            assert (state >> 4) & 3 == full * 3, f"slot {slot}: CONN_STATE {state:#x} with count {count}"
+            counts[slot] = count
+    return counts
+
+
+@cocotb.test()
+async def test_takeover_conn_limits(dut):
+    pair, build = await pair_bench(dut, 725)
+    active, standby = pair.a, pair.b
+    active.monitor.limit = active.cycle + 400000
+    start = active.cycle
+    for pool, base, size_log, limits in LIMITED_POOLS:
+        await pair.pool(pool, base, size_log, list(limits), limits=list(limits.values()))
+    await pair.roles(active=active, standby=standby)
+    await pair.wait_in_sync(active, standby)
+    (first_pool, _, _, first_limits), (burst_pool, _, _, burst_limits), (single_pool, _, _, single_limits) = \
+        LIMITED_POOLS
+
+    # One flow at a time until the first pool is full, then a RST frees one place of slot 33
+    taken = []
+    while True:
+        records = await active.run_lookups(new_flows(active, first_pool, 1))
+        if records[0][2].status == F.LIMIT:
+            break
+        taken.append(records[0])
+        assert len(taken) <= sum(first_limits.values()), f"{len(taken)} flows taken by limits {first_limits}"
+    assert len(taken) == sum(first_limits.values()), f"LIMIT after {len(taken)} flows, limits {first_limits}"
+    records = await active.run_lookups(new_flows(active, first_pool, 2))
+    assert limit_count(records) == 2, [str(decision) for _, _, decision in records]
+    freed = next(lookup for _, lookup, decision in taken if decision.member == 33)
+    await active.run_lookups([with_flags(freed, F.RST)])
+
+    # Bursts past the limits of the other two pools
+    await active.run_lookups(new_flows(active, burst_pool, 30))
+    records = await active.run_lookups(new_flows(active, single_pool, 24))
+    assert limit_count(records) == 24 - single_limits[64] - OVERSHOOT, \
+        f"{limit_count(records)} LIMIT decisions in a burst of 24 on limit {single_limits[64]}"
+    before = await read_limits(active)
+    for slot, limit in {**burst_limits, **single_limits}.items():
+        assert not limit or before[slot] <= limit + OVERSHOOT, f"slot {slot}: {before[slot]} flows, limit {limit}"
+    limits_at_active = active.model.limit_decisions
+    await pair.quiesce()
+    pair.check_tables(active, standby)
+    assert standby.model.sync.standby_state == sync.IN_SYNC, "the standby left IN_SYNC under the limited traffic"
+
+    # Takeover: the active is demoted, and the standby's counts come from its sync ops alone
+    homes = homes_of(active.scoreboard.outcomes)
+    await pair.write_role(active, sync.STANDBY)
+    await pair.quiesce()
+    drain = await promote(pair, standby)
+    assert drain <= DRAIN_LIMIT, f"takeover drain of {drain} clocks"
+    counts = await read_limits(standby, before)
+
+    # The one free place of the first pool is slot 33's, and then the pool is full again
+    records = await standby.run_lookups(new_flows(standby, first_pool, 1))
+    decision = records[0][2]
+    assert decision.insert and decision.member == 33, f"first new flow after the takeover: {decision}"
+    records = await standby.run_lookups(new_flows(standby, first_pool, 2) + new_flows(standby, single_pool, 2))
+    assert limit_count(records) == 4, [str(decision) for _, _, decision in records]
+
+    # A burst takes no place of a full slot and passes no limit by more than the overshoot
+    await standby.run_lookups(new_flows(standby, burst_pool, 20))
+    after = await read_limits(standby)
+    for slot, limit in burst_limits.items():
+        if limit and counts[slot] >= limit:
+            assert after[slot] == counts[slot], f"full slot {slot} went from {counts[slot]} to {after[slot]} flows"
+        assert not limit or after[slot] <= limit + OVERSHOOT, f"slot {slot}: {after[slot]} flows, limit {limit}"
+    assert after[33] == first_limits[33] and after[64] == counts[64]
+
+    # Flows of the old active keep their members, and the old active is walked to
+    await check_promoted(pair, standby, {key: (with_flags(lookup, 0), member)
+                                         for key, (lookup, member) in homes.items()})
+    await pair.wait_in_sync(standby, active)
+    await pair.quiesce()
+    pair.check_tables(standby, active)
+    dut._log.info("%d LIMIT decisions at the active, %d at the new active, counts after the takeover %s, "
+                  "%d clocks", limits_at_active, standby.model.limit_decisions, after, active.cycle - start)
+    await pair.finish(conn=True)
