@@ -38,7 +38,8 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification.
+specification. H9 and H10 were found by tests of the state sync RTL, and
+their fixes are part of the RTL.
 
 2 Findings
 ==========
@@ -610,3 +611,27 @@ Section numbers refer to Stilton-LB Interface Specification.
        (6.2, 14.4, 14.7).
      - ``test_sync_walk.test_walk_under_load``,
        ``test_sync_review.test_h5_standby_scan_ops``
+   * - H9
+     - ECC_INJECT is armed at a STANDBY block, and a sync op stores a new
+       flow in a way. The way is written clean and ARM stays set, because
+       the selector enabled the injection only for a lookup that inserts or
+       rehomes, so no error could be planted in a replica.
+     - low
+     - A sync op that stores a flow enables the injection as an insert
+       does. The way is written with the chosen bits inverted, the bypassed
+       copy reads as corrected or lost, and ARM clears (4.2, 14.6).
+     - ``test_sync_ecc.test_standby_ecc_corrected``,
+       ``test_sync_ecc.test_standby_ecc_lost``
+   * - H10
+     - The active is demoted while ``m_sync_tready`` is low, one clock after
+       a record was read from its lane. In the first clock of the discard the
+       read stage still writes that record to the stage FIFO, which the
+       discard already holds in reset. The record is counted in SYNC_DROPPED
+       and not sent, as 14.10 requires, but the write breaks the FIFO's
+       handshake.
+     - low
+     - The read stage writes nothing while the queue is discarded. The queue
+       proof now writes ALONE at a free clock and checks the FIFO writes and
+       the discarded count through the demotion.
+     - ``test_sync_soak.test_sync_soak`` (seed 21), the queue proof
+       (``formal/sync``)

@@ -381,16 +381,18 @@ write. The harness assumes the environment below.
 Input                  Assumption
 =====================  ========================================================
 ``rst``                high in the first clock only
-SYNC_ROLE              ACTIVE written in the second clock, no later write
-operations             none before the block is ACTIVE, then any lane mask,
-                       bucket indices and stash entry in every clock
+SYNC_ROLE              ACTIVE written in the second clock, then ALONE written
+                       once at any later clock or never
+operations             none before the block is ACTIVE or after the clock of
+                       the ALONE write, otherwise any lane mask, bucket
+                       indices and stash entry in every clock
 flow state             free for the watched record, zero for every other one
 walk ops               a lane mask other than zero and the generation of a walk
                        already started. The first op of the newest walk carries
                        the first flag and no later op does, and no op of that
                        walk follows the one with the last flag. Ops of older
                        walks carry any flags
-SYNC_CTRL.WALK         any clock once the block is ACTIVE
+SYNC_CTRL.WALK         any clock while the block is ACTIVE
 ``m_sync_tready``      free in every clock
 SYNC_HB                free in every clock
 ``s_sync_tvalid``      low
@@ -432,7 +434,7 @@ that contains the unit checks every record at full size. The last three
 rows are the queue's own storage checks of
 ``dv/checkers/stl_sync_queue_chk.sv``, which read the queue's internal
 signals, and hold the queue to its whole-or-nothing entry at every step of
-the proof.
+the proof. ``discard_counted`` is checked by the proof alone.
 
 ==============================  ================================================
 Property                        Statement
@@ -443,7 +445,12 @@ Property                        Statement
 ``drop_needs_operation``        a drop happens only for an operation that the
                                 queue is deciding
 ``dropped_counted``             SYNC_DROPPED rises by the records of each dropped
-                                operation, two clocks after the drop
+                                operation, two clocks after the drop, until the
+                                ALONE write
+``discard_counted``             from six clocks after the ALONE write,
+                                SYNC_DROPPED holds the records of the dropped
+                                operations and every DATA record that entered
+                                and was neither sent nor offered on ``m_sync``
 ``data_held``                   ``m_sync_tdata`` is stable while
                                 ``m_sync_tvalid`` is high and ``m_sync_tready``
                                 is low
@@ -474,8 +481,9 @@ Property                        Statement
                                 has room
 ``mask_fifo_never_overflows``   an operation enters only when the mask FIFO has
                                 room
-``stage_fifo_never_overflows``  a RAM read is issued only when the stage FIFO
-                                can take it
+``stage_fifo_never_overflows``  the read stage writes the stage FIFO only when
+                                it can take the record, in the clocks of a
+                                discard as well
 ==============================  ================================================
 
 Together with the free choice of the watched record, ``record_in_order`` and
@@ -515,17 +523,22 @@ Witness                      Step  Case
                                    record's operation
 ``walk_closed``              15    the WALK_END after the watched record's op,
                                    the last op of its walk
+``demoted_while_reading``    8     the first clock of a discard, with a record
+                                   read from its lane in the clock before
 ===========================  ====  ============================================
 
-The runs on the RTL of commit e05c309 are listed below, with the CPU time
-that SymbiYosys reports in two runs on a shared machine.
+The runs with the demotion in the harness are listed below, with the CPU
+time that SymbiYosys reports on a shared machine. Without the demotion the
+bmc task took 210 s and 252 s in two runs on the RTL of commit e05c309.
+With the queue as it was before the fix of H10 in the design review, the bmc
+task fails ``stage_fifo_never_overflows`` at step 8.
 
-==========  =====  ======  ============
+==========  =====  ======  ========
 Task        Depth  Result  CPU time
-==========  =====  ======  ============
-bmc         16     PASS    210 s, 252 s
-cover       20     PASS    6 s, 7 s
-==========  =====  ======  ============
+==========  =====  ======  ========
+bmc         16     PASS    257 s
+cover       20     PASS    9 s
+==========  =====  ======  ========
 
 Step 15, the first in which a record can follow a drop and a full lane,
 took most of the bmc time. Step 16 alone ran for more than eight minutes
@@ -542,9 +555,9 @@ The following parts of the state sync are checked only in simulation.
   10, which leaves five steps after it.
 * The full size of 64 records a lane. The size enters the RTL only through
   the pointer widths and the full and room compares.
-* Role writes after the first. A demotion discards the queue, and the
-  record already offered on ``m_sync`` must still leave. The bound checker
-  checks the records around a role write in simulation.
+* Role writes other than one demotion to ALONE, so a write of STANDBY and
+  a second write of ACTIVE. The bound checker checks the records around
+  every role write in simulation.
 * The walk gate and the scanner that obeys it. The harness drives walk ops
   without the gate.
 * STATUS records, the receiver, the standby side and the events.
@@ -552,9 +565,8 @@ The following parts of the state sync are checked only in simulation.
   the skip, not to happen only when a lane or the mask FIFO is full.
 * The seq of the first record after reset, which section 14.2 gives as 1.
   The unit sends 0.
-* The count of the records discarded at a role change, which section 14.10
-  adds to SYNC_DROPPED. The unit does not count them, so the bound checker
-  leaves SYNC_DROPPED unchecked for three clocks after such a discard.
+* SYNC_DROPPED in the first six clocks after a demotion, while the
+  discarded records are being counted.
 
 6 State sync models
 ===================

@@ -579,7 +579,7 @@ module stl_sel #(
             wb_inv       <= FTAB ? inv_loc : {LOCS{1'b0}};
             wb_restamp   <= restamp_op;
             wb_scrub     <= FTAB ? scrub : {WAYS{1'b0}};
-            wb_new_flow  <= rehome || insert;
+            wb_new_flow  <= rehome || insert || (sync_op && sync_valid);
             wb_ecc_valid <= |report;
             wb_ecc_corr  <= count16({8'd0, ecc_corr});
         end

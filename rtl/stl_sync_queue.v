@@ -397,6 +397,7 @@ module stl_sync_queue #(
     localparam STAGE_DEPTH_W = 2;
 
     wire [STAGE_DEPTH_W:0] stage_count;
+    wire                   stage_push;
     wire                   stage_in_ready;
     wire                   stage_valid;
     wire                   stage_load;
@@ -405,13 +406,17 @@ module stl_sync_queue #(
     assign stage_ready = ({{(STAGE_DEPTH_W){1'b0}}, read_valid_reg} + stage_count) <
                          (1 << STAGE_DEPTH_W);
 
+    // A record read in the clock before a flush is not pushed, because the
+    // flush already holds the FIFO in reset. It is counted with the discard.
+    assign stage_push = read_valid_reg && !flush;
+
     stl_fifo #(
         .WIDTH   (STAGE_W),
         .DEPTH_W (STAGE_DEPTH_W)
     ) u_stage_fifo (
         .clk     (clk),
         .rst     (rst || flush),
-        .s_valid (read_valid_reg),
+        .s_valid (stage_push),
         .s_ready (stage_in_ready),
         .s_data  ({read_item_reg, read_lane_reg, read_gen_reg, read_entry}),
         .m_valid (stage_valid),

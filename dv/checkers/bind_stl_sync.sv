@@ -46,7 +46,7 @@ bind stl_sync_queue stl_sync_queue_chk #(
     .lane_full   (lane_full),
     .mask_push   (enqueue),
     .mask_ready  (mask_ready),
-    .stage_push  (read_valid_reg),
+    .stage_push  (stage_push),
     .stage_ready (stage_in_ready),
     .head_valid  (head_valid),
     .head_pop    (head_pop),

@@ -24,6 +24,7 @@ module stl_sync_formal (
     input  wire                               walk_req,
     input  wire [15:0]                        sync_hb,
     input  wire                               ev_ready,
+    input  wire                               demote_free,
 
     // Watched record, chosen in reset and held
     input  wire [5:0]                         watch_op_free,
@@ -53,9 +54,12 @@ module stl_sync_formal (
     // ------------------------------------------------------------------------
     // Reset in the first clock, ACTIVE written in the second
     // ------------------------------------------------------------------------
+    // ALONE can be written once at any later clock, which discards the queue
+    // with records in every stage, and the block stays ALONE.
     reg started = 1'b0;
     reg role_written;
     reg active;
+    reg demoted;
 
     always @(posedge clk) begin
         started <= 1'b1;
@@ -65,11 +69,14 @@ module stl_sync_formal (
         assume (rst == !started);
     end
 
-    wire role_wr_valid = !rst && !role_written;
+    wire       demote        = active && demote_free;
+    wire       role_wr_valid = (!rst && !role_written) || demote;
+    wire [1:0] role_wr_data  = demote ? `STL_ROLE_ALONE : `STL_ROLE_ACTIVE;
 
     always @(posedge clk) begin
         role_written <= !rst;
-        active       <= !rst && role_written;
+        demoted      <= !rst && (demoted || demote);
+        active       <= !rst && role_written && !demoted && !demote;
     end
 
     // ------------------------------------------------------------------------
@@ -113,7 +120,7 @@ module stl_sync_formal (
         .s_sync_tready      (s_sync_tready),
         .s_sync_tdata       ({`STL_SYNC_W{1'b0}}),
         .role_wr_valid      (role_wr_valid),
-        .role_wr_data       (`STL_ROLE_ACTIVE),
+        .role_wr_data       (role_wr_data),
         .walk_req           (walk_req),
         .sync_hb            (sync_hb),
         .sync_status_period (16'd0),
@@ -162,7 +169,7 @@ module stl_sync_formal (
     wire [`STL_SQ_LANES-1:0]   full_lanes  = u_sync.g_ftab.u_queue.lane_full;
     wire                       mask_ready  = u_sync.g_ftab.u_queue.mask_ready;
     wire [`STL_SQ_DEPTH_W:0]   mask_count  = u_sync.g_ftab.u_queue.mask_count;
-    wire                       stage_push  = u_sync.g_ftab.u_queue.read_valid_reg;
+    wire                       stage_push  = u_sync.g_ftab.u_queue.stage_push;
     wire                       stage_ready = u_sync.g_ftab.u_queue.stage_in_ready;
 
     // ------------------------------------------------------------------------
@@ -446,6 +453,20 @@ module stl_sync_formal (
         end
     end
 
+    // Clocks since the demotion, which settles the discard within five
+    reg [3:0] demoted_age;
+
+    always @(posedge clk) begin
+        if (rst || !demoted) begin
+            demoted_age <= 4'd0;
+        end else if (demoted_age != 4'hF) begin
+            demoted_age <= demoted_age + 4'd1;
+        end
+    end
+
+    // The DATA record offered at the demotion still leaves, the rest is discarded
+    wire [POS_W-1:0] data_offered = {{(POS_W - 1){1'b0}}, m_sync_tvalid && (kind == KIND_DATA)};
+
     // ------------------------------------------------------------------------
     // Properties
     // ------------------------------------------------------------------------
@@ -455,8 +476,11 @@ module stl_sync_formal (
     always @(posedge clk) begin
         if (started && !rst) begin
             drop_needs_operation: assert (!drop || judge_valid);
-            dropped_counted: assert (scnt_flat[`STL_SCNT_DROPPED*32 +: 32] ==
-                                     {{(32 - POS_W){1'b0}}, dropped_before});
+            dropped_counted: assert (demoted || (scnt_flat[`STL_SCNT_DROPPED*32 +: 32] ==
+                                                 {{(32 - POS_W){1'b0}}, dropped_before}));
+            discard_counted: assert ((demoted_age < 4'd6) ||
+                                     (scnt_flat[`STL_SCNT_DROPPED*32 +: 32] ==
+                                      {{(32 - POS_W){1'b0}}, dropped + queued - sent - data_offered}));
             data_held: assert (!held || (m_sync_tvalid && (m_sync_tdata == held_data)));
 
             // Queue storage, as in the queue's own checker
@@ -510,6 +534,8 @@ module stl_sync_formal (
             watched_record_sent: cover (watch_here && held);
             mask_fifo_full: cover (mask_count[`STL_SQ_DEPTH_W]);
             walk_closed: cover (end_out && watch_last && watch_queued && (out_gen == watch_gen));
+            demoted_while_reading: cover (demoted && !active && u_sync.g_ftab.u_queue.flush &&
+                                          u_sync.g_ftab.u_queue.read_valid_reg);
             skip_after_watched_drop: cover (new_record && seq_seen && skip_due && watch_decided &&
                                             watch_dropped && watch_has);
         end
