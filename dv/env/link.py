@@ -59,6 +59,7 @@ class Link:
         self.on_delivered = []
         self.enabled = True
         self.gate = False
+        self.offered_since = None
 
     def fault(self, action, match=None, argument=None):
         fault = Fault(action, match, argument)
@@ -97,12 +98,18 @@ class Link:
 
     def step(self, cycle):
         # Near side: a record is taken at an edge with both valid and ready
-        if self.ready and int(self.m_valid(), 2):
+        valid = int(self.m_valid(), 2)
+        if not valid:
+            self.offered_since = None
+        elif self.offered_since is None:
+            self.offered_since = cycle
+        if self.ready and valid:
             raw = int(self.m_data(), 2)
             self.taken.append((cycle, raw))
             for hook in self.on_taken:
                 hook(cycle, raw)
             self.carry(cycle, raw)
+            self.offered_since = None
 
         # Far side
         if int(self.sink_rst(), 2):

@@ -113,6 +113,7 @@ class SyncChecker:
         self.skip_seen = None
         self.stall_window = None
         self.seq_history = History(self.block.seq)
+        self.offered = {}
         self.hb_history = History(self.block.hb)
         self.processed_cycle = self.bench.cycle
 
@@ -131,7 +132,10 @@ class SyncChecker:
     def write(self, address, value, cycle):
         self.add(cycle, "write", (address, value))
 
-    def taken(self, cycle, raw):
+    def taken(self, cycle, raw, offered=None):
+        # A record held offered keeps the fields it was offered with, as AXI4-Stream requires
+        if offered is not None and offered < cycle:
+            self.offered[cycle] = offered
         self.add(cycle, "out", raw)
 
     def delivered(self, cycle, raw):
@@ -415,14 +419,15 @@ class SyncChecker:
                 skipped = True
             else:
                 self.fail(f"{record} sent at {cycle}, expected seq {expected}")
-        states = self.state_history.within(cycle - STATE_SLACK, cycle)
+        offered = self.offered.pop(cycle, cycle)
+        states = self.state_history.within(offered - STATE_SLACK, cycle)
 
         # A later operation may already have been dropped at its write-back, which the stream shows only later
         if record.state == sync.OUT and record.state not in states and self.drop_ahead(cycle):
             states = states | {sync.OUT}
         if record.state not in states:
             self.fail(f"{record} sent at {cycle} with state {record.state}, the active was in {sorted(states)}")
-        gens = self.gen_history.within(cycle - STATE_SLACK, cycle) | {block.gen}
+        gens = self.gen_history.within(offered - STATE_SLACK, cycle) | {block.gen}
         if record.gen not in gens:
             self.fail(f"{record} sent at {cycle}, gen not among {sorted(gens)}")
         if record.kind != sync.DATA and record.geom != block.geom:
@@ -510,7 +515,7 @@ class SyncChecker:
     # ------------------------------------------------------------------
     def check_status(self, cycle, record):
         block = self.block
-        window = (cycle - STATUS_SLACK, cycle)
+        window = (self.offered.pop(cycle, cycle) - STATUS_SLACK, cycle)
         if record.kind != sync.STATUS:
             self.fail(f"{record} sent at {cycle} by the standby")
             return
@@ -599,9 +604,10 @@ class PairBench:
             checker = SyncChecker(bench, bench.prefix.rstrip("_"))
             self.checkers[bench.prefix] = checker
             bench.monitor.after_process.append(checker.process)
-        self.ab.on_taken.append(self.checker(self.a).taken)
+        for link, bench in ((self.ab, self.a), (self.ba, self.b)):
+            link.on_taken.append(lambda cycle, raw, link=link, checker=self.checker(bench):
+                                 checker.taken(cycle, raw, link.offered_since))
         self.ab.on_delivered.append(self.checker(self.b).delivered)
-        self.ba.on_taken.append(self.checker(self.b).taken)
         self.ba.on_delivered.append(self.checker(self.a).delivered)
         self.ab.start()
         self.ba.start()

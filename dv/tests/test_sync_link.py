@@ -318,6 +318,64 @@ GATE_FILL_OPS = 50
 # Clocks from the raise of a SYNC event to its transfer with m_event_tready high
 EVENT_LAG = 8
 
+# Least scan op spacing, whatever WALK_INTVL holds
+SCAN_FLOOR = 9
+
+
+def forced_slots(bench):
+    """Cycles at which s_lookup_tready is low, and the hook that collects them."""
+    ready = bench.port("s_lookup_tready")._handle.get_signal_val_binstr
+    slots = []
+
+    def hook(cycle):
+        if ready() != "1":
+            slots.append(cycle)
+
+    bench.monitor.on_cycle.append(hook)
+    return slots, hook
+
+
+def last_issue(groups, slots, hold, start, spacing):
+    """Earliest and latest issue of the last walk op, and the pacing faults found.
+
+    With no lookup offered and the gate open, each walk op is issued exactly
+    W clocks after the one before, and all but the last before the gate
+    closes take a forced slot. The link takes every record until the hold,
+    so the gate stays open until then. When the slots do not show that
+    grid, the window falls back on what the records alone bound.
+    """
+    faults = []
+    last = len(groups) - 1
+    before = [number for number, (_, cycle) in enumerate(groups) if cycle < hold]
+    if not before:
+        return None, None, ["no walk op left before the hold"]
+
+    # Bounds from the records
+    low = start + last * SCAN_FLOOR
+    high = groups[before[-1]][1] - WRITE_BACK + (last - before[-1]) * spacing
+    early = [(number, cycle) for number, (_, cycle) in enumerate(groups)
+             if cycle - WRITE_BACK < start + number * spacing]
+    if early:
+        number, cycle = early[-1]
+        faults.append(f"{len(early)} walk ops left too soon for a spacing of {spacing}, e.g. op {number} at {cycle}, "
+                      f"before {start} + {number} x {spacing} + {WRITE_BACK}")
+
+    # Exact issue clocks from the forced slots
+    gaps = sorted({later - earlier for earlier, later in zip(slots, slots[1:])})
+    if len(slots) not in (last, last + 1) or gaps not in ([], [spacing]):
+        faults.append(f"{len(slots)} forced slots at spacings {gaps[:6]} for {last + 1} walk ops, "
+                      f"expected one every {spacing} clocks")
+        return low, high, faults
+    for number, (_, cycle) in enumerate(groups[:len(slots)]):
+        latency = cycle - slots[number]
+        if latency < WRITE_BACK or (cycle < hold and latency > LEAVE_LATEST):
+            faults.append(f"walk op {number} left at {cycle}, {latency} clocks after its forced slot")
+            return low, high, faults
+    exact = slots[0] + last * spacing
+    if not low <= exact <= high:
+        faults.append(f"the last walk op falls at {exact}, outside {low} to {high} that its records allow")
+    return exact, exact, faults
+
 
 def walk_groups(taken, first, buckets):
     """Walk ops of the first walk on the link from position first, each as (index, cycle of its first record).
@@ -356,6 +414,8 @@ async def test_walk_stall(dut):
 
     # A walk in mid-table, then m_sync_tready held low and the standby's records kept back
     mark = len(pair.ab.taken)
+    slots, hook = forced_slots(active)
+    began = active.cycle
     await active.write(F.REG_SYNC_CTRL, 1)
     await active.clocks(100 * spacing)
     pair.ba.gate = True
@@ -365,6 +425,7 @@ async def test_walk_stall(dut):
     latest = hold + GATE_FILL_OPS * spacing + 2 * LEAVE_LATEST + STALL_TIMEOUT + 8
     pair.checker(active).expect_stall(hold + STALL_TIMEOUT, latest)
     await active.until(latest + 2 * WRITE_LAG)
+    active.monitor.on_cycle.remove(hook)
     await pair.read_sync_registers(active, counters=True)
     block = active.model.sync
     assert block.state == sync.OUT and block.counters[sync.SC_STALLS] == 1
@@ -396,6 +457,7 @@ async def test_walk_stall(dut):
     dut._log.info("%d flows aged %d clocks after the tick, a pass takes %d", held, active.cycle - start,
                   buckets * STALL_SCAN_INTVL)
     await active.write(F.REG_SCAN_INTVL, 0)
+    await pair.write_both(F.REG_WALK_INTVL, sync.WALK_SPACING)
     await active.settle(extra=active.latency + 32)
 
     # The link returns, and the walk ops queued before the stall leave
@@ -406,17 +468,17 @@ async def test_walk_stall(dut):
     assert after is not None and not after.location.stash and not after.flow[0], \
         f"the first record after the walk ops is {after}, not the deletion of an aged way"
 
-    # Walk ops go out every WALK_INTVL clocks, and each leaves 10 to 32 clocks after its issue
-    early = max(cycle - LEAVE_LATEST - number * spacing for number, (_, cycle) in enumerate(groups) if cycle < hold)
-    late = min(cycle - WRITE_BACK - number * spacing for number, (_, cycle) in enumerate(groups) if cycle < hold)
-    assert early <= late, f"walk ops off the WALK_INTVL grid ({early} > {late})"
-    last = len(groups) - 1
-    first_stall = early + last * spacing + STALL_TIMEOUT
-    last_stall = late + last * spacing + spacing + STALL_TIMEOUT + 4
-    dut._log.info("%d walk ops, %d after the hold, last issued at %d to %d; STALL event at %d, %d to %d clocks "
-                  "after the last walk op", len(groups), sum(1 for _, cycle in groups if cycle >= hold),
-                  early + last * spacing, late + last * spacing, stalls[0], stalls[0] - late - last * spacing,
-                  stalls[0] - early - last * spacing)
+    # Walk op pacing, and the STALL from SYNC_TIMEOUT to SYNC_TIMEOUT + W + 4 clocks after the last walk op
+    low, high, faults = last_issue(groups, slots, hold, began, spacing)
+    for fault in faults:
+        active.scoreboard.fail(f"walk pacing: {fault}")
+    assert low is not None, faults[0]
+    first_stall = low + STALL_TIMEOUT
+    last_stall = high + spacing + STALL_TIMEOUT + 4
+    dut._log.info("%d walk ops, %d after the hold, %d forced slots; last issued at %d to %d; STALL event at %d, "
+                  "%d to %d clocks after the last walk op", len(groups),
+                  sum(1 for _, cycle in groups if cycle >= hold), len(slots), low, high, stalls[0],
+                  stalls[0] - high, stalls[0] - low)
     assert first_stall <= stalls[0] <= last_stall + EVENT_LAG, \
         f"STALL event at {stalls[0]}, expected from {first_stall} to {last_stall + EVENT_LAG}"
 
@@ -428,7 +490,6 @@ async def test_walk_stall(dut):
     await active.check_counters()
 
     # A STATUS after the transfers starts a walk, and the pair is in sync again
-    await pair.write_both(F.REG_WALK_INTVL, sync.WALK_SPACING)
     await pair.wait_in_sync(active, standby)
     await pair.quiesce()
     assert active.model.sync.gen == (gen + 1) & 0xFF
