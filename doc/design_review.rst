@@ -15,7 +15,8 @@ specification and the RTL.
 The two-generation pending count was reviewed in the same way before its RTL,
 against the requirements, the specification and the model. R15 to R22 hold
 its cases, and those where the rule holds are rated none. The fixes of R16,
-R17, R19 and R20 are part of the specification, the model and the RTL, and
+R17, R19 and R20 are part of the specification, the model and the RTL. H11 was found by a
+test of the walk stall. and
 R18 has no fix in the block. Section numbers in these rows refer
 to Stilton-LB Interface Specification.
 
@@ -38,8 +39,8 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification. H6 to H10 were found later in the RTL of the selector and of
-the state sync, H6 to H8 by review and H9 and H10 by tests, and their fixes
+specification. H6 to H11 were found later in the RTL of the selector and of
+the state sync, H6 to H8 by review and H9 to H11 by tests, and their fixes
 are part of the specification, the model and the RTL.
 
 2 Findings
@@ -673,3 +674,13 @@ Section numbers refer to Stilton-LB Interface Specification.
        the discarded count through the demotion.
      - ``test_sync_soak.test_sync_soak`` (seed 21), the queue proof
        (``formal/sync``)
+   * - H11
+     - An ACTIVE block with SCAN_INTVL at 9 and WALK_INTVL at 18 starts a
+       walk while no lookup is offered. The scanner kept raising its requests
+       at SCAN_INTVL during the walk, so walk ops left every 9 clocks, and
+       SCAN_FORCE could force slots at its own spacing as well.
+     - medium
+     - While a walk runs, neither SCAN_INTVL nor SCAN_FORCE raises a scan
+       op or a forced slot, and walk ops follow ``W = max(9, WALK_INTVL)``
+       alone (14.4). A bound checker holds walk ops at least ``W`` apart.
+     - ``test_sync_link.test_walk_stall``

@@ -181,14 +181,15 @@ module stl_age #(
     // An interval below nine acts as nine. A scan op sends its live count
     // decrements one a clock, up to nine, and they must end before the next
     // scan op sends its own. A walk or a restamp pass runs even with the
-    // interval at zero, so that it ends.
+    // interval at zero, so that it ends. While a walk runs its own spacing
+    // replaces SCAN_INTVL.
     reg             interval_on_reg;
     reg [15:0]      threshold_reg;
     reg [15:0]      since_grant_reg;
     reg             request_reg;
     reg [BKT_W-1:0] index_reg;
 
-    wire scan_due    = interval_on_reg && (since_grant_reg >= threshold_reg);
+    wire scan_due    = interval_on_reg && !walk_on_reg && (since_grant_reg >= threshold_reg);
     wire walk_due    = walk_on_reg && (since_grant_reg >= walk_threshold_reg);
     wire restamp_due = restamp_on_reg && (since_grant_reg >= SPACING - 16'd2);
 

@@ -109,7 +109,7 @@ module stl_ingress #(
             // any two scan ops.
             wire [15:0] larger     = (scan_interval > scan_force) ? scan_interval : scan_force;
             wire [15:0] span       = (larger > SPACING) ? larger : SPACING;
-            wire        scan_force_due = armed_reg && (quiet_reg >= threshold_reg);
+            wire        scan_force_due = armed_reg && !walk_running && (quiet_reg >= threshold_reg);
             wire        walk_force_due = walk_running && (quiet_reg >= walk_threshold_reg);
             wire        force_next     = init_done && !scan_take && !scan_block && !slot_block &&
                                          (scan_force_due || walk_force_due);

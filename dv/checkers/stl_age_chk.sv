@@ -62,6 +62,7 @@ module stl_age_chk #(
     int unsigned settled;
     logic [15:0] walk_intvl_seen;
     logic        walk_free_seen;
+    logic        grant_in_walk;
 
     wire restamp_request = scan_mode == `STL_SCAN_MODE_RESTAMP &&
                            mode_seen != `STL_SCAN_MODE_RESTAMP;
@@ -78,6 +79,7 @@ module stl_age_chk #(
             since_grant     <= 0;
             settled         <= 0;
             walk_free_seen  <= 1'b0;
+            grant_in_walk   <= 1'b0;
         end else begin
             if (walk_start && init_done) begin
                 model_walk <= 1'b1;
@@ -114,6 +116,9 @@ module stl_age_chk #(
             since_grant    <= scan_grant ? 1 : (since_grant < 32'hFFFF ? since_grant + 1 : since_grant);
             settled        <= (walk_intvl != walk_intvl_seen) ? 0 : (settled < SETTLE ? settled + 1 : settled);
             walk_free_seen <= walk_running && walk_slot_room && init_done;
+            if (scan_grant) begin
+                grant_in_walk <= walk_running;
+            end
         end
         walk_intvl_seen <= walk_intvl;
     end
@@ -148,6 +153,11 @@ module stl_age_chk #(
     walk_paced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         settled >= SETTLE && walk_free_seen && walk_running && walk_room &&
         since_grant >= walk_span |-> scan_grant);
+
+    // and never sooner, SCAN_INTVL and SCAN_FORCE left aside
+    walk_spaced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        settled >= SETTLE && walk_running && grant_in_walk && scan_grant |->
+        since_grant >= walk_span);
 
     // A standby's scan ops neither age, close nor purge, and a restamp op
     // neither ages nor closes
