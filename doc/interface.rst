@@ -1989,9 +1989,11 @@ sent before the standby saw WALK_START(g), so it does not restart the walk.
 While SYNC_STATUS.STALLED is set, a STATUS with state OUT_OF_SYNC changes
 nothing in any state (14.4). A drop and a stall in the same clock are taken
 as a drop, and a new walk in that clock wins over both.
-The state field of a record is the state of the active when the record
-leaves, so records queued before a walk started and leaving after it carry
-WALK, and so does WALK_END.
+The state field of a record is the state of the active when the record is
+first offered on ``m_sync``, so records queued before a walk started and
+offered after it carry WALK, and so does WALK_END. An offered record keeps
+every field until it is transferred, as AXI4-Stream requires, so a record
+held by ``m_sync_tready`` can carry a state that the active has since left.
 
 At a STANDBY block every record that passes checks 1 to 5 first meets the
 sequence check. When the expected number is valid and the record's seq
