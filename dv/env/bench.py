@@ -33,6 +33,10 @@ TRACE_OUTPUTS = ("s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_bre
                  "s_axil_rvalid", "s_axil_rdata", "s_axil_rresp", "s_lookup_tready", "m_decision_tvalid",
                  "m_decision_tdata", "s_tel_tready", "m_event_tvalid", "m_event_tdata")
 
+# Sync ports, traced after the others
+TRACE_SYNC_INPUTS = ("m_sync_tready", "s_sync_tvalid", "s_sync_tdata")
+TRACE_SYNC_OUTPUTS = ("m_sync_tvalid", "m_sync_tdata", "s_sync_tready")
+
 
 class BenchError(AssertionError):
     pass
@@ -155,7 +159,8 @@ class Monitor:
             self.cycle += 1
             cycle = self.cycle
             if self.trace is not None:
-                words = [str(self.bench.port(name).value) for name in TRACE_INPUTS + TRACE_OUTPUTS]
+                words = [str(self.bench.port(name).value)
+                         for name in TRACE_INPUTS + TRACE_SYNC_INPUTS + TRACE_OUTPUTS + TRACE_SYNC_OUTPUTS]
                 self.trace.write(" ".join(words) + "\n")
                 self.trace.flush()
             if int(rst(), 2):

@@ -30,6 +30,9 @@ module stl_replay_tb;
     reg                         s_tel_tvalid;
     reg  [`STL_TEL_W-1:0]       s_tel_tdata;
     reg                         m_event_tready;
+    reg                         m_sync_tready;
+    reg                         s_sync_tvalid;
+    reg  [`STL_SYNC_W-1:0]      s_sync_tdata;
 
     wire                        s_axil_awready;
     wire                        s_axil_wready;
@@ -45,6 +48,9 @@ module stl_replay_tb;
     wire                        s_tel_tready;
     wire                        m_event_tvalid;
     wire [`STL_EV_W-1:0]        m_event_tdata;
+    wire                        m_sync_tvalid;
+    wire [`STL_SYNC_W-1:0]      m_sync_tdata;
+    wire                        s_sync_tready;
 
     stl_top dut (
         .clk               (clk),
@@ -79,7 +85,13 @@ module stl_replay_tb;
         .s_tel_tdata       (s_tel_tdata),
         .m_event_tvalid    (m_event_tvalid),
         .m_event_tready    (m_event_tready),
-        .m_event_tdata     (m_event_tdata)
+        .m_event_tdata     (m_event_tdata),
+        .m_sync_tvalid     (m_sync_tvalid),
+        .m_sync_tready     (m_sync_tready),
+        .m_sync_tdata      (m_sync_tdata),
+        .s_sync_tvalid     (s_sync_tvalid),
+        .s_sync_tready     (s_sync_tready),
+        .s_sync_tdata      (s_sync_tdata)
     );
 
     // ------------------------------------------------------------------------
@@ -99,6 +111,9 @@ module stl_replay_tb;
     reg                         exp_tel_tready;
     reg                         exp_event_tvalid;
     reg  [`STL_EV_W-1:0]        exp_event_tdata;
+    reg                         exp_sync_tvalid;
+    reg  [`STL_SYNC_W-1:0]      exp_sync_tdata;
+    reg                         exp_sync_tready;
 
     integer clock_count;
     integer mismatches;
@@ -148,13 +163,15 @@ module stl_replay_tb;
             if (fields <= 0) begin
                 break;
             end
-            fields += $fscanf(file, "%b %b %b %b %b %b %b %b %b %b %b %b %b %b\n",
+            fields += $fscanf(file, "%b %b %b ", m_sync_tready, s_sync_tvalid, s_sync_tdata);
+            fields += $fscanf(file, "%b %b %b %b %b %b %b %b %b %b %b %b %b %b ",
                               exp_awready, exp_wready, exp_bvalid, exp_bresp, exp_arready,
                               exp_rvalid, exp_rdata, exp_rresp, exp_lookup_tready,
                               exp_decision_tvalid, exp_decision_tdata, exp_tel_tready,
                               exp_event_tvalid, exp_event_tdata);
-            if (fields != 32) begin
-                $fatal(1, "replay: line %0d of %s holds %0d fields, not 32", clock_count + 1, path, fields);
+            fields += $fscanf(file, "%b %b %b\n", exp_sync_tvalid, exp_sync_tdata, exp_sync_tready);
+            if (fields != 38) begin
+                $fatal(1, "replay: line %0d of %s holds %0d fields, not 38", clock_count + 1, path, fields);
             end
             clock_count = clock_count + 1;
 
@@ -173,6 +190,9 @@ module stl_replay_tb;
             compare("s_tel_tready", s_tel_tready, exp_tel_tready, 1'b1);
             compare("m_event_tvalid", m_event_tvalid, exp_event_tvalid, 1'b1);
             compare("m_event_tdata", m_event_tdata, exp_event_tdata, exp_event_tvalid === 1'b1);
+            compare("m_sync_tvalid", m_sync_tvalid, exp_sync_tvalid, 1'b1);
+            compare("m_sync_tdata", m_sync_tdata, exp_sync_tdata, exp_sync_tvalid === 1'b1);
+            compare("s_sync_tready", s_sync_tready, exp_sync_tready, 1'b1);
 
             #0.434 clk = 1'b1;
             #0.870 clk = 1'b0;
