@@ -1762,6 +1762,14 @@ gate is still open at ``e`` and the slot always carries its walk op. Walk ops
 age and close only when SCAN_INTVL is not zero (6.7). When the walk ends,
 the scanner goes back to SCAN_INTVL and SCAN_FORCE.
 
+WALK_INTVL can be written while a walk runs, and the write takes effect as
+4.2 gives. Let ``E`` be the edge at which its write response rises. A walk
+op or forced slot at edge ``E + 4`` or later follows the new ``W``, counted
+from the previous scan op even when that op was issued before the write. At
+edges ``E + 1`` to ``E + 3`` it follows either the old or the new ``W``.
+After a decrease an op can therefore come before the old spacing has passed,
+and after an increase the op that was due can still come at the old spacing.
+
 A walk takes ``2^BKT_W x W`` clocks when the link has room, which is 73,728
 clocks at full size and 4,608 in the layout build with ``W`` at 9. Its cost
 in lookup slots is given in 6.2.

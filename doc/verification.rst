@@ -1556,8 +1556,14 @@ test_sync_walk          layout   walks of an empty, a half-full and a full      
                                  between WALK_START and WALK_END, generations    6.2
                                  and sequence numbers, walk ops exactly W
                                  clocks apart at WALK_INTVL 9 and 20 with
-                                 forced slots (``test_walk_spacing``), a walk
-                                 in the mission's mix completed with one
+                                 forced slots (``test_walk_spacing``),
+                                 WALK_INTVL written down and up in mid-walk
+                                 from five edges before to five after a due
+                                 op, each op at the old or new W for three
+                                 edges after the response and at the new W
+                                 from the fourth
+                                 (``test_walk_interval_change``), a walk in
+                                 the mission's mix completed with one
                                  forced slot for each walk op and none closer
                                  than ``max(9, WALK_INTVL)`` clocks, its time
                                  printed (``test_walk_under_load``), the first

@@ -38,7 +38,6 @@ module stl_age_chk #(
     localparam int PASS    = 1 << BKT_W;
     localparam int SPACING = 9;
     localparam int LAT     = `STL_LAT_DEFAULT;
-    localparam int SETTLE  = 4;
 
     // Flags in context order
     localparam int F_WALK    = 0;
@@ -59,8 +58,6 @@ module stl_age_chk #(
     int unsigned restamp_tail;
     logic [1:0]  mode_seen;
     int unsigned since_grant;
-    int unsigned settled;
-    logic [15:0] walk_intvl_seen;
     logic        walk_free_seen;
     logic        grant_in_walk;
 
@@ -77,7 +74,6 @@ module stl_age_chk #(
             restamp_tail    <= 0;
             mode_seen       <= `STL_SCAN_MODE_NORMAL;
             since_grant     <= 0;
-            settled         <= 0;
             walk_free_seen  <= 1'b0;
             grant_in_walk   <= 1'b0;
         end else begin
@@ -114,16 +110,26 @@ module stl_age_chk #(
 
             mode_seen      <= scan_mode;
             since_grant    <= scan_grant ? 1 : (since_grant < 32'hFFFF ? since_grant + 1 : since_grant);
-            settled        <= (walk_intvl != walk_intvl_seen) ? 0 : (settled < SETTLE ? settled + 1 : settled);
             walk_free_seen <= walk_running && walk_slot_room && init_done;
             if (scan_grant) begin
                 grant_in_walk <= walk_running;
             end
         end
-        walk_intvl_seen <= walk_intvl;
     end
 
-    wire [15:0] walk_span = (walk_intvl > 16'(SPACING)) ? walk_intvl : 16'(SPACING);
+    // Walk op spacing, both values for a few edges after a WALK_INTVL write
+    logic [15:0] span_low;
+    logic [15:0] span_high;
+
+    stl_chk_walk_span #(
+        .SPACING (SPACING)
+    ) u_walk_span (
+        .clk        (clk),
+        .rst        (rst),
+        .walk_intvl (walk_intvl),
+        .span_low   (span_low),
+        .span_high  (span_high)
+    );
 
     // ------------------------------------------------------------------------
     // Properties
@@ -151,13 +157,13 @@ module stl_age_chk #(
     // While a walk runs with room for its forced slots, an op leaves at
     // least every max(9, WALK_INTVL) clocks
     walk_paced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        settled >= SETTLE && walk_free_seen && walk_running && walk_room &&
-        since_grant >= walk_span |-> scan_grant);
+        walk_free_seen && walk_running && walk_room &&
+        since_grant >= span_high |-> scan_grant);
 
     // and never sooner, SCAN_INTVL and SCAN_FORCE left aside
     walk_spaced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        settled >= SETTLE && walk_running && grant_in_walk && scan_grant |->
-        since_grant >= walk_span);
+        walk_running && grant_in_walk && scan_grant |->
+        since_grant >= span_low);
 
     // A standby's scan ops neither age, close nor purge, and a restamp op
     // neither ages nor closes

@@ -139,20 +139,31 @@ module stl_ingress_chk #(
     // max(9, WALK_INTVL)
     logic        walk_seen;
     logic        walk_free_seen;
-    logic [15:0] walk_intvl_seen;
     logic        block_seen;
+    logic [15:0] walk_low;
+    logic [15:0] walk_high;
+
+    stl_chk_walk_span #(
+        .SPACING (SPACING)
+    ) u_walk_span (
+        .clk        (clk),
+        .rst        (rst),
+        .walk_intvl (walk_intvl),
+        .span_low   (walk_low),
+        .span_high  (walk_high)
+    );
 
     // The slot gate of a walk is decided a clock ahead with one place more
     always_ff @(posedge clk) begin
         walk_seen       <= !rst && walk_running;
         walk_free_seen  <= !rst && walk_running && !scan_block && !slot_block && init_done;
-        walk_intvl_seen <= walk_intvl;
         block_seen      <= !rst && (scan_block || slot_block);
     end
 
-    wire [15:0] walk_span  = (walk_intvl > 16'(SPACING)) ? walk_intvl : 16'(SPACING);
-    wire        walk_due   = walk_free_seen && walk_intvl == walk_intvl_seen &&
-                             (quiet >= walk_span - 1);
+    // For a few edges after a WALK_INTVL write a slot is due at the greater
+    // spacing and may fall at the lesser
+    wire        walk_due   = walk_free_seen && (quiet >= walk_high - 1);
+    wire        walk_may   = walk_free_seen && (quiet >= walk_low - 1);
     wire        forced     = force_on && init_seen && init_done && (quiet >= span - 1) &&
                              !block_seen;
     wire        held_off   = !rst && init_done && credit_ok && !s_lookup_tready && !lookup_hold;
@@ -248,7 +259,7 @@ module stl_ingress_chk #(
         scan_grant);
 
     held_off_only_when_forced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        stable && held_off |-> forced || walk_due);
+        stable && held_off |-> forced || walk_may);
 
     forced_never_twice: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         stable && held_off |=> !held_off || !stable);

@@ -254,6 +254,147 @@ async def test_walk_spacing(dut):
 
 
 # ----------------------------------------------------------------------------
+# WALK_INTVL written while a walk runs
+# ----------------------------------------------------------------------------
+
+# Edges after the write response by which a write of WALK_INTVL has taken effect
+WRITE_EFFECT = 4
+
+# Values written in turn, each with the response placed from 5 edges before to
+# 5 edges after the walk op that the old value makes due
+CHANGE_VALUES = (9, 40, 18, 9, 18, 40)
+CHANGE_OFFSETS = range(-5, 6)
+
+
+def walk_span(value):
+    return max(sync.WALK_SPACING, value)
+
+
+def spacing_at(edge, initial, changes):
+    """Least and greatest spacing of a walk op issued at edge.
+
+    A write whose response rose at edge E leaves the old value for ops up to
+    E, either value for the ops of the next three edges, and the new value
+    from E + 4 on.
+    """
+    value = initial
+    for response, old, new in changes:
+        if response >= edge:
+            break
+        if edge < response + WRITE_EFFECT:
+            spans = (walk_span(old), walk_span(new))
+            return min(spans), max(spans)
+        value = new
+    return walk_span(value), walk_span(value)
+
+
+def pacing_faults(ops, initial, changes):
+    """Walk ops issued too soon, or later than an edge at which every spacing in force had passed.
+
+    No lookup is offered and the link takes every record, so each walk op
+    must be issued at the first edge that its spacing allows.
+    """
+    faults = []
+    for previous, issued in zip(ops, ops[1:]):
+        least, _ = spacing_at(issued, initial, changes)
+        if issued - previous < least:
+            faults.append(f"walk op at {issued}, {issued - previous} clocks after the one before, "
+                          f"spacing {least} in force")
+        late = next((edge for edge in range(previous + 1, issued)
+                     if edge - previous >= spacing_at(edge, initial, changes)[1]), None)
+        if late is not None:
+            faults.append(f"walk op at {issued}, none at {late}, {late - previous} clocks after the one before")
+    return faults
+
+
+@cocotb.test()
+async def test_walk_interval_change(dut):
+    pair, build = await pair_bench(dut, 705)
+    active, standby = pair.a, pair.b
+    active.monitor.limit = active.cycle + 400000
+    buckets = 1 << build.bkt_w
+    await active.run_lookups(mission_mix(active, 100, []))
+    await pair.roles(active=active, standby=standby)
+    await pair.wait_in_sync(active, standby)
+    initial = 18
+    await pair.write_both(F.REG_WALK_INTVL, initial)
+    await pair.quiesce()
+
+    # Clocks from the start of a write to its response
+    responses = active.monitor.write_responses
+    called = active.cycle
+    await active.write(F.REG_WALK_INTVL, initial)
+    lag = responses[-1][0] - called
+
+    # With no lookup offered, every walk op takes a forced slot
+    ready = active.port("s_lookup_tready")._handle.get_signal_val_binstr
+    ops = []
+
+    def hook(cycle):
+        if ready() != "1":
+            ops.append(cycle)
+
+    taken = len(pair.ab.taken)
+    mark = len(responses)
+    active.monitor.on_cycle.append(hook)
+    await active.write(F.REG_SYNC_CTRL, 1)
+
+    # Each write lands near the op that the value before it makes due, and
+    # the next write waits two ops more
+    value = initial
+    placed = []
+    for offset in CHANGE_OFFSETS:
+        for new in CHANGE_VALUES:
+            if new == value:
+                continue
+            count = len(ops)
+            while len(ops) == count:
+                await active.clocks(1)
+            due = ops[-1] + walk_span(value)
+            await active.until(due + offset - lag)
+            await active.write(F.REG_WALK_INTVL, new)
+            placed.append((responses[-1][0] - due, value, new))
+            value = new
+            count = len(ops)
+            while len(ops) < count + 2:
+                await active.clocks(1)
+    walked = len(ops)
+
+    await pair.wait_in_sync(active, standby)
+    await pair.quiesce()
+    active.monitor.on_cycle.remove(hook)
+    end = walk_end_cycle(pair, taken)
+    assert end is not None, "no WALK_END on the link"
+
+    # Every write changed the value while the walk ran, around its op
+    changes = []
+    previous = initial
+    for response, address, written in responses[mark:]:
+        if address == F.REG_WALK_INTVL:
+            changes.append((response, previous, written))
+            previous = written
+    assert walked < buckets, f"the walk ended after {walked} of its ops, before the last write"
+    assert len(changes) == len(placed)
+    offsets = {(old > new, offset) for offset, old, new in placed}
+    missing = [(down, offset) for down in (True, False) for offset in range(-3, 4) if (down, offset) not in offsets]
+    assert not missing, f"no write response at these (decrease, offset from the op) {missing}"
+
+    # One forced slot a walk op, each at a spacing the writes allow
+    dut._log.info("%d writes of WALK_INTVL in a walk of %d ops, write lag %d", len(changes), buckets, lag)
+    assert len(ops) == buckets, f"{len(ops)} forced slots for {buckets} walk ops"
+    faults = pacing_faults(ops, initial, changes)
+    for fault in faults[:8]:
+        active.scoreboard.fail(f"walk pacing: {fault}")
+    assert not faults, f"{len(faults)} walk ops paced against the writes of WALK_INTVL"
+    assert ops[-1] < end
+
+    pair.check_tables(active, standby)
+    await pair.check_sync_registers(active)
+    await pair.check_sync_registers(standby)
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
 # A walk asked for by the host
 # ----------------------------------------------------------------------------
 
