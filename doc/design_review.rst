@@ -15,8 +15,7 @@ specification and the RTL.
 The two-generation pending count was reviewed in the same way before its RTL,
 against the requirements, the specification and the model. R15 to R22 hold
 its cases, and those where the rule holds are rated none. The fixes of R16,
-R17, R19 and R20 are part of the specification, the model and the RTL. H11 was found by a
-test of the walk stall. and
+R17, R19 and R20 are part of the specification, the model and the RTL, and
 R18 has no fix in the block. Section numbers in these rows refer
 to Stilton-LB Interface Specification.
 
