@@ -82,6 +82,7 @@ class SyncChecker:
         self.problems = []
         self.groups = 0
         self.dropped_ops = []
+        self.unsent_clears = 0
         self.reset()
 
         model = bench.model
@@ -96,6 +97,7 @@ class SyncChecker:
         self.events = []
         self.ops.clear()
         self.mirror = {}
+        self.stale = {}
         self.sent_lanes = []
         self.pending = None
         self.leftover = None
@@ -167,13 +169,22 @@ class SyncChecker:
             elif kind == "write":
                 self.apply_write(when, *payload)
             elif kind == "in":
-                self.bench.model.sync_receive(payload, when)
-                self.note_states(when)
+                self.receive(when, payload)
             else:
                 self.check_out(when, payload)
         self.time_outs(horizon)
         self.skip_silent_ops(horizon - LEAVE_LATEST)
         self.processed_cycle = max(self.processed_cycle, horizon)
+
+    def receive(self, cycle, raw):
+        """A record takes its protocol effect at once, and its sync op meets a lost way at the write-back."""
+        model = self.bench.model
+        record = model.sync.receive(raw, cycle)
+        self.note_states(cycle)
+        if record is not None and model.table is not None:
+            model.sync_apply(record, cycle)
+        model.emit_sync()
+        self.note_states(cycle + WRITE_BACK)
 
     def time_outs(self, cycle):
         block = self.block
@@ -241,6 +252,7 @@ class SyncChecker:
             self.take_op(change)
         self.block.discarded(len(waiting))
         self.leftover = (waiting[0], cycle + 8) if waiting else None
+        self.stale.clear()
         self.active_since = None
         self.walk_gen = None
         self.walk_index = None
@@ -250,10 +262,18 @@ class SyncChecker:
     # ------------------------------------------------------------------
     def take_op(self, change):
         for location, flow in change.items:
+            self.stale.pop(location, None)
             if flow[0]:
                 self.mirror[location] = flow
             else:
                 self.mirror.pop(location, None)
+
+        # A lost way whose valid bit read zero is emptied with no record, so the standby keeps its flow
+        for location in change.cleared:
+            flow = self.mirror.pop(location, None)
+            if flow is not None and change.kind != "sync":
+                self.stale[location] = flow
+                self.unsent_clears += 1
 
     def sends(self, change):
         """The operation's changes may have been decided while the block was active."""
@@ -480,6 +500,8 @@ class SyncChecker:
                 if self.walk_index is not None and index != self.walk_index:
                     self.fail(f"walk op of index {index} at {cycle}, expected {self.walk_index}")
                 self.walk_index = (index + 1) % (1 << self.bench.build.bkt_w)
+                for location in sync.walk_locations(index):
+                    self.stale.pop(location, None)
                 return [(location, flow, None) for location, flow in walk_items_of(self.mirror, index)]
             if change is not None and self.either(change):
                 self.take_op(self.ops.popleft())
@@ -700,9 +722,17 @@ class PairBench:
                 for location, entry in bench.model.table.valid_entries()}
 
     def check_tables(self, active, standby):
-        """The standby's flow state, as applied, equals the active's at every location."""
+        """The standby's flow state, as applied, equals the active's at every location.
+
+        Where the active emptied a lost way whose valid bit read zero, the
+        standby must still hold the flow last sent there.
+        """
         held = self.table_of(active)
         replica = self.table_of(standby)
+        stale = self.checker(active).stale
+        for location, flow in stale.items():
+            if location not in held:
+                held[location] = flow
         problems = []
         for location in sorted(set(held) | set(replica), key=repr):
             if held.get(location) != replica.get(location):

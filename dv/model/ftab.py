@@ -82,6 +82,10 @@ class Entry:
         return (self.last_seen & 0xFF | (self.member & 0xFFF) << 8 | (self.fp & ((1 << 64) - 1)) << 20
                 | self.closing << 84 | self.valid << 85 | self.stamp << STAMP_LOW | self.mark << MARK_BIT)
 
+    def stored_valid(self):
+        """The valid bit as the code word holds it, flips included."""
+        return self.valid ^ (VALID_BIT in self.flips)
+
     def clear(self):
         self.valid = 0
         self.closing = 0

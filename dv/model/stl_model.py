@@ -8,11 +8,11 @@ from collections import namedtuple
 from operator import itemgetter
 
 from . import fields as F
-from .ftab import CORRECTABLE, LOST, OK, VALID_BIT, FlowTable, Location, syndrome
+from .ftab import CORRECTABLE, LOST, OK, FlowTable, Location, syndrome
 from .hashes import flow_hash, flow_key, lookup_flags
 from .sync import STANDBY as SYNC_STANDBY
 from .sync import (RST_STATUS_PERIOD, RST_SYNC_HB, RST_TIMEOUT, RST_WALK_INTVL, SC_ADDED, SC_REMOVED, Change,
-                   SyncBlock, diff_states, flow_state)
+                   SyncBlock, diff_states, flow_state, read_state, silent_clears)
 
 INFINITY = float("inf")
 stamp_start = itemgetter(0)
@@ -1769,15 +1769,20 @@ class StlModel:
     # Flow table reads
     # ------------------------------------------------------------------
     def read_locations(self, locations, pool):
-        """ECC handling of one operation, returns the readable locations."""
+        """ECC handling of one operation, returns the number of flows lost.
+
+        A lost way counts as a lost flow only when its stored valid bit reads one.
+        """
+        flows_lost = 0
         lost_event = None
         corr_event = None
         for location in locations:
             entry = self.table.entry(location)
             if entry.error == LOST:
-                if entry.valid and VALID_BIT not in entry.flips:
+                if entry.stored_valid():
                     self.count(F.GC_ECC_LOST)
                     self.count(F.GC_LIVE, -1)
+                    flows_lost += 1
                 if lost_event is None:
                     lost_event = (location, syndrome(entry.flips))
                 entry.clear()
@@ -1791,6 +1796,7 @@ class StlModel:
                 self.emit(kind, pool=pool, stash=location.stash, sub=location.sub, way=location.way,
                           index=location.index, syndrome=value)
                 break
+        return flows_lost
 
     def write_way(self, location, fp, member, closing, new_flow, stamp=0, mark=0):
         entry = self.table.entry(location)
@@ -1813,14 +1819,14 @@ class StlModel:
             return self.resolve(cycle, data, decision, future_records)
         digest = flow_hash(flow_key(data), self.build.bkt_w)
         locations = self.table.lookup_locations(digest.bucket_a, digest.bucket_b)
-        before = {location: flow_state(self.table.entry(location)) for location in locations}
+        before = {location: read_state(self.table.entry(location)) for location in locations}
         result = self.resolve(cycle, data, decision, future_records)
         self.changed(before, cycle, "lookup")
         return result
 
     def changed(self, before, cycle, kind):
         after = {location: flow_state(self.table.entry(location)) for location in before}
-        change = Change(self.operation, cycle, kind, diff_states(before, after))
+        change = Change(self.operation, cycle, kind, diff_states(before, after), silent_clears(before, after))
         if self.on_change is not None:
             self.on_change(change)
 
@@ -2158,7 +2164,7 @@ class StlModel:
         """Scan op issued at cycle, by default the cycle of the scoreboard call that runs it."""
         if not self.capture:
             return self.scan(index, cycle)
-        before = {location: flow_state(self.table.entry(location)) for location in self.table.scan_locations(index)}
+        before = {location: read_state(self.table.entry(location)) for location in self.table.scan_locations(index)}
         self.scan(index, cycle)
         self.changed(before, self.call_cycle if cycle is None else cycle, "scan")
 
@@ -2167,9 +2173,7 @@ class StlModel:
         cycle = self.call_cycle if cycle is None else cycle
         removed = 0
         locations = self.table.scan_locations(index)
-        lost = self.gcnt[F.GC_ECC_LOST]
-        self.read_locations(locations, 0)
-        self.standby_loss(lost, cycle)
+        self.standby_loss(self.read_locations(locations, 0), cycle)
         for location in locations:
             entry = self.table.entry(location)
             if entry.error == CORRECTABLE:
@@ -2191,9 +2195,12 @@ class StlModel:
         if index == self.table.buckets - 1:
             self.scan_passes += 1
 
-    def standby_loss(self, lost, cycle):
-        """A flow that a standby's own scan op loses takes the standby out of sync, as a sync op's loss does."""
-        if self.gcnt[F.GC_ECC_LOST] != lost:
+    def standby_loss(self, flows_lost, cycle):
+        """A flow that a standby's own scan op loses takes the standby out of sync, as a sync op's loss does.
+
+        A lost way whose stored valid bit reads zero held no flow and leaves the state as it is.
+        """
+        if flows_lost:
             self.sync.ecc_lost(cycle)
             self.emit_sync()
 
@@ -2243,14 +2250,13 @@ class StlModel:
         self.operation += 1
         location = Location(record.location.stash, record.location.sub, record.location.way, record.location.index)
         covered = self.table.scan_locations(record.location.index)
-        before = {place: flow_state(self.table.entry(place)) for place in covered + [location]}
-        lost = self.gcnt[F.GC_ECC_LOST]
-        self.read_locations(covered, 0)
+        before = {place: read_state(self.table.entry(place)) for place in covered + [location]}
+        flows_lost = self.read_locations(covered, 0)
         for place in covered:
             if self.table.entry(place).error == CORRECTABLE:
                 self.table.entry(place).error = OK
                 self.table.entry(place).flips = ()
-        if self.gcnt[F.GC_ECC_LOST] != lost:
+        if flows_lost:
             self.sync.ecc_lost(cycle)
         entry = self.table.entry(location)
         old_valid = entry.valid

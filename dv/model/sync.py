@@ -2,7 +2,7 @@
 # sync.py : state sync records and protocol of both roles
 # ============================================================================
 
-from .ftab import STASH, WAYS, Location
+from .ftab import LOST, STASH, WAYS, Location
 
 # Record kinds
 DATA = 1
@@ -117,10 +117,15 @@ def location_bits(location):
             | (location.index & 0x1FFF) << 4)
 
 
+EMPTY = (0, 0, 0, 0)
+LOST_HELD = ("lost", 1)
+LOST_EMPTY = ("lost", 0)
+
+
 def flow_state(entry):
     """(valid, closing, fp, member) of an entry, zeros for an empty one."""
     if not entry.valid:
-        return 0, 0, 0, 0
+        return EMPTY
     return 1, entry.closing, entry.fp, entry.member
 
 
@@ -196,14 +201,15 @@ def walk_locations(index):
 
 
 class Change:
-    """The flow state changes of one decided operation, in lane order."""
-    __slots__ = ("operation", "cycle", "kind", "items")
+    """The flow state changes of one decided operation in lane order, and the lost ways it emptied unsent."""
+    __slots__ = ("operation", "cycle", "kind", "items", "cleared")
 
-    def __init__(self, operation, cycle, kind, items):
+    def __init__(self, operation, cycle, kind, items, cleared=()):
         self.operation = operation
         self.cycle = cycle
         self.kind = kind
         self.items = sorted(items, key=lambda item: lane_of(item[0]))
+        self.cleared = list(cleared)
 
     def lanes(self):
         return [lane_of(location) for location, _ in self.items]
@@ -220,9 +226,32 @@ def records_of(items, first_seq, gen, state):
             for number, (location, flow) in enumerate(items)]
 
 
+def read_state(entry):
+    """Flow state of an entry as the record decision of the operation that reads it sees it.
+
+    A lost way whose stored valid bit reads one differs from every state an
+    operation can leave, so its invalidation or rewrite always queues a
+    record. One whose valid bit reads zero held no flow.
+    """
+    if entry.error == LOST:
+        return LOST_HELD if entry.stored_valid() else LOST_EMPTY
+    return flow_state(entry)
+
+
 def diff_states(before, after):
     """Locations whose valid bit, closing mark, fingerprint or member changed."""
-    return [(location, after[location]) for location in before if before[location] != after[location]]
+    items = []
+    for location, state in before.items():
+        if state == LOST_EMPTY:
+            state = EMPTY
+        if state != after[location]:
+            items.append((location, after[location]))
+    return items
+
+
+def silent_clears(before, after):
+    """Lost ways emptied with no record, because their stored valid bit read zero."""
+    return [location for location, state in before.items() if state == LOST_EMPTY and after[location] == EMPTY]
 
 
 # ----------------------------------------------------------------------------

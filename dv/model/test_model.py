@@ -6,8 +6,8 @@ import copy
 
 from model import fields as F
 from model import sync
-from model.ftab import (CODE_BITS, DATA_POSITIONS, LOST, Location, decode_syndrome, encode, hamming_position,
-                        syndrome)
+from model.ftab import (CODE_BITS, DATA_POSITIONS, LOST, VALID_BIT, Location, decode_syndrome, encode,
+                        hamming_position, syndrome)
 from model.hashes import (crc_bitwise, crc_bkt_a, crc_bkt_b, crc_fp, flow_hash, flow_key, keys_for_buckets,
                           pack_lookup, with_flags)
 from model.stl_model import (Build, StlModel, combined_load, ecn_term, effective_limit, flowlet_boundary,
@@ -1303,6 +1303,50 @@ def test_records_of_scan_and_walk_op():
     assert sync.records_of(sync.walk_items(model.table, 16), 50, 1, sync.WALK) == expected
 
 
+def lose(entry, flips):
+    entry.error = LOST
+    entry.flips = flips
+
+
+def test_records_of_lost_ways():
+    model = limited_pool([256])
+    changes = capturing(model)
+    keys = keys_for_buckets(limit_key(90), 13, 120, 120, count=3)
+    fps = [flow_hash(flow_key(key), 13).fp for key in keys]
+    for number, key in enumerate(keys):
+        decide(model, 1000 + number, key, status=F.P2C, member=256, insert=1)
+    first, second, third = Location(0, 0, 0, 120), Location(0, 1, 0, 120), Location(0, 0, 1, 120)
+    assert [change.items[0][0] for change in changes] == [first, second, third]
+
+    # A lost way that the lookup writes again with the same flow still sends its record
+    for flips in ((3, 5), (VALID_BIT, 5)):
+        lost, live = model.gcnt[F.GC_ECC_LOST], model.gcnt[F.GC_LIVE]
+        lose(model.table.entry(first), flips)
+        decide(model, 1100, keys[0], status=F.P2C, member=256, insert=1)
+        assert sync.records_of(changes[-1].items, 30, 1, sync.IN_SYNC) == [
+            hand_data(30, 1, 3, 0, 0, 0, 120, 1, 0, 256, fps[0])]
+        assert changes[-1].cleared == []
+        held = int(VALID_BIT not in flips)
+        assert model.gcnt[F.GC_ECC_LOST] == lost + held and model.gcnt[F.GC_LIVE] == live + 1 - held
+
+    # A hit beside two lost ways sends the one whose valid bit reads one, and the other goes unsent
+    lose(model.table.entry(first), (VALID_BIT, 40))
+    lose(model.table.entry(second), (3, 5))
+    decide(model, 1200, keys[2], status=F.HIT, member=256, hit=1)
+    assert sync.records_of(changes[-1].items, 31, 1, sync.IN_SYNC) == [hand_data(31, 1, 3, 0, 1, 0, 120)]
+    assert changes[-1].cleared == [first]
+
+    # The same for a scan op, with the flow inserted again in subtable B
+    decide(model, 1300, keys[0], status=F.P2C, member=256, insert=1)
+    assert changes[-1].items[0][0] == second
+    lose(model.table.entry(second), (3, 5))
+    lose(model.table.entry(third), (VALID_BIT, 5))
+    model.scan_op(120, 1400)
+    assert sync.records_of(changes[-1].items, 32, 1, sync.IN_SYNC) == [hand_data(32, 1, 3, 0, 1, 0, 120)]
+    assert changes[-1].cleared == [third]
+    assert model.table.live() == 0
+
+
 GEOM = Build().register_value() | 1 << 28
 
 
@@ -1355,6 +1399,30 @@ def test_standby_walk_gap_and_peer_state():
     assert gap == sync.sync_event(sync.CAUSE_GAP, sync.STANDBY, sync.OUT, 2, 17, sync.HEARTBEAT)
     assert model.sync_events[-1][1] == sync.sync_event(sync.CAUSE_UNEXPECTED, sync.STANDBY, sync.OUT, 2, 19,
                                                        sync.WALK_END)
+
+
+def test_standby_loss_needs_stored_valid():
+    model = standby_block()
+    fp = 0x5566778899AABBCC
+    model.sync_receive(hand_marker(2, 1, 1, 1, GEOM), 100)
+    model.sync_receive(hand_data(2, 1, 1, 0, 0, 1, 40, 1, 0, 300, fp), 101)
+    model.sync_receive(hand_data(3, 1, 1, 0, 1, 3, 40, 1, 0, 301, fp + 1), 102)
+    model.sync_receive(hand_marker(3, 4, 1, 1, GEOM), 103)
+    assert model.sync.standby_state == sync.IN_SYNC
+
+    # A lost way whose valid bit reads zero held no flow, so neither a sync op nor a scan op leaves IN_SYNC
+    lose(model.table.entry(Location(0, 0, 1, 40)), (VALID_BIT, 9))
+    model.sync_receive(hand_data(5, 1, 3, 0, 0, 2, 40, 1, 0, 302, fp + 2), 200)
+    lose(model.table.entry(Location(0, 0, 2, 40)), (9, VALID_BIT))
+    model.scan_op(40, 210)
+    assert model.sync.standby_state == sync.IN_SYNC and model.gcnt[F.GC_ECC_LOST] == 0
+    assert sync.CAUSE_ECC_LOST not in causes(model)
+
+    # One whose valid bit reads one takes the standby out
+    lose(model.table.entry(Location(0, 1, 3, 40)), (9, 10))
+    model.scan_op(40, 300)
+    assert model.sync.standby_state == sync.OUT and model.gcnt[F.GC_ECC_LOST] == 1
+    assert causes(model)[-1] == sync.CAUSE_ECC_LOST
 
 
 def test_standby_leaves_in_sync_on_walk_state():

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import os
+import random
 
 import cocotb
 
@@ -11,8 +12,8 @@ from env.pair import Mirror, PairBench
 from model import fields as F
 from model import sync
 from model.hashes import flow_hash, flow_key, lookup_pool, with_flags
-from test_soak import Soak, age, checkpoint, set_backpressure, set_registers, setup_pools, telemetry_task, \
-    traffic
+from test_soak import CODE_BITS, VALID_BIT, Soak, age, checkpoint, set_backpressure, set_registers, setup_pools, \
+    telemetry_task, traffic
 from test_sync_takeover import DRAIN_LIMIT, promote
 from test_sync_walk import check_promoted
 
@@ -29,6 +30,10 @@ class PairSoak(Soak):
     fail at the other, and the two configurations would part.
     """
 
+    def __init__(self, bench, build, seed):
+        super().__init__(bench, build, seed)
+        self.ecc_rng = random.Random(seed * 7919 + 61)
+
     def base_codes(self):
         return [code for code in super().base_codes() if code != F.ERR_RETIRING]
 
@@ -39,6 +44,21 @@ class PairSoak(Soak):
 # ----------------------------------------------------------------------------
 # Pair steps
 # ----------------------------------------------------------------------------
+
+async def inject(soak, kind):
+    """ECC_INJECT at the active only, a double-bit error with or without the valid bit, or any error."""
+    bench = soak.bench.active
+    rng = soak.ecc_rng
+    first, second = rng.sample([bit for bit in CODE_BITS if bit != VALID_BIT], 2)
+    double = int(kind != "single")
+    if kind == "valid bit":
+        first = VALID_BIT
+    value = 1 | first << 8 | second << 16 | double << 24
+    await bench.write(F.REG_ECC_INJECT, value)
+    bench.dut._log.info("%sECC_INJECT %#x (%s) at %d", bench.prefix, value, kind, bench.cycle)
+    soak.seen["injections"] += 1
+    soak.seen["valid bit"] += kind == "valid bit"
+
 
 async def in_sync(pair, host):
     """The pair IN_SYNC with nothing in flight, the tables equal, and the standby's registers as modelled."""
@@ -158,10 +178,12 @@ async def test_sync_soak(dut):
     pair.ab.set_pause(random_pause(seed + 5, LINK_BUSY))
     pair.ba.set_pause(random_pause(seed + 6, LINK_BUSY))
 
-    # A round with commands, then a pass of the scanner that purges every retired slot before the takeover.
-    # ECC injections are left to test_sync_ecc, because an injected valid bit at the active parts the
-    # record stream from the model's operations, a case not yet explained.
-    await traffic(soak, LOOKUPS_PER_ROUND)
+    # A round with commands in two halves, each after an injection, then a pass of the scanner that meets
+    # both lost ways at the active and purges every retired slot before the takeover
+    await inject(soak, "double")
+    await traffic(soak, LOOKUPS_PER_ROUND // 2)
+    await inject(soak, "valid bit")
+    await traffic(soak, LOOKUPS_PER_ROUND - LOOKUPS_PER_ROUND // 2)
     await in_sync(pair, host)
     await age(soak, 0)
     await host.active.scan_every_bucket()
@@ -169,6 +191,7 @@ async def test_sync_soak(dut):
     await in_sync(pair, host)
 
     # The takeover in mid-stream, with no command in the round
+    await inject(soak, "double")
     kept = await takeover(pair, host, soak, soak.lookups(LOOKUPS_PER_ROUND))
     await in_sync(pair, host)
     await age(soak, 2)
@@ -176,6 +199,7 @@ async def test_sync_soak(dut):
 
     # A round with commands at the new active
     await set_registers(soak)
+    await inject(soak, soak.ecc_rng.choice(("single", "double", "valid bit")))
     await traffic(soak, LOOKUPS_PER_ROUND)
     await in_sync(pair, host)
     await checkpoint(soak)
@@ -198,3 +222,9 @@ async def test_sync_soak(dut):
                   pair.a.scoreboard.lookups_checked, pair.b.scoreboard.lookups_checked, kept,
                   soak.limit_tally["LIMIT"], counters)
     assert pair.a.model.sync.counters[sync.SC_SENT] and pair.b.model.sync.counters[sync.SC_SENT]
+
+    # The injections lost a flow, and emptied a way whose valid bit read zero with no record
+    lost = pair.a.model.gcnt[F.GC_ECC_LOST] + pair.b.model.gcnt[F.GC_ECC_LOST]
+    unsent = sum(pair.checker(bench).unsent_clears for bench in (pair.a, pair.b))
+    dut._log.info("injections %s: %d flows lost, %d lost ways emptied unsent", soak.seen, lost, unsent)
+    assert lost and unsent, f"{lost} flows lost and {unsent} ways emptied unsent after {soak.seen['injections']} injections"
