@@ -14,11 +14,9 @@ register header for software is [sw/stl_regs.h](sw/stl_regs.h).
 
 ## Contents
 
-This is release 1.0 of the block with four later features added: flowlet
-mode, the forced scan slot, slow-start with connection limits, and the ECN
-mark rate as a second load key. A fifth, active-standby state sync, is built
-and tested but not yet closed: it has no layout run, no equivalence proof and
-no power test of its own yet (see known issues). It holds:
+This is release 1.0 of the block with five later features added: flowlet
+mode, the forced scan slot, slow-start with connection limits, the ECN mark
+rate as a second load key, and active-standby state sync. It holds:
 
 - the RTL of all ten units, the connection count unit and the state sync
   unit wired into `stl_top`, in the default, minimal and layout builds, the
@@ -115,9 +113,12 @@ figures and the make target that measured them.
   Gaps, bad records, timeouts and ECC losses take it out of sync, and the
   active walks again. On promotion the standby drains its sync ops, restamps
   its table and takes lookups within 40 clocks, and a flow keeps its member
-  when the pair was in sync. The protocol was checked with two Murphi models
-  (`make model`). The build without the flow table refuses the roles and
-  discards every record.
+  when the pair was in sync. A flow that a standby promoted out of sync holds
+  at several locations is decided on the first of them. A walk that waits
+  for room on a stuck link for SYNC_TIMEOUT clocks is abandoned, so the
+  active's scanner never stops for the standby. The protocol was checked
+  with two Murphi models (`make model`). The build without the flow table
+  refuses the roles and discards every record.
 
 Four build parameters remove features: `HAS_TREE`, `HAS_WEIGHT`, `HAS_ECC` and
 `HAS_FTAB`. Two builds ship. The default build has all four. The minimal build
@@ -249,10 +250,8 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | The live count store is large at full size | The count store is a live-value table of three banks with a replica for each of four readers, plus the limits and ramp records, all in 1R1W macros: 304 macros at full size and 19 in the layout build (`make synth`, `make pnr-synth`). The full-size build grew from 761,535 to 1,172,570 cells. Counts kept per source were estimated larger and were not built. |
 | The insertion delays come from the first layout run | The constraints take 500 ps (WC) and 300 ps (BC) from the clock tree of run 10 (441 to 560 ps and 263 to 339 ps). Run 11, whose figures are given above, built a tree of 420 to 537 ps at WC and 267 to 330 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners, and no third run was made. |
 | Count and ECC tests of the connection limits run in the layout build only | test_conn_counts needs about nine scanner passes for purging and retirement, about 74,000 clocks each at full size, so it runs in the layout build only, and its lines do not count in `make coverage`, which merges the default and minimal builds. |
-| A SYNC event can be lost uncounted | The sync unit keeps its SYNC events in a queue of four places until the event queue of the output unit takes them, which it does in every clock in which the flow table and the selector do not both raise an event. A SYNC event that finds those four places full is lost without being counted in EVENT_DROP. No test reaches this case. |
-| A walk stops the scanner while it waits for room | While a walk waits for room in the record queue (Stilton-LB Interface Specification, section 14.4), no scan op is issued, forced or not, so the pass and retirement bounds of section 6.7 do not hold while the link is slower than the changes. |
-| Some sync settings can leave a pair out of sync | With SYNC_STATUS_PERIOD at zero a lost STATUS is never sent again, and with SYNC_HB and SYNC_TIMEOUT both at zero a lost last record before a quiet spell is never seen. The reset values avoid both, and Stilton-LB Interface Specification, section 14.11, states the safe settings. |
-| A flow held twice after a promotion out of sync | A standby promoted while not IN_SYNC can hold one flow at two locations, and a lookup of it is decided on the bitwise OR of both entries, so it can be given a member that neither copy holds (Stilton-LB Interface Specification, section 14.10). The affinity promise holds only for a promotion in IN_SYNC. |
+| Some sync settings can leave a pair out of sync | With SYNC_STATUS_PERIOD at zero a lost STATUS is never sent again, with SYNC_HB and SYNC_TIMEOUT both at zero a lost last record before a quiet spell is never seen, and with SYNC_TIMEOUT at zero a walk that waits on a stuck link holds the active's scanner for as long as the link stays stuck. The reset values avoid all three, and Stilton-LB Interface Specification, section 14.11, states the safe settings. |
 | The two-core CI time was not measured with the state sync | The state sync adds 17 test runs, one proof and ten planted faults. The clean-clone `.ci/run` of this landing took 992 s with 6,826 s of CPU on eight cores, against 10,148 s of CPU for the two-core run of the last release (5,132 s), but CPU figures of runs on a shared machine differ by 20 to 60%, so the two-core time was not derived from it, and it was not measured. |
-| No power test with sync ACTIVE | The power test (`make test`, test_power) was not run with the state sync ACTIVE, so the sync enables and the three enables under sync are not printed. In ALONE and STANDBY the change capture of the selector holds its registers, and in ACTIVE it loads on every decided operation. |
+| A flow lost at the active with its stored valid bit cleared stays on the standby | A double error that clears the stored valid bit of a way makes the way read as having held no flow (Stilton-LB Interface Specification, section 6.4). When the active empties it, no record is sent (section 14.3), so the standby keeps the flow, with the member that the active gave it, until a walk or a later write of that location. LIVE stays one high at the active, as for any such way. |
+| Each walk start on a stuck link costs the scanner up to SYNC_TIMEOUT clocks | While a walk waits for room in the record queue no scan op is issued. The wait ends after SYNC_TIMEOUT clocks (4,096 at reset) with a STALL event, and STATUS records start no new walk until a record has left, but a host write of SYNC_CTRL.WALK starts one at once, so each such write can hold the scanner for SYNC_TIMEOUT + 4 clocks (Stilton-LB Interface Specification, sections 6.7 and 14.4). |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
