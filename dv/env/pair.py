@@ -130,7 +130,17 @@ class SyncChecker:
         self.ops.append(change)
 
     def write(self, address, value, cycle):
+        # A role write takes effect at the edge its response rose, a clock or two before the bench returns
+        if address & 0xFFC == F.REG_SYNC_ROLE:
+            cycle = self.response_edge(address, value, cycle)
         self.add(cycle, "write", (address, value))
+
+    def response_edge(self, address, value, cycle):
+        for edge, written, data in reversed(self.bench.monitor.write_responses):
+            if edge <= cycle and written == address & 0xFFC and data == value & 0xFFFFFFFF:
+                return edge
+        self.fail(f"no response seen for the write of {value:#x} to {address:#05x} by {cycle}")
+        return cycle
 
     def taken(self, cycle, raw, offered=None):
         # A record held offered keeps the fields it was offered with, as AXI4-Stream requires
@@ -235,7 +245,11 @@ class SyncChecker:
         self.note_states(cycle)
 
     def leave_active(self, cycle):
-        """The queue is discarded at a role write, except a record already offered, which still leaves."""
+        """The queue is discarded at the role edge, except a record offered by that edge, which still leaves.
+
+        Walk ops are known only from the stream, so one whose records had not
+        started to leave is missing from the count.
+        """
         waiting = list(self.pending or [])
         self.pending = None
         while self.ops and self.ops[0].cycle < cycle:
@@ -244,7 +258,7 @@ class SyncChecker:
                 waiting += [(location, flow, change) for location, flow in change.items]
             self.take_op(change)
         self.block.discarded(len(waiting))
-        self.leftover = (waiting[0], cycle + 8) if waiting else None
+        self.leftover = (waiting[0] if waiting else None, cycle)
         self.active_since = None
         self.walk_gen = None
         self.walk_index = None
@@ -367,15 +381,19 @@ class SyncChecker:
         if not record.crc_ok:
             self.fail(f"record with a bad CRC sent at {cycle}: {record}")
         if self.leftover is not None and record.kind != sync.STATUS:
-            (location, flow, _), deadline = self.leftover
+            waiting, edge = self.leftover
             self.leftover = None
-            if cycle > deadline:
-                self.fail(f"{record} left at {cycle}, after the queue was discarded")
-            self.check_data(cycle, record, location, flow)
-            self.block.count(sync.SC_DROPPED, -1)
-            self.block.sent(record, cycle)
-            self.last_emission = cycle
-            return
+
+            # The sample that first saw tvalid follows the edge that raised it
+            offered = self.offered.get(cycle, cycle) - 1
+            if offered <= edge:
+                self.offered.pop(cycle, None)
+                self.held(cycle, record, waiting)
+                return
+            if block.role != sync.ACTIVE:
+                self.fail(f"{record} offered at edge {offered} and sent at {cycle}, after the block left ACTIVE "
+                          f"at edge {edge}")
+                return
         if block.role == sync.STANDBY:
             self.check_status(cycle, record)
             return
@@ -408,6 +426,21 @@ class SyncChecker:
         else:
             self.fail(f"record of kind {record.kind} sent at {cycle} by the active")
         self.common(cycle, record)
+
+    def held(self, cycle, record, waiting):
+        """The record offered when the block left ACTIVE, which stays until it is transferred."""
+        block = self.block
+        if record.seq != block.next_seq():
+            self.fail(f"{record} held across the role write and sent at {cycle}, expected seq {block.next_seq()}")
+        if record.kind == sync.DATA:
+            if waiting is None:
+                self.fail(f"{record} held across the role write and sent at {cycle}, no record was queued")
+            else:
+                location, flow, _ = waiting
+                self.check_data(cycle, record, location, flow)
+                block.count(sync.SC_DROPPED, -1)
+        block.sent(record, cycle)
+        self.last_emission = cycle
 
     def common(self, cycle, record):
         """Sequence, state, generation and geometry of every record of the active."""

@@ -294,8 +294,10 @@ async def test_duplicate_first_copy(dut):
         places = (free_way(table, 0, digest.bucket_a, taken), free_way(table, 1, digest.bucket_b, taken))
         flows[label] = (lookup, digest.fp, places, members)
 
-    # The copies reach the standby as DATA records of their own, behind a gap
+    # The copies reach the standby as DATA records of their own, behind a gap. Both links are cut first,
+    # so the standby's STATUS starts no walk and the active's queue is empty at the ALONE write.
     pair.ab.enabled = False
+    pair.ba.enabled = False
     await pair.quiesce()
     block = standby.model.sync
     seq = (block.accepted_seq + 3) & 0xFFFF
@@ -311,8 +313,7 @@ async def test_duplicate_first_copy(dut):
             assert entry.valid and entry.fp == fp and entry.member == member, f"{label}: copy in {place!r}"
     assert (await pair.sync_state(standby)) == sync.OUT
 
-    # Promotion out of sync, with both links cut
-    pair.ba.enabled = False
+    # Promotion out of sync
     await pair.write_role(active, sync.ALONE)
     await pair.write_role(standby, sync.ACTIVE)
     status = await standby.read(F.REG_SYNC_STATUS)
