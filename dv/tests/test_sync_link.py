@@ -495,4 +495,4 @@ async def test_walk_stall(dut):
     assert active.model.sync.gen == (gen + 1) & 0xFF
     pair.check_tables(active, standby)
     await pair.finish()
-    reached("sync_stall")
+    reached("walk abandoned by a stall")

@@ -316,4 +316,4 @@ async def test_sync_event_drop(dut):
         f"EVENT_DROP {drops}, the model gives {dropped} for {len(raised)} raised and {len(seen)} delivered"
     await bench.check_counters()
     await sync_finish(bench, link, counters=False)
-    reached("sync_event_lost")
+    reached("SYNC event lost at the sync unit's queue")
