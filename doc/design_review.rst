@@ -38,8 +38,8 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification. H6 to H11 were found later in the RTL of the selector and of
-the state sync, H6 to H8 by review and H9 to H11 by tests, and their fixes
+specification. H6 to H12 were found later in the RTL of the selector and of
+the state sync, H6 to H8 by review and H9 to H12 by tests, and their fixes
 are part of the specification, the model and the RTL.
 
 2 Findings
@@ -683,3 +683,18 @@ Section numbers refer to Stilton-LB Interface Specification.
        op or a forced slot, and walk ops follow ``W = max(9, WALK_INTVL)``
        alone (14.4). A bound checker holds walk ops at least ``W`` apart.
      - ``test_sync_link.test_walk_stall``
+   * - H12
+     - ALONE is written at an ACTIVE block while a walk sends a record in
+       every clock. The role changes an edge after the write response rises,
+       and in that clock the emitter still loaded the next record from the
+       queue. A record was therefore offered by a block that had left ACTIVE
+       and was sent, SYNC_SEQ.SENT moved past it, and SYNC_DROPPED counted one
+       record too few. A write of STANDBY behaved the same.
+     - medium
+     - From the response edge of a role write that leaves ACTIVE the emitter
+       loads nothing. The record already offered stays until it is
+       transferred, and the record that would have followed stays in the
+       queue and is counted with the discard (14.10). A bound checker and the
+       queue proof check that no record is offered after the demotion.
+     - ``test_sync_review.test_demote_while_streaming``, the queue proof
+       (``formal/sync``)

@@ -115,6 +115,8 @@ module stl_sync #(
 
     assign sync_active = (role_next == `STL_ROLE_ACTIVE);
 
+    wire leaving = is_active && !sync_active;
+
     // ------------------------------------------------------------------------
     // Receiver
     // ------------------------------------------------------------------------
@@ -313,6 +315,7 @@ module stl_sync #(
                 .clk                (clk),
                 .rst                (rst),
                 .role               (role_reg),
+                .leaving            (leaving),
                 .geom               (GEOM),
                 .sync_hb            (sync_hb),
                 .sync_status_period (sync_status_period),
@@ -385,7 +388,7 @@ module stl_sync #(
                                  chg_stash, chg_state, chg_walk, chg_walk_first, chg_walk_last,
                                  chg_walk_gen, sop_ready, sop_done,
                                  sync_hb, sync_status_period, status_now, rec_loc, rec_flow,
-                                 sop_push, rx_in_flight, start_loaded};
+                                 sop_push, rx_in_flight, start_loaded, leaving};
         end
     endgenerate
 

@@ -8,6 +8,7 @@ module stl_sync_emit (
     input  wire                     rst,
 
     input  wire [1:0]               role,
+    input  wire                     leaving,
     input  wire [31:0]              geom,
     input  wire [15:0]              sync_hb,
     input  wire [15:0]              sync_status_period,
@@ -76,11 +77,17 @@ module stl_sync_emit (
     // ------------------------------------------------------------------------
     wire head_marker  = (head_item != ITEM_DATA);
     wire head_current = (active_state == `STL_SS_WALK) && (head_gen == active_gen);
-    wire head_take    = is_active && head_valid && out_free;
+
+    // The role changes an edge after the write response rises, and from that
+    // response edge on only the record already offered may leave. A block
+    // leaving ACTIVE therefore loads nothing in its last active clock, and
+    // the head stays in the queue to be counted with the discard.
+    wire sending      = is_active && !leaving;
+    wire head_take    = sending && head_valid && out_free;
 
     // A marker of a walk that is no longer running is popped unsent
     wire load_head    = head_take && (!head_marker || head_current);
-    wire load_hb      = is_active && !head_valid && out_free && hb_due;
+    wire load_hb      = sending && !head_valid && out_free && hb_due;
     wire load_status  = is_standby && out_free && status_due;
     wire load         = load_head || load_hb || load_status;
 

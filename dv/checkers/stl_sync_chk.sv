@@ -75,6 +75,11 @@ module stl_sync_chk #(
     sync_out_held: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_sync_tvalid && !m_sync_tready |=> m_sync_tvalid && $stable(m_sync_tdata));
 
+    // A record newly offered at an edge after the role left ACTIVE would leave a discarded queue
+    sync_out_new_only_active: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_sync_tvalid && !$past(m_sync_tvalid && !m_sync_tready) &&
+        m_sync_tdata[`STL_SR_KIND] != `STL_SRK_STATUS |-> role == `STL_ROLE_ACTIVE);
+
     sync_out_crc: assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_sync_tvalid |-> m_sync_tdata[`STL_SR_CRC] == record_crc(m_sync_tdata[`STL_SR_BODY]));
 

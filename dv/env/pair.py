@@ -269,7 +269,8 @@ class SyncChecker:
                 waiting += [(location, flow, change) for location, flow in change.items]
             self.take_op(change)
         self.block.discarded(len(waiting))
-        self.leftover = (waiting[0] if waiting else None, cycle)
+        walking = self.walk_gen is not None or self.walk_index is not None
+        self.leftover = (waiting[0] if waiting else None, cycle, walking)
         self.stale.clear()
         self.active_since = None
         self.walk_gen = None
@@ -401,14 +402,14 @@ class SyncChecker:
         if not record.crc_ok:
             self.fail(f"record with a bad CRC sent at {cycle}: {record}")
         if self.leftover is not None and record.kind != sync.STATUS:
-            waiting, edge = self.leftover
+            waiting, edge, walking = self.leftover
             self.leftover = None
 
             # The sample that first saw tvalid follows the edge that raised it
             offered = self.offered.get(cycle, cycle) - 1
             if offered <= edge:
                 self.offered.pop(cycle, None)
-                self.held(cycle, record, waiting)
+                self.held(cycle, record, waiting, walking)
                 return
             if block.role != sync.ACTIVE:
                 self.fail(f"{record} offered at edge {offered} and sent at {cycle}, after the block left ACTIVE "
@@ -447,13 +448,22 @@ class SyncChecker:
             self.fail(f"record of kind {record.kind} sent at {cycle} by the active")
         self.common(cycle, record)
 
-    def held(self, cycle, record, waiting):
-        """The record offered when the block left ACTIVE, which stays until it is transferred."""
+    def held(self, cycle, record, waiting, walking=False):
+        """The record offered when the block left ACTIVE, which stays until it is transferred.
+
+        The first record of a walk op whose records had not started to leave
+        is known only now, and the other eight of that op were discarded.
+        """
         block = self.block
         if record.seq != block.next_seq():
             self.fail(f"{record} held across the role write and sent at {cycle}, expected seq {block.next_seq()}")
         if record.kind == sync.DATA:
-            if waiting is None:
+            if waiting is None and walking and self.walk_first(record):
+                items = walk_items_of(self.mirror, record.location.index)
+                location, flow = items[0]
+                self.check_data(cycle, record, location, flow)
+                block.discarded(len(items) - 1)
+            elif waiting is None:
                 self.fail(f"{record} held across the role write and sent at {cycle}, no record was queued")
             else:
                 location, flow, _ = waiting

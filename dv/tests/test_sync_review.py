@@ -1,11 +1,11 @@
 # ============================================================================
-# test_sync_review.py : cases of the state sync review, H1 to H5
+# test_sync_review.py : cases of the state sync review, H1 to H12
 # ============================================================================
 
 import cocotb
 
 from env.cover import reached
-from env.pair import PairBench
+from env.pair import LEAVE_LATEST, PairBench
 from model import fields as F
 from model import sync
 from model.ftab import Location
@@ -362,3 +362,91 @@ async def test_duplicate_first_copy(dut):
     pair.ba.enabled = True
     await pair.finish()
     reached("promotion out of sync")
+
+
+# ----------------------------------------------------------------------------
+# H12: ALONE written while records stream out one a clock
+# ----------------------------------------------------------------------------
+
+def taken_after(link, edge, limit=None):
+    return [(cycle, sync.Record(raw)) for cycle, raw in link.taken
+            if cycle > edge and (limit is None or cycle < limit)]
+
+
+async def demote_and_check(pair, active, release=None):
+    """Write ALONE at the active and check that at most the record offered at the response edge leaves.
+
+    With release set the link is held at the write and freed that many
+    clocks after it, so the offered record waits across the role change.
+    """
+    await active.write(F.REG_SYNC_ROLE, sync.ALONE)
+    edge = active.monitor.write_responses[-1][0]
+    if release is not None:
+        await active.clocks(release)
+        pair.ab.hold = False
+    await pair.quiesce()
+    after = taken_after(pair.ab, edge)
+
+    # The sample one clock after an edge shows the record offered there
+    if release is None:
+        late = [(cycle, record) for cycle, record in after if cycle > edge + 1]
+        assert not late, f"records left after the role edge {edge}: {late}"
+    assert len(after) <= 1, f"{len(after)} records left after the role edge {edge}"
+    return edge, after
+
+
+@cocotb.test()
+async def test_demote_while_streaming(dut):
+    pair, build, known = await pair_in_sync(dut, 757)
+    active, standby = pair.a, pair.b
+    block = active.model.sync
+
+    # Inserts queued behind a held link, then drained at one record a clock. Every lookup is decided long
+    # before the write, so the model knows the whole queue, and the STATUS of the standby is kept away.
+    pair.ba.enabled = False
+    for release, delay in ((4, 0), (None, 0), (None, 5), (None, 11)):
+        pair.ab.hold = True
+        await active.clocks(8)
+        flows = [active.random_flow(POOL, flags=F.SYN) for _ in range(30)]
+        known += flows
+        await active.run_lookups(flows)
+        await active.clocks(LEAVE_LATEST)
+        if release is None:
+            pair.ab.hold = False
+            await active.clocks(8 + delay)
+        sent_before = len(pair.ab.taken)
+        edge, after = await demote_and_check(pair, active, release)
+        sent = len(pair.ab.taken) - sent_before
+        dut._log.info("held %s, delay %d: %d records sent, %d after the role edge %d", release is not None,
+                      delay, sent, len(after), edge)
+        assert after, f"no record was offered at the role edge {edge}"
+        assert sent < len(flows), "the queue had emptied before the write"
+        await pair.check_sync_registers(active)
+        await active.write(F.REG_SYNC_ROLE, sync.ACTIVE)
+        await pair.quiesce()
+
+    # A walk that the host starts, paced at nine clocks with nine records an op, so the link takes one a
+    # clock. Walk ops that had queued but not started to leave are not seen by the stream checks, so the
+    # drop count may exceed the model's by whole walk ops, as many as can be issued in the records' delay.
+    pair.ba.enabled = True
+    await resync(pair, known)
+    spacing = max(sync.WALK_SPACING, block.walk_intvl)
+    for delay in (0, 3, 7, 8):
+        await active.write(F.REG_SYNC_CTRL, 1)
+        await active.clocks(300 + delay)
+        assert (await pair.sync_state(active)) == sync.WALK
+        pair.ba.gate = True
+        edge, after = await demote_and_check(pair, active)
+        pair.ba.gate = False
+        assert after, f"no record was offered at the role edge {edge}"
+        dropped = await active.read(F.REG_SCNT_BASE + 4 * sync.SC_DROPPED)
+        unseen = dropped - block.counters[sync.SC_DROPPED]
+        dut._log.info("delay %d: %s left after the role edge %d, %d walk records unseen by the stream", delay,
+                      after[0][1], edge, unseen)
+        assert unseen % sync.LANES == 0 and 0 <= unseen <= sync.LANES * (LEAVE_LATEST // spacing + 1), \
+            f"SYNC_DROPPED {dropped}, the model counts {block.counters[sync.SC_DROPPED]}"
+        block.discarded(unseen)
+        await pair.check_sync_registers(active)
+        await pair.write_role(active, sync.ACTIVE)
+        await resync(pair, known)
+    await pair.finish()

@@ -485,6 +485,7 @@ module stl_sync_formal (
                                      (scnt_flat[`STL_SCNT_DROPPED*32 +: 32] ==
                                       {{(32 - POS_W){1'b0}}, dropped + queued - sent - data_offered}));
             data_held: assert (!held || (m_sync_tvalid && (m_sync_tdata == held_data)));
+            nothing_offered_after_demotion: assert (!(demoted && new_record));
 
             // Queue storage, as in the queue's own checker
             no_write_to_full_lane: assert (!enqueue || ((enter_mask & full_lanes) == {LANES{1'b0}}));
