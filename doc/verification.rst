@@ -1602,7 +1602,11 @@ test_sync_takeover      layout   promotion in IN_SYNC under traffic,            
                                  active with the port low at once, the queue
                                  counted in SYNC_DROPPED and the offered record
                                  kept, a walk back to it, and ALONE written at
-                                 a standby as a promotion
+                                 a standby as a promotion. Limited pools past
+                                 their limits at the active, then the exact
+                                 live count, limit and state of every slot on
+                                 the new active and LIMIT decisions there
+                                 (``test_takeover_conn_limits``)
 test_sync_review        layout   H1: the standby's commit of a new member lags   H1, H2, H3,
                                  the active's across a scanner pass of the       H5
                                  standby, both tables equal by a dump
@@ -1620,7 +1624,28 @@ test_sync_review        layout   H1: the standby's commit of a new member lags  
                                  H5: a record in every clock with SCAN_FORCE
                                  set, standby scan ops exactly M apart with
                                  ``s_sync_tready`` low at each
-                                 (``test_h5_standby_scan_ops``)
+                                 (``test_h5_standby_scan_ops``). H6: copies
+                                 of five flows on members of two pools,
+                                 decided on the first copy, with rehomes,
+                                 RST and FIN on it and no member outside the
+                                 pool (``test_duplicate_first_copy``). H12:
+                                 ALONE written at four phases of a record
+                                 stream and of a walk, with only the offered
+                                 record leaving (``test_demote_while_streaming``)
+test_sync_ecc           layout   single-bit errors planted by ECC_INJECT in      6.4, 14.6,
+                                 the standby's sync op writes, met by a sync     14.7, 14.9,
+                                 op and by the standby's scanner, scrubbed,      H9
+                                 the pair IN_SYNC (``test_standby_ecc_corrected``),
+                                 and double-bit errors taking the standby to
+                                 OUT_OF_SYNC with ECC_LOST and a walk restoring
+                                 both entries (``test_standby_ecc_lost``)
+test_sync_soak          layout   one seed (21) of the random soak at an active   14.10, 14.12,
+                                 with the standby attached and the link 80%      H10
+                                 ready, ECC injections at the active, a
+                                 takeover at a seeded point and traffic on at
+                                 the new active, the flow count invariant at
+                                 both blocks and every replicated flow on its
+                                 member
 test_sync_cex           layout   the counterexamples of the state sync models    14.4, 14.9,
                                  replayed with forged records. At an ACTIVE      14.14
                                  block in each state, STATUS(WALK, g),
