@@ -1631,12 +1631,14 @@ test_sync_review        layout   H1: the standby's commit of a new member lags  
                                  pool (``test_duplicate_first_copy``). H12:
                                  ALONE written at four phases of a record
                                  stream and of a walk, with only the offered
-                                 record leaving (``test_demote_while_streaming``)
+                                 record leaving
+                                 (``test_demote_while_streaming``)
 test_sync_ecc           layout   single-bit errors planted by ECC_INJECT in      6.4, 14.6,
                                  the standby's sync op writes, met by a sync     14.7, 14.9,
                                  op and by the standby's scanner, scrubbed,      H9
-                                 the pair IN_SYNC (``test_standby_ecc_corrected``),
-                                 and double-bit errors taking the standby to
+                                 the pair IN_SYNC
+                                 (``test_standby_ecc_corrected``), and
+                                 double-bit errors taking the standby to
                                  OUT_OF_SYNC with ECC_LOST and a walk restoring
                                  both entries (``test_standby_ecc_lost``)
 test_sync_soak          layout   one seed (21) of the random soak at an active   14.10, 14.12,
