@@ -39,8 +39,8 @@ export POST_PDN_TCL     = $(SYN_DIR)/macro_pins.tcl
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# A density of 0.55 left global routing congested once the selector formed
-# the hit from every location (run 13), so cells are spread a little more
+# At a density of 0.55 the global route of the RTL with state sync ended
+# congested in run 13, so cells are spread a little more
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 export TNS_END_PERCENT  = 100
