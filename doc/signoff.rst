@@ -368,6 +368,57 @@ smoke replay of 6,205 clocks). The equivalence check of its routed netlist
 (``make equiv``) had not ended after 1,380 s of its 5,400 s budget when the
 work on this release stopped, so run 11 is not proved equal to the RTL.
 
+3.4 State sync
+--------------
+
+The RTL with the state sync was laid out four times with the constraints and
+settings of run 11. Run 12 was made on the first RTL with the state sync
+(commit 19fcfb6). Its power replay first failed, because the replay bench
+left the sync ports of ``stl_top`` open, so ``s_sync_tvalid`` read X on the
+netlist. The bench and the port trace now carry the sync ports, and the
+replay of run 12 then had no mismatch. Runs 13 to 15 were made on the final
+RTL (commit 47ee350), which adds the first-location hit of the selector, the
+walk stall, the counted SYNC event losses, the walk pacing and the emitter's
+stop at a role change. Run 13, at the placement density of 0.55 used so far,
+ended its global route with congestion (18,211 tracks over on 13,465 gcell
+edges). Run 14 took a density of 0.50 and met every limit. Run 15, at 0.46,
+finished its flow with no router DRC violation and a setup slack of +80.11 ps
+at WC, and was stopped in its power replay, so 0.50 was kept. A run at commit 4abdc5d was stopped in its
+last step when the RTL changed. The figures of runs 12 and 14 are listed
+below (``make pnr``).
+
+=============================  ==========================  ==========================
+Figure                         Run 12                      Run 14
+=============================  ==========================  ==========================
+Standard cells                 714,850                     715,161
+Register-file macros           237                         237
+Cell area                      156,931 um2                 157,601 um2
+Core area, utilization         365,261 um2, 43.0%          366,927 um2, 43.0%
+Placement density              0.55                        0.50
+Signal nets, routed            690,553 of 690,553          700,655 of 700,655
+Router DRC violations          0                           0
+Setup slack, WC and BC         +143.23 ps, +533.79 ps      +143.91 ps, +543.21 ps
+Hold slack, WC and BC          +44.00 ps, +4.79 ps         +42.59 ps, +6.73 ps
+Ports, setup and hold at WC    +143.23 ps, +81.50 ps       +175.87 ps, +94.16 ps
+Ports, setup and hold at BC    +733.79 ps, +33.90 ps       +743.21 ps, +30.61 ps
+Hold buffers                   56,405                      58,236
+Clock tree at the registers    449 to 523 ps at WC,        477 to 554 ps at WC,
+                               274 to 325 ps at BC         292 to 349 ps at BC
+Power at WC and BC             876 mW, 945 mW              877 mW, 947 mW
+Flow run time                  16.5 minutes                12.7 minutes
+=============================  ==========================  ==========================
+
+The synthesis of the final RTL gave 563,784 cells, 130,425 registers and 237
+register-file macros, 18 of them the sync record queue, and +9 ps by the
+layout estimate (``make pnr-synth``). The power of each run comes from the
+power test at an ALONE block, with its flowlet, limited and ECN-keyed pools,
+replayed on the routed netlist in 33,509 clocks without a mismatch, and the
+register-file macros take 764 mW of it at both corners. The routed netlist of
+run 14 was proved equal to the RTL (``make equiv``, 237 macros compared at
+their pins, in about four minutes), and the synthesized netlist of the final
+RTL passed ``make gates`` (reset from X and the smoke replay of 6,221 clocks).
+Run 12 was not checked for equivalence.
+
 4 Equivalence and gate-level tests
 ==================================
 
