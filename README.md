@@ -191,6 +191,7 @@ the customer's requirements.
 | Scanner pace under a lookup every clock, one new flow in four | the table settles below its size and aging keeps pace with inserts | after warm-up 5,120 flows inserted and 5,165 aged, LIVE at most 1,765 of 4,104 places, no eviction, at M 20 (layout build) | `make test` (test_scan_pace) |
 | Power enables, P2C pool | each at most 10% of clocks | sampler 4.8%, tree 6.2%, table 4.8%; count store writes 4.8%, ramp walker 0.0% (printed) | `make test` (test_power) |
 | Power enables, least-loaded pool | each at most 10% of clocks | sampler 4.9%, tree 7.8%, table 4.9%; count store writes 4.9%, ramp walker 0.0% (printed) | `make test` (test_power) |
+| Power enables with the state sync ACTIVE, P2C and least-loaded pools | each at most 10% of clocks, sync enables printed | sampler 4.8% and 4.9%, tree 6.2% and 7.8%, table 4.8% and 4.9%; sync queue writes and sync transfers 4.8% and 4.9%, sync ops 0.0%, and every sync enable 0.0% at an ALONE block (default build) | `make test` (test_power) |
 | Power enables, flowlet pool (gap 4, flowlet tick of 64 clocks) | printed | sampler 56.1%, tree 6.2%, table 93.4%, count store writes 50.3% (see known issues) | `make test` (test_power) |
 | Fabric paths in closed loop, flowlet pool | no flow's packets out of order, busiest path printed | 0 packets out of order in 13,061; time-averaged busiest path 1.74x the mean in flowlet mode and 1.70x in normal mode | `make test` (test_fabric) |
 | Fabric paths, a few long flows carrying most packets | busiest path printed | 0 packets out of order; time-averaged busiest path 2.54x the mean in flowlet mode and 2.51x in normal mode (see known issues) | `make test` (test_fabric) |
