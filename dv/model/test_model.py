@@ -1597,6 +1597,13 @@ class QuietBench:
         self.scoreboard = QuietScoreboard()
         self.cycle = 0
         self.prefix = "a_"
+        self.monitor = QuietMonitor()
+
+
+class QuietMonitor:
+    def __init__(self):
+        self.write_responses = []
+        self.after_process = []
 
 
 def checked_stream():
@@ -1605,6 +1612,7 @@ def checked_stream():
     bench = QuietBench(model)
     checker = SyncChecker(bench, "a")
     model.call_cycle = 100
+    bench.monitor.write_responses.append((100, F.REG_SYNC_ROLE, sync.ACTIVE))
     model.write_register(F.REG_SYNC_ROLE, sync.ACTIVE)
     keys = keys_for_buckets(limit_key(90), 3, 5, 6, count=2)
     for number, key in enumerate(keys):
