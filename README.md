@@ -201,17 +201,17 @@ the customer's requirements.
 | State sync recovery after a reset of one block | printed | the pair was IN_SYNC again 4,687 and 7,807 clocks after the write of STANDBY (layout build) | `make test` (test_sync_link) |
 | State sync protocol models | every model under five minutes | 11 runs pass, the largest 5,162,363 states in 145 s on a loaded machine; each of the four counterexample runs stops on its counterexample | `make model` |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 877 mW at WC and 947 mW at BC (run 14), with the power test at an ALONE block (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,509 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 540 passed, 0 failed in the test lane of a clean-clone `.ci/run` of commit e835172 on eight cores (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues (987 s, 3,652 s of CPU) | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.9% and branch 94.1%, 75 of 75 cover points (18 of them the state sync's, taken from the test lane), in the same run | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in the same run. Row m62 of the state sync survived its first run and is killed by test_closing_across_pair, written for it (mutants/table.rst) | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane) pass with their cover tasks, in the same run | `make formal` |
+| Tests | every test passes | 558 passed, 3 failed in the test lane of the two-core clean-clone `.ci/run` of commit 47ee350 (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues. The 3 failures were model checks of the pair checker, whose stand-in bench lacked the monitor that the checker now reads, mended at 007c000 (67 passed) | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.8% and branch 94.1%, 77 of 77 cover points (20 of them the state sync's, taken from the test lane), in the same run | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in the same run. Rows m12, m37, m39 and m46 follow their lines to where the state sync fixes moved or amended them (mutants/table.rst) | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane, with a demotion at a free clock) pass with their cover tasks, in the same run | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +8.4 ps by the synthesis layout estimate at commit 5fe9c8a, whose RTL is that of this landing; -1,451 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 1,265,570 cells, 187,465 registers, 753,820 um2 and 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit 5fe9c8a | `make synth` |
 | Layout build after synthesis | | 563,784 cells, 130,425 registers, 237 register-file macros (19 of them the live count store and 18 the sync record queue), +9 ps by the layout estimate, at the RTL of this landing | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 700,655 of 700,655 signal nets routed, 0 router DRC violations, setup +143.91 ps and hold +42.59 ps at WC, setup +543.21 ps and hold +6.73 ps at BC, every port also met with the insertion delay of each corner (58,236 hold buffers, 43.0% utilization, run 14 at the RTL of this landing) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | the routed netlist of run 14 proved equal to the RTL of this landing, 237 macros compared at their pins, in about four minutes | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of this landing's RTL (reset from X and the smoke replay of 6,221 clocks, 2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 992 s for `make ci` on eight cores at e835172, 6,826 s of CPU (test 987 s, coverage 992 s, mutants 840 s, formal 413 s, elab and lint 66 s). Two cores were not measured at this landing; the last two-core figure is 5,132 s at 60f7bcf (see known issues) | `.ci/run` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 59.4 minutes for `.ci/run` pinned to two cores at commit 47ee350 (`make ci` 3,556 s, 7,049 s of CPU: test 3,554 s, coverage 3,555 s, mutants 3,532 s, formal 1,481 s, elab 92 s, lint 83 s), with layout runs on the other six cores of the machine | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
@@ -237,7 +237,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+8.4 ps, `make synth`) but not before buffering (-1,451 ps worst, at 5fe9c8a). The estimate was +22.4 ps before the selector formed its hit from the first matching location and +9.1 ps just after (commit 220a6bd), and its latest path now lies in the live count lanes. The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
-| The two-core CI run has little margin | `.ci/run` took 85.5 minutes of the 90 on two cores. Every later feature adds runs, so the next one must bring its own cut. About 57% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
+| The two-core CI run has about 30 minutes of margin | `.ci/run` took 59.4 minutes of the 90 on two cores at 47ee350, measured while layout runs used the machine's other six cores, so an idle machine may be a little faster. About 55% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
@@ -253,7 +253,6 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | The insertion delays come from an earlier layout run | The constraints take 500 ps (WC) and 300 ps (BC) from the clock tree of run 10 (441 to 560 ps and 263 to 339 ps). Run 14, whose figures are given above, built a tree of 477 to 554 ps at WC and 292 to 349 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners with those delays, so they were not taken again. |
 | Count and ECC tests of the connection limits run in the layout build only | test_conn_counts needs about nine scanner passes for purging and retirement, about 74,000 clocks each at full size, so it runs in the layout build only, and its lines do not count in `make coverage`, which merges the default and minimal builds. |
 | Some sync settings can leave a pair out of sync | With SYNC_STATUS_PERIOD at zero a lost STATUS is never sent again, with SYNC_HB and SYNC_TIMEOUT both at zero a lost last record before a quiet spell is never seen, and with SYNC_TIMEOUT at zero a walk that waits on a stuck link holds the active's scanner for as long as the link stays stuck. The reset values avoid all three, and Stilton-LB Interface Specification, section 14.11, states the safe settings. |
-| The two-core CI time was not measured with the state sync | The state sync adds 17 test runs, one proof and ten planted faults. The clean-clone `.ci/run` of this landing took 992 s with 6,826 s of CPU on eight cores, against 10,148 s of CPU for the two-core run of the last release (5,132 s), but CPU figures of runs on a shared machine differ by 20 to 60%, so the two-core time was not derived from it, and it was not measured. |
 | A flow lost at the active with its stored valid bit cleared stays on the standby | A double error that clears the stored valid bit of a way makes the way read as having held no flow (Stilton-LB Interface Specification, section 6.4). When the active empties it, no record is sent (section 14.3), so the standby keeps the flow, with the member that the active gave it, until a walk or a later write of that location. LIVE stays one high at the active, as for any such way. |
 | Each walk start on a stuck link costs the scanner up to SYNC_TIMEOUT clocks | While a walk waits for room in the record queue no scan op is issued. The wait ends after SYNC_TIMEOUT clocks (4,096 at reset) with a STALL event, and STATUS records start no new walk until a record has left, but a host write of SYNC_CTRL.WALK starts one at once, so each such write can hold the scanner for SYNC_TIMEOUT + 4 clocks (Stilton-LB Interface Specification, sections 6.7 and 14.4). |
 | Gaps in the directed tests | The hazard proofs leave eviction out, so an eviction followed by the same flow is checked only by `test_evict_distances` at distances 1 to 16. The exact record-to-root latency is tested only in the default build, and no exact figure is given for a record whose slot has a pending term in the tree key. The purge by the scanner of entries on slots that a commit left out of a range is not tested, because two scanner passes take about 17,000 clocks. |
