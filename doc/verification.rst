@@ -1880,12 +1880,17 @@ nine RAM instances (branches)
 5 Status
 ========
 
-The state sync tests of section 3.12 and the unit test of stl_sync are not
-in the runs below. Until they record the cover points of the state sync,
-``make coverage`` reports those points as missed.
+The latest ``.ci/run`` in a clean clone with an empty HOME, pinned to two
+cores at commit 47ee350, ran 115 lines of the test list. 558 tests passed and
+3 failed, and the two closed-loop runs failed as their known issues. The three
+failures were model checks of the pair checker, whose stand-in bench lacked
+the monitor that the checker reads, and were mended at commit 007c000.
+``make coverage`` reached 94.8% of lines, 94.1% of branches and 77 of 77
+cover points in the same run.
 
-The results of ``make test`` are listed below, from one run of ``.ci/run`` in
-a clean clone with an empty HOME at commit 42be0fe. 288 tests passed and none
+The table below is older. It lists the results of ``make test`` from one run
+of ``.ci/run`` in a clean clone with an empty HOME at commit 42be0fe, before
+the tests of the later features. 288 tests passed and none
 failed in 75 runs, and the two closed-loop runs failed as their known issues.
 The model's own checks run under pytest. The closed-loop figures are
 described in 3.1 and 3.2.
