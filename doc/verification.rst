@@ -1890,7 +1890,7 @@ cover points in the same run.
 
 The table below is older. It lists the results of ``make test`` from one run
 of ``.ci/run`` in a clean clone with an empty HOME at commit 42be0fe, before
-the tests of the later features. 288 tests passed and none
+the tests of connection limits, the ECN load key and the state sync. 288 tests passed and none
 failed in 75 runs, and the two closed-loop runs failed as their known issues.
 The model's own checks run under pytest. The closed-loop figures are
 described in 3.1 and 3.2.
