@@ -201,17 +201,17 @@ the customer's requirements.
 | State sync recovery after a reset of one block | printed | the pair was IN_SYNC again 4,687 and 7,807 clocks after the write of STANDBY (layout build) | `make test` (test_sync_link) |
 | State sync protocol models | every model under five minutes | 11 runs pass, the largest 5,162,363 states in 145 s on a loaded machine; each of the four counterexample runs stops on its counterexample | `make model` |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 877 mW at WC and 947 mW at BC (run 14), with the power test at an ALONE block (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,509 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 558 passed, 3 failed in the test lane of the two-core clean-clone `.ci/run` of commit 47ee350 (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues. The 3 failures were model checks of the pair checker, whose stand-in bench lacked the monitor that the checker now reads, mended at 007c000 (67 passed) | `make test` |
-| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.8% and branch 94.1%, 77 of 77 cover points (20 of them the state sync's, taken from the test lane), in the same run | `make coverage` |
-| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in the same run. Rows m12, m37, m39 and m46 follow their lines to where the state sync fixes moved or amended them (mutants/table.rst) | `make mutants` |
-| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane, with a demotion at a free clock) pass with their cover tasks, in the same run | `make formal` |
+| Tests | every test passes | 561 passed, 0 failed in the test lane of a clean-clone `.ci/run` of commit 007c000 on eight cores (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues (1,129 s, 4,277 s of CPU). The two-core run of 47ee350 gave 558 passed and 3 failed, three model checks of the pair checker whose stand-in bench lacked the monitor that the checker reads, mended at 007c000 | `make test` |
+| RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.8% and branch 94.1%, 77 of 77 cover points (20 of them the state sync's, taken from the test lane), in both runs | `make coverage` |
+| Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in both runs. Rows m12, m37, m39 and m46 follow their lines to where the state sync fixes moved or amended them (mutants/table.rst) | `make mutants` |
+| Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane, with a demotion at a free clock) pass with their cover tasks, in both runs | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +8.4 ps by the synthesis layout estimate at commit 5fe9c8a, whose RTL is that of this landing; -1,451 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 1,265,570 cells, 187,465 registers, 753,820 um2 and 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit 5fe9c8a | `make synth` |
 | Layout build after synthesis | | 563,784 cells, 130,425 registers, 237 register-file macros (19 of them the live count store and 18 the sync record queue), +9 ps by the layout estimate, at the RTL of this landing | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 700,655 of 700,655 signal nets routed, 0 router DRC violations, setup +143.91 ps and hold +42.59 ps at WC, setup +543.21 ps and hold +6.73 ps at BC, every port also met with the insertion delay of each corner (58,236 hold buffers, 43.0% utilization, run 14 at the RTL of this landing) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | the routed netlist of run 14 proved equal to the RTL of this landing, 237 macros compared at their pins, in about four minutes | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of this landing's RTL (reset from X and the smoke replay of 6,221 clocks, 2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 59.4 minutes for `.ci/run` pinned to two cores at commit 47ee350 (`make ci` 3,556 s, 7,049 s of CPU: test 3,554 s, coverage 3,555 s, mutants 3,532 s, formal 1,481 s, elab 92 s, lint 83 s), with layout runs on the other six cores of the machine | `.ci/run` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 59.4 minutes for `.ci/run` pinned to two cores at commit 47ee350 (`make ci` 3,556 s, 7,049 s of CPU: test 3,554 s, coverage 3,555 s, mutants 3,532 s, formal 1,481 s, elab 92 s, lint 83 s), with layout runs on the other six cores of the machine; 1,134 s for `make ci` on eight cores at 007c000, which differs from 47ee350 only by the mended model checks (7,900 s of CPU) | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
