@@ -180,9 +180,9 @@ module stl_age #(
     //
     // An interval below nine acts as nine. A scan op sends its live count
     // decrements one a clock, up to nine, and they must end before the next
-    // scan op sends its own. A walk or a restamp pass runs even with the
-    // interval at zero, so that it ends. While a walk runs its own spacing
-    // replaces SCAN_INTVL.
+    // scan op sends its own. A walk runs even with the interval at zero, so
+    // that it ends, and its own spacing replaces SCAN_INTVL. The restamp pass
+    // has no request of its own and rides on the ops that are issued anyway.
     reg             interval_on_reg;
     reg [15:0]      threshold_reg;
     reg [15:0]      since_grant_reg;
@@ -191,9 +191,8 @@ module stl_age #(
 
     wire scan_due    = interval_on_reg && !walk_on_reg && (since_grant_reg >= threshold_reg);
     wire walk_due    = walk_on_reg && (since_grant_reg >= walk_threshold_reg);
-    wire restamp_due = restamp_on_reg && (since_grant_reg >= SPACING - 16'd2);
 
-    wire request_next = !scan_grant && (scan_due || walk_due || restamp_due);
+    wire request_next = !scan_grant && (scan_due || walk_due);
 
     always @(posedge clk) begin
         if (rst) begin
