@@ -12,11 +12,10 @@ current_design stl_top
 set clock_period 1739
 set clock_port   [get_ports clk]
 
-# Insertion delay of clk about midway between the earliest and the latest
-# register, as the sign-off reads it from the routed clock tree of the layout
-# build with the ECN load key (441 to 560 ps at WC, 263 to 339 ps at BC)
-set latency_wc 500
-set latency_bc 300
+# Insertion delay of clk at each corner (Stilton-LB Interface Specification,
+# section 13)
+set latency_wc 520
+set latency_bc 320
 
 create_clock -name clk     -period $clock_period $clock_port
 create_clock -name clk_in  -period $clock_period
@@ -42,18 +41,19 @@ set_clock_uncertainty 30 [get_clocks {clk clk_in clk_out}]
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-# Neighbouring logic is taken to use 20% of the period on each side. The
-# minimum delays stand for a register of the neighbour close to the port.
-set io_max [expr {$clock_period * 0.20}]
-set io_min 20
+# Neighbouring logic is taken to use 20% of the period on each side. An input
+# changes at least 20 ps after the edge, and an output must hold until 20 ps
+# after it, which is a negative minimum output delay.
+set io_max  [expr {$clock_period * 0.20}]
+set io_hold 20
 
 set data_inputs [all_inputs -no_clocks]
 set outputs     [all_outputs]
 
 set_input_delay  -max $io_max -clock clk_in  $data_inputs
-set_input_delay  -min $io_min -clock clk_in  $data_inputs
+set_input_delay  -min $io_hold -clock clk_in  $data_inputs
 set_output_delay -max $io_max -clock clk_out $outputs
-set_output_delay -min $io_min -clock clk_out $outputs
+set_output_delay -min [expr {-$io_hold}] -clock clk_out $outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $outputs
