@@ -1,21 +1,6 @@
 # ============================================================================
 # test_sync_restamp.py : pace of the restamp pass after a promotion
 # ============================================================================
-#
-# Stilton-LB Interface Specification, section 14.10: the restamp pass after
-# a promotion "follows the pacing of 6.7, or of 14.4 while a walk runs, so it
-# does not advance while SCAN_INTVL is zero and no walk runs". Section 6.7 of
-# the same document: a scan op is issued at the first edge, at least
-# max(SCAN_INTVL, 9) edges after the previous scan op, at which no lookup is
-# accepted. With no lookup accepted the scan ops are
-# therefore exactly M = max(SCAN_INTVL, 9) edges apart, and with SCAN_INTVL
-# at zero and no walk running there is none.
-#
-# Each test fills a P2C pool with flows at an ALONE block, makes it STANDBY,
-# feeds it an empty walk (WALK_START and WALK_END of one generation) so that
-# it is IN_SYNC, and promotes it. SCAN_OPS is read around windows of idle
-# clocks, and the count of each window is held to the bounds that the pace
-# of 6.7 gives for the clocks between the two reads.
 
 import cocotb
 
@@ -57,11 +42,11 @@ async def scan_ops(bench):
 
 
 def pace_bounds(before, after, interval):
-    """Least and most scan ops that section 6.7 allows between two reads with no lookup accepted between them.
+    """Least and most scan ops between two reads with every edge free.
 
-    With every edge free the ops are exactly M apart, so D clocks hold
-    floor(D / M) or floor(D / M) + 1 of them. D is known only to within the
-    clocks that each read took, and one clock more on each side.
+    The ops are then exactly M apart, so D clocks hold floor(D / M) or
+    floor(D / M) + 1 of them. D is known only to within the clocks that each
+    read took, and one clock more on each side.
     """
     spacing = max(interval, SCAN_FLOOR)
     shortest = after[1] - before[2] - 1
