@@ -232,7 +232,7 @@ Offset   Name                 Type  Reset        Description
 0x020    DONE_COUNT           RO    0            completed commands (passed or failed), wrapping
 0x024    ERR_CMD_LO           RO    0            bits 31:0 of the first failing command
 0x028    ERR_CMD_HI           RO    0            bits 63:32 of the first failing command
-0x040    TICK_PERIOD          RW    0x00010000   clocks per aging tick (0 stops the tick)
+0x040    TICK_PERIOD          RW    0x00010000   clocks per aging tick, bits 31:0 (0 stops the tick)
 0x044    IDLE_TMO             RW    0x40         idle timeout in ticks, bits 7:0 (0 disables)
 0x048    CLOSE_TMO            RW    0x02         closing timeout in ticks, bits 7:0
 0x04C    SCAN_INTVL           RW    0x0010       least clocks between scan ops, bits 15:0 (0 stops)
@@ -242,9 +242,9 @@ Offset   Name                 Type  Reset        Description
 0x05C    STALE_RATE           RW    0x0010       least clocks between sweep steps, bits 15:0 (0 stops)
 0x060    EVENT_MASK           RW    0xFE         bit t enables event type t, bits 7:0
 0x064    ECC_INJECT           RW    0            error injection (4.2)
-0x068    FLOWLET_TICK_PERIOD  RW    0            clocks per flowlet tick (0 stops the flowlet tick)
+0x068    FLOWLET_TICK_PERIOD  RW    0            clocks per flowlet tick, bits 31:0 (0 stops it)
 0x06C    SCAN_FORCE           RW    0            forced scan slot interval, bits 15:0 (0 never forces)
-0x070    RAMP_PERIOD          RW    0x00010000   clocks per ramp unit (0 ends every ramp, 6.11)
+0x070    RAMP_PERIOD          RW    0x00010000   clocks per ramp unit, bits 31:0 (0 ends every ramp, 6.11)
 0x074    CONN_SELECT          RW    0            slot of the connection window, bits 11:0
 0x078    CONN_COUNT           RO    0            live flow count of the selected slot, bits 16:0
 0x07C    CONN_LIMIT           RO    0            effective limits of the selected slot (4.2)
@@ -341,8 +341,8 @@ While ARM is set, the next flow-table way write that stores a new or rehomed
 flow is written with the chosen code-word bits inverted, and ARM then clears.
 The rewrite of a new flowlet (6.10) does not take the injection. Bit positions
 111 to 127 are reserved and must not be written while ARM is set.
-Stash writes are not affected. ECC_INJECT has no effect in a build without the
-flow table. In a build without the flow table FLOWLET_TICK_PERIOD,
+Stash writes are not affected. In a build without the flow table ECC_INJECT
+has no effect, reads back as written, and ARM never clears. In a build without the flow table FLOWLET_TICK_PERIOD,
 SCAN_FORCE, FTICK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT,
 CONN_STATE, RAMP_TIME, SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT and
 WALK_INTVL read zero and ignore writes. SYNC_ROLE reads 0 there (14.15).
@@ -555,9 +555,10 @@ layout    19
 ========  ==========
 
 ``s_lookup_tready`` is high when the block is out of reset, the
-initialization sweep has ended, its role takes lookups, the 32-entry decision
-queue can hold every lookup in flight plus one more, and no forced scan slot
-(6.7, 14.4) falls in the clock. The role holds the port low in STANDBY,
+initialization sweep has ended, its role takes lookups, fewer than 32
+accepted lookups are in flight or waiting in the 32-entry decision queue, and
+no forced scan slot (6.7, 14.4) falls in the clock. The decision output
+register (13) is one place more, so up to 33 decisions can be owed. The role holds the port low in STANDBY,
 during the takeover drain and from a demotion on (14.10). With
 ``m_decision_tready`` held high, SCAN_FORCE at zero, and the block ALONE or
 ACTIVE with no walk running, the lookup port never stalls. While a walk runs
@@ -781,13 +782,16 @@ of index ``i`` covers bucket ``i`` of both subtables and stash entry ``i mod
 decision. It invalidates each valid entry it covers that meets one of the
 conditions below, checked in this order and counted as shown.
 
-=============================================================  ========
-Condition                                                      Counter
-=============================================================  ========
-member absent or down in both configuration copies (6.9)       PURGED
-closing and age at least CLOSE_TMO                             CLOSED
-age at least IDLE_TMO, when IDLE_TMO is not zero               AGED
-=============================================================  ========
+================================================================  ========
+Condition                                                         Counter
+================================================================  ========
+member absent or down in its active and its shadow state (6.9)    PURGED
+closing and age at least CLOSE_TMO                                CLOSED
+age at least IDLE_TMO, when IDLE_TMO is not zero                  AGED
+================================================================  ========
+
+A command that runs while a scan op is in flight may or may not be seen by
+that op's PURGED check.
 
 A RST deletion counts as RESET and an eviction as EVICTED. Age is computed
 modulo 256, so an entry missed for a whole tick wrap looks young and is kept.
@@ -2086,8 +2090,9 @@ flow state at the first location changes. The promise of 14.12 on members is
 made only for a promotion in IN_SYNC.
 
 A write of STANDBY at an ACTIVE block demotes it. ``s_lookup_tready`` is low
-from the edge at which the write response rises, the lookups accepted before
-it are decided, and the changes decided after it are not queued. The record
+from the edge after the one at which the write response rises. The lookups
+accepted up to that edge are decided, and the changes decided after the write
+response are not queued. The record
 queue is discarded, except for a record that is already offered on
 ``m_sync``, which stays until it is transferred, and the discarded records
 count in SYNC_DROPPED. The block is then a standby in OUT_OF_SYNC and sends a
