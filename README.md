@@ -239,7 +239,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+8.4 ps, `make synth`) but not before buffering (-1,451 ps worst, at 5fe9c8a). The estimate was +22.4 ps before the selector formed its hit from the first matching location and +9.1 ps just after (commit 220a6bd), and its latest path now lies in the live count lanes. The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
 | The two-core CI run has about 30 minutes of margin | `.ci/run` took 59.4 minutes of the 90 on two cores at 47ee350, measured while layout runs used the machine's other six cores, so an idle machine may be a little faster. About 55% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
-| The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. A nonzero SCAN_FORCE forces a scan slot after M = max(SCAN_INTVL, SCAN_FORCE, 2) clocks without a scan op. The lookup port then loses one clock in M, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
+| The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. While SCAN_INTVL and SCAN_FORCE are both not zero, a scan slot is forced after M = max(SCAN_INTVL, SCAN_FORCE, 9) clocks without a scan op. The lookup port then loses one clock in M, at most one in nine, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
