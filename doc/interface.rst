@@ -1543,19 +1543,20 @@ clock uncertainty      0.030 ns
 =====================  ================================================
 
 The constraints place the clock edge at the registers at the insertion delay
-of the clock tree, as the layout flow estimates it after clock tree synthesis,
-and model it with the virtual clocks listed below. One constraint file serves
-both corners, so a port can be given only one of the two insertion delays.
-An input is closest to its limit in setup at WC and is timed against the WC
-figure. An output leaves a register and is closest to its limit in hold at
-BC, so it is timed against the BC figure.
+of the clock tree at each corner, given below, and model it with the virtual
+clocks listed there. The layout must build a tree whose registers lie around
+these figures (Stilton-LB Layout and Sign-off gives the tree of each run). One
+constraint file serves both corners, so a port can be given only one of the
+two insertion delays. An input is closest to its limit in setup at WC and is
+timed against the WC figure. An output leaves a register and is closest to
+its limit in hold at BC, so it is timed against the BC figure.
 
-=========  ============  ===============  ==================================
-Ports      Clock         Insertion delay  Tree at the registers, estimated
-=========  ============  ===============  ==================================
-inputs     ``clk_in``    0.520 ns         0.451 to 0.578 ns at WC
-outputs    ``clk_out``   0.320 ns         0.279 to 0.358 ns at BC
-=========  ============  ===============  ==================================
+=========  ============  ===============  ======
+Ports      Clock         Insertion delay  Corner
+=========  ============  ===============  ======
+inputs     ``clk_in``    0.520 ns         WC
+outputs    ``clk_out``   0.320 ns         BC
+=========  ============  ===============  ======
 
 The sign-off also times every port at each corner with both virtual clocks at
 the insertion delay of that corner (Stilton-LB Layout and Sign-off, section
