@@ -170,9 +170,9 @@ COV_GOAL := 90
 # read from the runs of make test in the same build folder, once that runner
 # has ended. The target fails on a failed run, a figure under the goal, a
 # misplaced exclusion, a cover point of the plan that no passed run reached,
-# or a coverage=no line that make test did not run or that failed there and
-# is not a known issue. A filtered run takes every line that it names and only
-# reports its figures.
+# or a coverage=no line that make test did not run or that failed there other
+# than by the known miss of its line. A filtered run takes every line that it
+# names and only reports its figures.
 coverage:
 	rm -rf $(COV_DIR)
 	@status=0; \

@@ -1806,9 +1806,9 @@ in the test list under Verilator and merges the line and branch points of
 both builds. The layout build is the default build at a smaller size, so its
 lines are left out to save a third model build. A point counts as
 covered when any run reaches it. The target fails when either figure is
-below 90%, when a run fails that is not a known issue, when an exclusion no
-longer spans its function, or when a cover point of the table above has no
-record.
+below 90%, when a run fails other than by the known miss of its line, when an
+exclusion no longer spans its function, or when a cover point of the table
+above has no record.
 
 A line marked ``coverage=no`` runs in ``make test`` only. In the selection
 run of section 2.1 every line and branch point that such a line reached was
@@ -1816,8 +1816,8 @@ also reached by a line that ``make coverage`` runs. Its cover points are read
 from its run of ``make test`` in the same build folder. ``make coverage``
 waits for a ``make test`` that is still running and takes a record only from
 a run of the current list that passed there. It fails when a marked line has
-no run there, or failed there and is not a known issue, so ``make test`` must
-run first when the target is run alone.
+no run there, or failed there other than by the known miss of its line, so
+``make test`` must run first when the target is run alone.
 
 The exclusions of ``dv/coverage.vlt`` are listed below with their reasons.
 

@@ -130,9 +130,15 @@ def wait_for_runner(folder):
         time.sleep(10)
 
 
-def passed(folder):
+def verdict(folder):
+    """Status word of a run's outcome file, None when the run left none."""
     outcome = folder / OUTCOME_FILE
-    return outcome.is_file() and outcome.read_text().startswith("ok ")
+    words = outcome.read_text().split(None, 1) if outcome.is_file() else []
+    return words[0] if words else None
+
+
+def passed(folder):
+    return verdict(folder) == "ok"
 
 
 def test_lane_runs(folder, test_list):
@@ -149,12 +155,15 @@ def test_lane_runs(folder, test_list):
         if entry.coverage:
             continue
 
-        # The coverage runs leave this line out, so its own run must be there
-        if not (run / OUTCOME_FILE).is_file():
+        # The coverage runs leave this line out, so its own run must be there.
+        # The test runner marks a run KNOWN only when its sole failure is the
+        # known miss of its line.
+        status = verdict(run)
+        if status is None:
             print(f"NO RUN   {entry.name}: marked coverage=no and not run by make test in {folder}")
             failures += 1
-        elif entry.known:
-            print(f"KNOWN    {entry.name}: known issue '{entry.known}', no cover point taken")
+        elif status == "KNOWN" and entry.known:
+            print(f"KNOWN    {entry.name}: known issue '{entry.known}' only, no cover point taken")
         else:
             print(f"FAILED   {entry.name}: marked coverage=no and failed in make test")
             failures += 1

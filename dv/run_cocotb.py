@@ -35,6 +35,10 @@ PYTEST = "pytest"
 OUTCOME_FILE = "outcome.txt"
 RUNNER_FILE = "runner.pid"
 
+# A test reports the miss of a target listed as a known issue by raising this
+# exception type with a message that opens with "known KEY: "
+KNOWN_MISS = "KnownMiss"
+
 
 class Slots:
     """Run slots shared by every runner of a CI run.
@@ -186,10 +190,26 @@ class Outcome:
         self.build_cpu_seconds = 0.0
         self.waited = 0.0
         self.log = None
+        self.known_misses = []
 
     @property
     def ok(self):
-        return not self.problems and self.failed == 0 and self.passed > 0
+        return not self.problems and self.failed == 0 and self.passed > 0 and not self.known_misses
+
+    @property
+    def excused(self):
+        """The run completed and its only failures are the known miss of its line."""
+        return not self.problems and self.failed == 0 and bool(self.known_misses)
+
+    @property
+    def status(self):
+        return "ok" if self.ok else "KNOWN" if self.excused else "FAIL"
+
+
+def known_miss(problem, key):
+    """True when a failure element of a results file is the known miss named by key."""
+    message = problem.get("message") or ""
+    return bool(key) and problem.get("type") == KNOWN_MISS and message.startswith(f"known {key}: ")
 
 
 def read_results(outcome, results_file):
@@ -201,15 +221,20 @@ def read_results(outcome, results_file):
     except ElementTree.ParseError as error:
         outcome.problems.append(f"unreadable results file ({error})")
         return
-    cases = root.iter("testcase")
-    for case in cases:
-        if case.find("failure") is not None or case.find("error") is not None:
-            outcome.failed += 1
+    for case in root.iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if problem is not None:
+            if known_miss(problem, outcome.entry.known):
+                outcome.known_misses.append(problem.get("message"))
+            else:
+                outcome.failed += 1
         elif case.find("skipped") is not None:
             outcome.skipped += 1
         else:
             outcome.passed += 1
-    if outcome.passed + outcome.failed == 0:
+    if outcome.passed + outcome.failed + len(outcome.known_misses) == 0:
         outcome.problems.append("no test ran")
 
 
@@ -328,9 +353,8 @@ def run_entry(entry, arguments):
 def run_and_record(entry, arguments):
     """Run one line and leave its verdict beside its log for other runners to read."""
     outcome = run_entry(entry, arguments)
-    status = "ok" if outcome.ok else "FAIL"
-    text = (f"{status} {outcome.passed} passed {outcome.failed} failed\n"
-            + "".join(f"{problem}\n" for problem in outcome.problems))
+    text = (f"{outcome.status} {outcome.passed} passed {outcome.failed} failed\n"
+            + "".join(f"{line}\n" for line in outcome.problems + outcome.known_misses))
     workdir = Path(arguments.out).resolve() / entry.name
     if workdir.is_dir():
         partial = workdir / (OUTCOME_FILE + ".part")
@@ -508,7 +532,7 @@ def run_all(entries, order, arguments, outcomes):
         futures = {id(entry): pool.submit(run_and_record, entry, arguments) for entry in order}
         for entry in entries:
             outcome = futures[id(entry)].result()
-            status = "ok" if outcome.ok else ("KNOWN" if entry.known else "FAIL")
+            status = outcome.status
             detail = "; ".join(outcome.problems)
             if outcome.build_seconds:
                 detail = (f"(model build {outcome.build_seconds:.1f} s, "
@@ -525,30 +549,38 @@ def run_all(entries, order, arguments, outcomes):
                 print(f"     | log: {outcome.log}")
             outcomes.append(outcome)
 
-    # A failing run marked known (a README known issue) is reported apart
-    known = [outcome for outcome in outcomes if outcome.entry.known and not outcome.ok]
+    # A run of a known= line is excused only when it completed and its only
+    # failures are the known miss of its key. Any other failure, a crash and a
+    # time-out count as in every other run.
     for outcome in outcomes:
-        if outcome.entry.known and outcome.ok:
-            print(f"known issue '{outcome.entry.known}' now passes: {outcome.entry.name}")
-    counted = [outcome for outcome in outcomes if outcome not in known]
-    passed = sum(outcome.passed for outcome in counted)
-    failed = sum(outcome.failed for outcome in counted)
-    skipped = sum(outcome.skipped for outcome in counted)
+        key = outcome.entry.known
+        if not key:
+            continue
+        if outcome.ok:
+            print(f"known issue '{key}' now passes: {outcome.entry.name}")
+        elif outcome.excused:
+            for message in outcome.known_misses:
+                miss = message[len(f"known {key}: "):]
+                print(f"known issue '{key}' excused, {outcome.entry.name}: {miss}, "
+                      f"its only failure, not counted below")
+        else:
+            print(f"known issue '{key}' not excused, {outcome.entry.name} failed beyond its known miss "
+                  f"and is counted below")
+    excused = [outcome for outcome in outcomes if outcome.excused]
+    passed = sum(outcome.passed for outcome in outcomes)
+    failed = sum(outcome.failed for outcome in outcomes)
+    skipped = sum(outcome.skipped for outcome in outcomes)
 
     # A run that produced no usable results counts as one failure
-    broken = sum(1 for outcome in counted if outcome.problems and outcome.failed == 0)
+    broken = sum(1 for outcome in outcomes if outcome.problems and outcome.failed == 0)
     failed += broken
-
-    for outcome in known:
-        print(f"known issue '{outcome.entry.known}': {outcome.entry.name} "
-              f"{outcome.passed} passed {max(outcome.failed, 1)} failed, not counted below")
 
     if not outcomes:
         print("no test modules selected")
     summary = f"{passed} passed, {failed} failed"
     if skipped:
         summary += f", {skipped} skipped"
-    return summary, 0 if counted and failed == 0 and passed > 0 else 1
+    return summary, 0 if failed == 0 and (passed > 0 or excused) else 1
 
 
 if __name__ == "__main__":

@@ -19,7 +19,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(REPO / "dv"))
-from run_cocotb import OUTCOME_FILE, RUNNER_FILE, Entry, Slots, time_scale  # noqa: E402
+from run_cocotb import OUTCOME_FILE, RUNNER_FILE, Entry, Slots, known_miss, time_scale  # noqa: E402
 COPIED = ["rtl", "dv", "doc", "sw"]
 
 
@@ -36,9 +36,13 @@ def normal(text):
     return " ".join(text.split())
 
 
-def line_name(text):
+def line_entry(text):
     words = text.split()
-    return Entry(0, words[0], words[1], words[2], words[3:]).name
+    return Entry(0, words[0], words[1], words[2], words[3:])
+
+
+def line_name(text):
+    return line_entry(text).name
 
 
 def listed_tests(path):
@@ -145,7 +149,7 @@ def cpu_seconds(runner_text):
     return float(match.group(1)) if match else 0.0
 
 
-def judge(result, runner_text, workdir):
+def judge(result, runner_text, workdir, known=None):
     if workdir is None:
         result.status = "error"
         result.detail = runner_text.strip().splitlines()[-1] if runner_text.strip() else "no run"
@@ -157,9 +161,12 @@ def judge(result, runner_text, workdir):
         result.detail = "wall-clock limit"
         return
 
+    # The known miss of a known= line fails on the unchanged design as well,
+    # so it neither kills a mutant nor breaks a baseline
     results_file = workdir / "results.xml"
     failures = []
     passed = 0
+    excused = 0
     stopped = False
     if results_file.is_file():
         try:
@@ -170,7 +177,9 @@ def judge(result, runner_text, workdir):
             problem = case.find("failure")
             if problem is None:
                 problem = case.find("error")
-            if problem is not None:
+            if problem is not None and known_miss(problem, known):
+                excused += 1
+            elif problem is not None:
                 message = (problem.get("message") or "").strip().splitlines()
                 failures.append(f"{case.get('name')}: {message[0][:100] if message else 'failed'}")
                 stopped = stopped or (len(failures) == 1 and problem.get("type") == "SimFailure")
@@ -187,13 +196,15 @@ def judge(result, runner_text, workdir):
     elif failures:
         result.status = "killed"
         result.detail = failures[0]
-    elif passed and exited:
+    elif (passed or excused) and exited:
         # The simulator exits non-zero on a failed bound assertion
         result.status = "killed"
         result.detail = "assertion or $error in the simulator"
-    elif passed:
+    elif passed or excused:
         result.status = "survived"
         result.detail = f"{passed} tests passed"
+        if excused:
+            result.detail += f", known issue '{known}' only"
     elif not testbench_ran:
         result.status = "build error"
         result.detail = "the simulator did not start the testbench"
@@ -252,7 +263,7 @@ def run_row(row, arguments):
         result.status, result.detail, result.log = run_proof(folder, words[1], limit, arguments)
     else:
         runner_text, workdir = run_test(folder, row["test"], arguments, arguments.extra, True)
-        judge(result, runner_text, workdir)
+        judge(result, runner_text, workdir, line_entry(row["test"]).known)
         result.cpu_seconds = cpu_seconds(runner_text)
     result.detail = detail + result.detail
     result.seconds = time.monotonic() - started
@@ -261,8 +272,8 @@ def run_row(row, arguments):
 
 def shared_baseline(test, arguments, started):
     """Result of a test line from the test runner of the same tree, or None."""
-    words = test.split()
-    name = Entry(0, words[0], words[1], words[2], words[3:]).name
+    entry = line_entry(test)
+    name = entry.name
     folder = Path(arguments.baselines).resolve()
     workdir = folder / name
     outcome = workdir / OUTCOME_FILE
@@ -276,7 +287,7 @@ def shared_baseline(test, arguments, started):
         # The runner writes each verdict before it ends, so a missing one is final
         if outcome.is_file() and outcome.stat().st_mtime >= started:
             result = Result(test)
-            judge(result, outcome.read_text(errors="replace"), workdir)
+            judge(result, outcome.read_text(errors="replace"), workdir, entry.known)
             result.detail = f"from {workdir}: {result.detail}"
             return result
         if not running:
@@ -290,7 +301,7 @@ def run_baseline(test, index, arguments):
     folder = Path(arguments.out).resolve() / f"baseline{index:02d}"
     make_copy(folder, arguments.source)
     runner_text, workdir = run_test(folder, test, arguments, arguments.extra)
-    judge(result, runner_text, workdir)
+    judge(result, runner_text, workdir, line_entry(test).known)
     result.cpu_seconds = cpu_seconds(runner_text)
     result.seconds = time.monotonic() - started
     return result

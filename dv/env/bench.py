@@ -42,6 +42,18 @@ class BenchError(AssertionError):
     pass
 
 
+class KnownMiss(Exception):
+    """Miss of a target that the README lists as a known issue under key.
+
+    The test runner excuses a run whose only failure is this miss of the key
+    that its list line names, so a test raises it for that target alone and
+    after every other check of the run has passed.
+    """
+
+    def __init__(self, key, text):
+        super().__init__(f"known {key}: {text}")
+
+
 # ----------------------------------------------------------------------------
 # Backpressure patterns
 # ----------------------------------------------------------------------------

@@ -7,7 +7,7 @@ import random
 
 import cocotb
 
-from env import Bench
+from env import Bench, KnownMiss
 from env.plant import Plant, Traffic, connect_connections, exact_p2c_connections, random_connections
 from model import fields as F
 
@@ -29,6 +29,7 @@ HYST         = 0
 TPEND_OFF    = 15
 MAX_WEIGHT   = 64
 TARGET       = 2.0
+KNOWN        = "closed-loop-conn"
 SOURCE_BASE  = 0x200
 RATE_SEED    = 82
 TRAFFIC_SEED = 83
@@ -116,10 +117,12 @@ async def test_closed_loop_conn(dut):
     report(log, "P2C d=2 on exact depths (reference)", exact)
     report(log, "random by service rate (reference)", blind)
 
-    if balanced.ratio > TARGET:
-        problems.append(f"deepest queue averages {balanced.ratio:.2f} x the mean, target {TARGET}")
+    # The plant's packet checks and the model and scoreboard checks go first,
+    # so the known miss of the target hides none of them
     try:
         await bench.finish()
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems[:8])
+    if balanced.ratio > TARGET:
+        raise KnownMiss(KNOWN, f"deepest queue averages {balanced.ratio:.2f} x the mean, target {TARGET}")

@@ -155,8 +155,10 @@ simulation runs only catch a hung simulator, since every testbench has a cycle
 watchdog, so they are stretched three times in CI and further on machines with
 fewer than eight cores. Each target writes its own log in `build/ci`, and the
 run ends with a table of results, wall and CPU times and the test summary line. A test-list
-line marked `known=KEY` is a known issue listed below: it still runs, and its
-failure is reported on a line of its own instead of in the failure count. The
+line marked `known=KEY` may miss the target listed below under KEY, which its
+test reports apart from every other check. A run whose only failure is that
+miss is reported on a line of its own instead of in the failure count, while
+any other failure, a crash or a time-out of the run is counted. The
 tools, their versions and the step each one runs are listed in
 [tools/README.rst](tools/README.rst).
 
