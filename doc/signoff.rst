@@ -433,9 +433,13 @@ proved equal, in 5 to 7 minutes.
 layout build, with the kit's RVT cell models (without timing) and the macro
 model ``dv/macros/fakeregfile_128x64.v``. Every register starts at X.
 
-The reset test runs on the netlist itself. The smoke test runs on the RTL of
-the layout build from X, checked by the model, while every port is written to
-a trace at each clock edge. The trace is then replayed on the netlist by
+The reset test runs on the netlist itself. Only the handshake inputs and the
+bus transfers of the test are driven, so every other input stays X. The test
+reads BUILD to find the sweep bound, 2^max(BKT_W, SLOT_W) + 64 clocks
+(Stilton-LB Interface Specification, section 11), and reads STATUS.INIT_DONE
+once the three readies of the sweep have risen. The smoke test runs on the RTL
+of the layout build from X, checked by the model, while every port is written
+to a trace at each clock edge. The trace is then replayed on the netlist by
 ``dv/gates/stl_replay_tb.sv``, which compares every output bit that the RTL
 run knew, and each data word while its valid was high. The power test is
 replayed the same way for its activity. The table gives the results on the
@@ -444,15 +448,19 @@ synthesized netlist of the current RTL.
 ==================  ========================================================  =========================
 Test                Check                                                     Result
 ==================  ========================================================  =========================
-``test_reset_x``    every ready, valid and response output of the AXI4-Lite   passed
-                    port and every ``tvalid`` and ``tready`` is known during
-                    a reset of 4 clocks and in each of the 64 clocks after
-``test_smoke``      both smoke tests on the RTL, then the replay              6,025 clocks, no mismatch
+``test_reset_x``    every ready, valid and response output of the AXI4-Lite   passed, 641 clocks, the
+                    port and every ``tvalid`` and ``tready`` is known and     sweep readies high from
+                    low in a reset of 4 clocks, then known in each clock      clock 512 of 576
+                    until 64 clocks past the sweep bound, the bus readies
+                    are high from the first clock, ``s_lookup_tready``,
+                    ``s_tel_tready`` and ``s_sync_tready`` rise within the
+                    bound, and no decision, event or sync record leaves
+``test_smoke``      both smoke tests on the RTL, then the replay              6,221 clocks, no mismatch
 ``test_power``      the power test on the RTL, then the replay                16,991 clocks, no mismatch
 ==================  ========================================================  =========================
 
 The reset and smoke results were measured on the synthesized netlist of the
-release RTL with the constraints of section 1, and the power replay on the
+current RTL with the constraints of section 1, and the power replay on the
 routed netlist of run 6.
 
 5 RAM macros
