@@ -36,6 +36,10 @@ export MACRO_PLACE_HALO = 2 2
 # Pins are entered on M4 from outside, see macro_pins.tcl
 export POST_PDN_TCL     = $(SYN_DIR)/macro_pins.tcl
 
+# Outputs get their hold padding against the routed clock tree, see
+# output_hold.tcl
+export POST_CTS_TCL     = $(SYN_DIR)/output_hold.tcl
+
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
