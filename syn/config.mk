@@ -37,8 +37,10 @@ export MACRO_PLACE_HALO = 2 2
 export POST_PDN_TCL     = $(SYN_DIR)/macro_pins.tcl
 
 # Outputs get their hold padding against the routed clock tree, see
-# output_hold.tcl
+# output_hold.tcl. The flow clears SDC_FILE before that step, so the hook
+# reads the constraints under a name of its own.
 export POST_CTS_TCL     = $(SYN_DIR)/output_hold.tcl
+export PORT_SDC_FILE    = $(SDC_FILE)
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement

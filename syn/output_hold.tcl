@@ -11,11 +11,11 @@
 # delay, so the register paths keep the flow's own repair.
 set output_hold_gap 70
 
-set constraints_file [open $::env(SDC_FILE)]
+set constraints_file [open $::env(PORT_SDC_FILE)]
 set constraints [read $constraints_file]
 close $constraints_file
 if {![regexp -line {^set\s+io_hold\s+(\S+)} $constraints -> output_hold]} {
-    error "output_hold: no io_hold in $::env(SDC_FILE)"
+    error "output_hold: no io_hold in $::env(PORT_SDC_FILE)"
 }
 
 set output_ports [all_outputs]
