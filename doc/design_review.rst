@@ -38,9 +38,9 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification. H6 to H12 were found later in the RTL of the selector and of
-the state sync, H6 to H8 by review and H9 to H12 by tests, and their fixes
-are part of the specification, the model and the RTL.
+specification. H6 to H13 were found later in the RTL of the selector and of
+the state sync, H6 to H8 and H13 by review and H9 to H12 by tests, and their
+fixes are part of the specification, the model and the RTL.
 
 2 Findings
 ==========
@@ -698,3 +698,17 @@ Section numbers refer to Stilton-LB Interface Specification.
        queue proof check that no record is offered after the demotion.
      - ``test_sync_review.test_demote_while_streaming``, the queue proof
        (``formal/sync``)
+   * - H13
+     - A standby holding flows is promoted with SCAN_INTVL at 64 and no
+       lookup offered. The restamp pass requested a scan op of its own
+       whenever nine clocks had passed since the last one, so it ran one
+       op every 9 clocks instead of 64, and with SCAN_INTVL at zero it kept
+       issuing scan ops that the host had stopped.
+     - medium
+     - The restamp pass has no request of its own. Its flags ride on the
+       scan ops of SCAN_INTVL, walks and forced slots, so it follows the
+       pacing of 6.7 or 14.4 and does not advance while SCAN_INTVL is zero
+       and no walk runs (14.10). A bound checker holds scan ops outside a
+       walk to that pacing.
+     - ``test_sync_restamp.test_restamp_pace``,
+       ``test_sync_restamp.test_restamp_stopped``

@@ -1692,6 +1692,18 @@ test_sync_minimal       minimal  both sync ports present, the role kept ALONE,  
                                  SYNC_UNEXPECTED with a SYNC event,
                                  ``m_sync_tvalid`` never high, lookups
                                  unchanged
+test_sync_restamp       default  a standby of 40 flows of a P2C pool promoted    6.7, 14.10,
+                                 after an empty walk, SCAN_OPS counted over      H13
+                                 idle clocks. At SCAN_INTVL 64 the count before
+                                 the promotion, at the standby and during the
+                                 restamp pass stays within the bounds of one
+                                 scan op every 64 clocks, the port rises within
+                                 40 clocks and every flow keeps its member
+                                 (``test_restamp_pace``). At SCAN_INTVL 0 no
+                                 scan op is issued across an idle promotion
+                                 and a promotion with a lookup offered at
+                                 every edge, taken back to back
+                                 (``test_restamp_stopped``)
 ======================  =======  ==============================================  ==============
 
 The unit test ``dv/units/sync/test_stl_sync.py`` drives stl_sync alone, with
