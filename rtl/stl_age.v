@@ -187,6 +187,7 @@ module stl_age #(
     reg [15:0]      threshold_reg;
     reg [15:0]      since_grant_reg;
     reg             request_reg;
+    reg             request_walk_reg;
     reg [BKT_W-1:0] index_reg;
 
     wire scan_due    = interval_on_reg && !walk_on_reg && (since_grant_reg >= threshold_reg);
@@ -196,11 +197,12 @@ module stl_age #(
 
     always @(posedge clk) begin
         if (rst) begin
-            interval_on_reg <= 1'b0;
-            threshold_reg   <= SPACING - 16'd2;
-            since_grant_reg <= 16'd0;
-            request_reg     <= 1'b0;
-            index_reg       <= {BKT_W{1'b0}};
+            interval_on_reg  <= 1'b0;
+            threshold_reg    <= SPACING - 16'd2;
+            since_grant_reg  <= 16'd0;
+            request_reg      <= 1'b0;
+            request_walk_reg <= 1'b0;
+            index_reg        <= {BKT_W{1'b0}};
         end else begin
             interval_on_reg <= (scan_interval != 16'd0);
             threshold_reg   <= (scan_interval > SPACING) ? scan_interval - 16'd2 : SPACING - 16'd2;
@@ -212,11 +214,14 @@ module stl_age #(
                 since_grant_reg <= since_grant_reg + 16'd1;
             end
 
-            request_reg <= init_done && request_next;
+            request_reg      <= init_done && request_next;
+            request_walk_reg <= walk_on_reg;
         end
     end
 
-    assign scan_req_valid = request_reg && !scan_block;
+    // A request raised for a walk that has ended since is dropped, so an
+    // abandoned walk leaves no op behind at the scan pacing
+    assign scan_req_valid = request_reg && !scan_block && !(request_walk_reg && !walk_on_reg);
     assign scan_req_index = index_reg;
 
     // ------------------------------------------------------------------------

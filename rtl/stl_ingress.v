@@ -103,6 +103,7 @@ module stl_ingress #(
             reg [15:0] threshold_reg;
             reg [15:0] quiet_reg;
             reg        force_reg;
+            reg        force_walk_reg;
             reg [15:0] walk_threshold_reg;
 
             // Slots are at least nine clocks apart, the least spacing of
@@ -122,6 +123,7 @@ module stl_ingress #(
                     threshold_reg <= 16'd0;
                     quiet_reg     <= 16'hFFFF;
                     force_reg     <= 1'b0;
+                    force_walk_reg <= 1'b0;
                     walk_threshold_reg <= SPACING - 16'd2;
                 end else begin
                     on_reg        <= (scan_interval != 16'd0) && (scan_force != 16'd0);
@@ -129,6 +131,7 @@ module stl_ingress #(
                     armed_reg     <= on_reg;
                     threshold_reg <= span_reg - 16'd2;
                     force_reg     <= force_next;
+                    force_walk_reg <= walk_running;
                     walk_threshold_reg <= (walk_intvl > SPACING) ? walk_intvl - 16'd2 :
                                                                    SPACING - 16'd2;
 
@@ -140,7 +143,8 @@ module stl_ingress #(
                 end
             end
 
-            assign force_slot = force_reg;
+            // A slot decided for a walk that has ended since is not taken
+            assign force_slot = force_reg && !(force_walk_reg && !walk_running);
         end else begin : g_no_force
             wire unused_force = &{1'b0, scan_interval, scan_force, walk_running, slot_block,
                                   walk_intvl};
