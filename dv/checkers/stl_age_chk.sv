@@ -60,6 +60,8 @@ module stl_age_chk #(
     int unsigned since_grant;
     logic        walk_free_seen;
     logic        grant_in_walk;
+    logic        grant_seen;
+    logic        abandon_edge;
 
     wire restamp_request = scan_mode == `STL_SCAN_MODE_RESTAMP &&
                            mode_seen != `STL_SCAN_MODE_RESTAMP;
@@ -76,6 +78,8 @@ module stl_age_chk #(
             since_grant     <= 0;
             walk_free_seen  <= 1'b0;
             grant_in_walk   <= 1'b0;
+            grant_seen      <= 1'b0;
+            abandon_edge    <= 1'b0;
         end else begin
             if (walk_start && init_done) begin
                 model_walk <= 1'b1;
@@ -108,11 +112,14 @@ module stl_age_chk #(
                 end
             end
 
+            abandon_edge   <= model_walk && walk_abort && !(walk_start && init_done) &&
+                              !(scan_grant && walk_count == PASS - 1);
             mode_seen      <= scan_mode;
             since_grant    <= scan_grant ? 1 : (since_grant < 32'hFFFF ? since_grant + 1 : since_grant);
             walk_free_seen <= walk_running && walk_slot_room && init_done;
             if (scan_grant) begin
                 grant_in_walk <= walk_running;
+                grant_seen    <= 1'b1;
             end
         end
     end
@@ -129,6 +136,21 @@ module stl_age_chk #(
         .walk_intvl (walk_intvl),
         .span_low   (span_low),
         .span_high  (span_high)
+    );
+
+    // Scan op spacing outside a walk, both values for a few edges after a
+    // SCAN_INTVL write, and stopped while only zero may apply
+    logic [16:0] scan_span_low;
+    logic        scan_stopped;
+
+    stl_chk_scan_span #(
+        .SPACING (SPACING)
+    ) u_scan_span (
+        .clk           (clk),
+        .rst           (rst),
+        .scan_interval (scan_interval),
+        .span_low      (scan_span_low),
+        .stopped       (scan_stopped)
     );
 
     // ------------------------------------------------------------------------
@@ -165,6 +187,28 @@ module stl_age_chk #(
         walk_running && grant_in_walk && scan_grant |->
         since_grant >= span_low);
 
+    // Outside a walk every scan op, forced slots, a standby's and restamp
+    // ops included, comes at least max(SCAN_INTVL, 9) edges after the
+    // previous scan op of any kind
+    scan_spaced: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && !walk_running && !abandon_edge && grant_seen && !scan_stopped |->
+        since_grant >= scan_span_low);
+
+    // and with SCAN_INTVL at zero none is requested or issued, so the
+    // restamp pass waits for a walk or a nonzero interval
+    scan_stopped_unrequested: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        !walk_running && !abandon_edge && scan_stopped |-> !scan_req_valid);
+
+    scan_stopped_ungranted: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        !walk_running && !abandon_edge && scan_stopped |-> !scan_grant);
+
+    // The same rules at the edge after a walk was abandoned, named apart so
+    // that an op left over from the walk is told from other faults
+    scan_after_abandon: assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        abandon_edge && !walk_running |->
+        (scan_stopped ? !scan_req_valid && !scan_grant :
+                        !scan_grant || !grant_seen || since_grant >= scan_span_low));
+
     // A standby's scan ops neither age, close nor purge, and a restamp op
     // neither ages nor closes
     standby_scrubs_only: assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -197,5 +241,8 @@ module stl_age_chk #(
 
     restamp_ended: cover property (@(posedge clk) disable iff (rst || !reset_seen)
         $fell(restamp_running));
+
+    restamp_at_interval: cover property (@(posedge clk) disable iff (rst || !reset_seen)
+        scan_grant && model_restamp && !walk_running && scan_span_low > 17'(SPACING) && !scan_stopped);
 
 endmodule
