@@ -1598,11 +1598,14 @@ test_sync_takeover      layout   promotion in IN_SYNC under traffic,            
                                  PROMOTED, no flow aged before IDLE_TMO ticks
                                  after the restamp pass reached it and flowlet
                                  pools keeping their members on the first hit
-                                 (``test_no_early_aging``), demotion of the old
-                                 active with the port low at once, the queue
-                                 counted in SYNC_DROPPED and the offered record
-                                 kept, a walk back to it, and ALONE written at
-                                 a standby as a promotion. Limited pools past
+                                 (``test_no_early_aging``), no restamp op with
+                                 SCAN_INTVL at zero and one op in 64 clocks at
+                                 SCAN_INTVL 64 (``test_restamp_pace``),
+                                 demotion of the old active with the port low
+                                 at once, the queue counted in SYNC_DROPPED and
+                                 the offered record kept, a walk back to it,
+                                 and ALONE written at a standby as a
+                                 promotion. Limited pools past
                                  their limits at the active, then the exact
                                  live count, limit and state of every slot on
                                  the new active and LIMIT decisions there

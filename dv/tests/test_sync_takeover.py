@@ -160,6 +160,60 @@ async def test_no_early_aging(dut):
 
 
 # ----------------------------------------------------------------------------
+# Pace of the restamp pass
+# ----------------------------------------------------------------------------
+
+RESTAMP_QUIET = 2000
+RESTAMP_INTERVAL = 64
+RESTAMP_WINDOW = 40 * RESTAMP_INTERVAL
+
+
+async def scan_ops_over(bench, clocks):
+    """Scan ops counted over at least the given clocks, and the clocks between the two reads."""
+    before = await bench.gcnt(F.GC_SCAN_OPS)
+    begin = bench.cycle
+    await bench.clocks(clocks)
+    after = await bench.gcnt(F.GC_SCAN_OPS)
+    return (after - before) % (1 << 32), bench.cycle - begin
+
+
+@cocotb.test()
+async def test_restamp_pace(dut):
+    pair, build, known = await pair_in_sync(dut, 726, flows=200)
+    active, standby = pair.a, pair.b
+    homes = homes_of(active.scoreboard.outcomes)
+    await pair.write_role(active, sync.ALONE)
+    await promote(pair, standby)
+    await pair.quiesce()
+
+    # With SCAN_INTVL at zero and no walk the pass does not advance
+    ops, clocks = await scan_ops_over(standby, RESTAMP_QUIET)
+    assert ops == 0, f"{ops} scan ops in {clocks} clocks after the promotion with SCAN_INTVL at zero"
+
+    # At SCAN_INTVL 64 with no lookup it takes exactly one op in 64 clocks
+    standby.scoreboard.call(standby.cycle, setattr, standby.model, "scan_unknown", True)
+    standby.scoreboard.call(standby.cycle, standby.model.restamp)
+    await standby.write(F.REG_SCAN_INTVL, RESTAMP_INTERVAL)
+    await standby.clocks(2 * RESTAMP_INTERVAL)
+    ops, clocks = await scan_ops_over(standby, RESTAMP_WINDOW)
+    expected = clocks // RESTAMP_INTERVAL
+    assert abs(ops - expected) <= 2, \
+        f"{ops} scan ops in {clocks} clocks of the restamp pass at SCAN_INTVL {RESTAMP_INTERVAL}, " \
+        f"{expected} expected"
+    await standby.write(F.REG_SCAN_INTVL, 0)
+    await standby.settle(extra=standby.latency + 32)
+    standby.scoreboard.call(standby.cycle, setattr, standby.model, "scan_unknown", False)
+
+    # The rest of the pass at the least spacing, with nothing aged or closed
+    await standby.scan_every_bucket()
+    await standby.check_counters()
+    assert await standby.gcnt(F.GC_AGED) == 0 and await standby.gcnt(F.GC_CLOSED) == 0, \
+        "the restamp pass aged or closed flows"
+    await check_promoted(pair, standby, homes)
+    await pair.finish()
+
+
+# ----------------------------------------------------------------------------
 # Closing flows across the pair
 # ----------------------------------------------------------------------------
 
