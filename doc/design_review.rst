@@ -38,9 +38,10 @@ of the specification. E4 needs no change to the stage count.
 The plan of the active-standby state sync was taken through the same kind of
 cases before its RTL, which gave H1 to H5 of section 4. Their fixes were made
 in the plan before the specification was written, and each is part of the
-specification. H6 to H13 were found later in the RTL of the selector and of
-the state sync, H6 to H8 and H13 by review and H9 to H12 by tests, and their
-fixes are part of the specification, the model and the RTL.
+specification. H6 to H14 were found later in the RTL of the selector and of
+the state sync, H6 to H8 and H13 by review, H9 to H12 by tests and H14 by a
+bound checker, and their fixes are part of the specification, the model and
+the RTL.
 
 2 Findings
 ==========
@@ -712,3 +713,19 @@ Section numbers refer to Stilton-LB Interface Specification.
        walk to that pacing.
      - ``test_sync_restamp.test_restamp_pace``,
        ``test_sync_restamp.test_restamp_stopped``
+   * - H14
+     - An active with SCAN_INTVL at zero abandons a walk (a drop, a stall or
+       a role write) one clock after its scanner raised the request for the
+       next walk op. The request and the forced slot are decided a clock
+       ahead, so in the clock after the walk ended the request still stood
+       and was granted as an ordinary scan op, which aged and closed entries
+       that the host had stopped the scanner for, or came sooner than
+       SCAN_INTVL after the previous op.
+     - medium
+     - A scan request or a forced slot raised for a walk is dropped once the
+       walk has ended, so the scanner returns to the pacing of 6.7 at once
+       (14.4). The bound checker of the scanner holds every op outside a
+       walk to that pacing, the edge after an abandoned walk included.
+     - ``test_sync_review.test_demote_while_streaming``,
+       ``test_sync_reset``, ``test_sync_cex.test_walk_gate_stash``, with
+       the scanner checker bound
