@@ -59,6 +59,16 @@ every port again at each corner with both virtual clocks at the insertion
 delay of that corner (``latency_wc`` or ``latency_bc`` of the constraints), as
 a constraint file per corner would.
 
+An output must hold until 20 ps after the clock edge at the neighbour, which
+is a minimum output delay of -20 ps. The hold repair of the flow works on the
+placement estimate, which puts the clock tree at the output registers about
+60 ps later at BC than extraction of the routed layout does, so an output
+that the repair sees as met can miss hold after routing (run 15 in section
+3.5). ``syn/output_hold.tcl`` therefore runs after clock tree synthesis. It
+repairs hold once more with the minimum output delay lowered by a further
+70 ps and then puts the constraint back, so only the outputs get the extra
+padding. The sign-off checks the routed layout against the constraint itself.
+
 ``syn/signoff.py`` prints the figures of section 3 and fails when a report, a
 section of one or a line in it is missing or cannot be read. It also fails
 when any limit below is not met:

@@ -162,7 +162,7 @@ module stl_ingress_chk #(
 
     // For a few edges after a WALK_INTVL write a slot is due at the greater
     // spacing and may fall at the lesser
-    wire        walk_due   = walk_free_seen && (quiet >= walk_high - 1);
+    wire        walk_due   = walk_free_seen && walk_running && (quiet >= walk_high - 1);
     wire        walk_may   = walk_free_seen && (quiet >= walk_low - 1);
     wire        forced     = force_on && init_seen && init_done && (quiet >= span - 1) &&
                              !block_seen;
