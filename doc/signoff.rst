@@ -429,6 +429,56 @@ their pins, in about four minutes), and the synthesized netlist of the final
 RTL passed ``make gates`` (reset from X and the smoke replay of 6,221 clocks).
 Run 12 was not checked for equivalence.
 
+3.5 Output hold at the specified insertion delays
+-------------------------------------------------
+
+The constraints of runs 1 to 14 gave the outputs a minimum delay of +20 ps
+and the virtual clocks the insertion delays of run 10 (500 ps and 300 ps).
+An output hold of 20 ps after the edge is a minimum output delay of -20 ps,
+and the constraints now take the insertion delays of the Stilton-LB
+Interface Specification, section 13 (520 ps and 320 ps). Against these
+figures the outputs of run 14 would have missed hold at BC by about 9 ps.
+The RTL was also changed, so that the restamp pass and an abandoned walk keep
+the scan pacing. Three runs were made with the new constraints and the
+settings of run 14.
+
+Run 15 (commit a518374) met output hold at BC by +33.8 ps on the placement
+estimate after the clock tree, and missed it by 12.37 ps after routing, on
+109 of 346 outputs (worst ``m_sync_tdata[80]``). The estimate put the clock
+at that output's register at 361 ps, and extraction of the routed layout at
+299 ps. Run 16 was stopped in its floorplan when the RTL changed. Run 17
+(commit a7fca31, the RTL of this release) adds the output hold hook of
+section 2 and meets every limit. Its figures are listed below (``make pnr``).
+
+=============================  ==========================
+Figure                         Run 17
+=============================  ==========================
+Standard cells                 721,552
+Register-file macros           237
+Cell area                      157,477 um2
+Core area, utilization         366,535 um2, 43.0%
+Placement density              0.50
+Signal nets, routed            698,945 of 698,945
+Router DRC violations          0
+Setup slack, WC and BC         +121.61 ps, +493.25 ps
+Hold slack, WC and BC          +47.79 ps, +1.63 ps
+Ports, setup and hold at WC    +121.61 ps, +94.50 ps
+Ports, setup and hold at BC    +693.25 ps, +18.44 ps
+Hold buffers                   55,689
+Clock tree at the registers    432 to 559 ps at WC,
+                               257 to 352 ps at BC
+Power at WC and BC             877 mW, 946 mW
+Flow run time                  12.7 minutes
+=============================  ==========================
+
+The output hold hook added 1,122 hold buffers on the paths of 300 outputs
+after the clock tree. The synthesis of the RTL gave 561,809 cells and 130,427
+registers, and +79 ps by the layout estimate (``make pnr-synth``). The routed
+netlist of run 17 was proved equal to the RTL (``make equiv``, 237 macros
+compared at their pins, in about two minutes). The power of run 17 comes from the power test
+at an ALONE block replayed on the routed netlist in 33,509 clocks without a
+mismatch.
+
 4 Equivalence and gate-level tests
 ==================================
 

@@ -202,34 +202,38 @@ the customer's requirements.
 | State sync takeover | `s_lookup_tready` within 40 clocks of the SYNC_ROLE write response | met in every promotion of the sync tests, and every applied flow of an IN_SYNC pair kept its member | `make test` (test_sync_takeover, test_sync_regs) |
 | State sync recovery after a reset of one block | printed | the pair was IN_SYNC again 4,687 and 7,807 clocks after the write of STANDBY (layout build) | `make test` (test_sync_link) |
 | State sync protocol models | every model under five minutes | 11 runs pass, the largest 5,162,363 states in 145 s on a loaded machine; each of the four counterexample runs stops on its counterexample | `make model` |
-| Power of the routed layout build | printed by OpenROAD from the power test's activity | 877 mW at WC and 947 mW at BC (run 14), with the power test at an ALONE block (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,509 clocks without a mismatch | `make pnr` (`pnr-report` step) |
+| Power of the routed layout build | printed by OpenROAD from the power test's activity | 877 mW at WC and 946 mW at BC (run 17), with the power test at an ALONE block (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,509 clocks without a mismatch | `make pnr` (`pnr-report` step) |
 | Tests | every test passes | 561 passed, 0 failed in the test lane of a clean-clone `.ci/run` of commit 007c000 on eight cores (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues (1,129 s, 4,277 s of CPU). The two-core run of 47ee350 gave 558 passed and 3 failed, three model checks of the pair checker whose stand-in bench lacked the monitor that the checker reads, mended at 007c000 | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.8% and branch 94.1%, 77 of 77 cover points (20 of them the state sync's, taken from the test lane), in both runs | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in both runs. Rows m12, m37, m39 and m46 follow their lines to where the state sync fixes moved or amended them (mutants/table.rst) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane, with a demotion at a free clock) pass with their cover tasks, in both runs | `make formal` |
 | Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +8.4 ps by the synthesis layout estimate at commit 5fe9c8a, whose RTL is that of this landing; -1,451 ps before buffering (see known issues) | `make synth` |
 | Size at full scale | | 1,265,570 cells, 187,465 registers, 753,820 um2 and 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit 5fe9c8a | `make synth` |
-| Layout build after synthesis | | 563,784 cells, 130,425 registers, 237 register-file macros (19 of them the live count store and 18 the sync record queue), +9 ps by the layout estimate, at the RTL of this landing | `make pnr-synth` |
-| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 700,655 of 700,655 signal nets routed, 0 router DRC violations, setup +143.91 ps and hold +42.59 ps at WC, setup +543.21 ps and hold +6.73 ps at BC, every port also met with the insertion delay of each corner (58,236 hold buffers, 43.0% utilization, run 14 at the RTL of this landing) | `make pnr` |
-| Equivalence with the RTL, layout build | routed netlist proved | the routed netlist of run 14 proved equal to the RTL of this landing, 237 macros compared at their pins, in about four minutes | `make equiv` |
-| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of this landing's RTL (reset from X and the smoke replay of 6,221 clocks, 2 passed, 0 failed) | `make gates` |
+| Layout build after synthesis | | 561,809 cells, 130,427 registers, 237 register-file macros (19 of them the live count store and 18 the sync record queue), +79 ps by the layout estimate, at the RTL of this landing | `make pnr-synth` |
+| Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 698,945 of 698,945 signal nets routed, 0 router DRC violations, setup +121.61 ps and hold +47.79 ps at WC, setup +493.25 ps and hold +1.63 ps at BC; ports with the insertion delay of each corner, setup +121.61 ps and hold +94.50 ps at WC, setup +693.25 ps and hold +18.44 ps at BC, outputs held 20 ps after the edge (55,689 hold buffers, 43.0% utilization, run 17 at the RTL of this landing) | `make pnr` |
+| Equivalence with the RTL, layout build | routed netlist proved | the routed netlist of run 17 proved equal to the RTL of this landing, 237 macros compared at their pins, in about two minutes | `make equiv` |
+| Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of run 17: the reset test from X kept all 13 control outputs known (both sync handshakes included) through reset and 641 clocks after it, with every stream ready high from clock 512 of the 576-clock sweep bound, and the smoke replay ran 6,221 clocks without a mismatch (2 passed, 0 failed) | `make gates` |
 | CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 59.4 minutes for `.ci/run` pinned to two cores at commit 47ee350 (`make ci` 3,556 s, 7,049 s of CPU: test 3,554 s, coverage 3,555 s, mutants 3,532 s, formal 1,481 s, elab 92 s, lint 83 s), with layout runs on the other six cores of the machine; 1,134 s for `make ci` on eight cores at 007c000, which differs from 47ee350 only by the mended model checks (7,900 s of CPU) | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
 it: timing at both corners, routed nets, router DRC, power with the activity of
 the power test, and equivalence with the RTL. The figures above come from
-`make pnr` run 14, made at commit 47ee350, whose RTL is that of this
+`make pnr` run 17, made at commit a7fca31, whose RTL is that of this
 landing. Routing
 needs `syn/macro_pins.tcl`, which keeps the router from dropping vias onto the
 register-file macros' M4 pins. The hold repair keeps a margin of 15 ps, which
 met every limit with about half the hold buffers of the 20 ps used before,
 and cells are placed at a density of 0.50, because 0.55 left the global
 route of this RTL congested once (run 13). The ports are
-timed against virtual clocks at the insertion delay of the clock tree
-(Stilton-LB Interface Specification, section 13). The constraints take those
-delays from the clock tree of the first run, which the sign-off step now
-reports at each corner. The flow, the runs that set
+timed against virtual clocks at the insertion delays of the Stilton-LB
+Interface Specification, section 13 (520 ps at WC and 320 ps at BC), and
+outputs must hold until 20 ps after the edge. Because the placement estimate
+puts the clock tree at the output registers about 60 ps later than the routed
+layout has it, `syn/output_hold.tcl` pads the outputs for hold once more
+after the clock tree (run 15 missed output hold at BC by 12.37 ps without it).
+The routed tree reaches the registers at 432 to 559 ps at WC and 257 to
+352 ps at BC in run 17. The flow, the runs that set
 these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
@@ -245,14 +249,13 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
 | Flowlet mode did not spread the fabric test's load better than normal mode | In test_fabric every flow has the same rate and duty cycle, so placing each flow once is already nearly even: the time-averaged busiest path was 1.74x the mean in flowlet mode and 1.70x in normal mode (`make test`, test_fabric). No flow's packets left the paths out of order. A second set, in which 4 long flows of 28 carry 62% of the packets, gave 2.54x in flowlet mode and 2.51x in normal mode, with no packet out of order. |
 | Telemetry records during a mapping change are held back from the soak | The specification lets a record accepted while a command changes its source's mapping, or while its pool's commit runs, use the old or the new mapping and descriptor. The model would need two EWMA histories per slot and two sequence states per source to accept both, so the random soak still holds such records back (Stilton-LB Top-Level Verification, section 3.3). |
-| Hold repair adds many buffers | The routed layout build meets hold at BC with +6.73 ps (`make pnr`, run 14) after a hold repair with a 15 ps margin that added 58,236 hold buffers. On the RTL with connection limits a 20 ps margin added 92,661 and a 10 ps margin added 11,427 and missed hold at BC by 3.32 ps. Run 10, at 15 ps on the ECN RTL, met hold at BC by only +1.19 ps. |
+| Hold repair adds many buffers | The routed layout build meets hold at BC with +1.63 ps (`make pnr`, run 17) after a hold repair with a 15 ps margin that added 55,689 hold buffers, 1,122 of them on output paths. On the RTL with connection limits a 20 ps margin added 92,661 and a 10 ps margin added 11,427 and missed hold at BC by 3.32 ps. Run 14, with the earlier port constraints, met hold at BC by +6.73 ps. |
 | CI needs FLOW_HOME from the environment | The elaboration checks read the platform libraries under `$FLOW_HOME`, which the machine's environment sets. `.ci/run` started with an empty environment fails `make elab` at once with "FLOW_HOME is not set". |
 | Slow-start does not stop least-loaded herding | In the join test (`make test`, test_closed_loop_join) slow-start bounds what the new member takes (6 new flows in the first two report intervals against 285 without it), but the least-loaded pool herds on its other members with or without the new one: the time-averaged deepest queue is 8.82x the mean with slow-start and 8.66x without. The P2C pool gives 3.85x and 4.17x. |
 | The count proof covers ramps only to depth 16 | The ramp task of the live count proof (`make formal`, conn tasks) starts ramps at commits and checks the walker's stages and full bits to depth 16, with RAMP_PERIOD below 4 and held from reset. Later visits, long ramps, RAMP_PERIOD writes and the wrap of the ramp time are checked only by the unit test `test_stl_conn`, the directed ramp tests and the bound checker (Stilton-LB Formal Verification, section 4.5). The proof also showed that a dirty word for a slot in the clock right after that slot's MEMBER_ADD word would let the walker use the old ramp code. The command engine never sends that order, because MEMBER_ADD ends 10 clocks after its word and a commit's dirty words follow its rebuild, so the proof assumes it away. |
 | The closed-loop ECN test still overloads the congested link | In test_closed_loop_ecn (`make test`, printed, no target) link 0 can deliver 19.5% of the plant's service. With depth alone it took 27.5% of new flows in the P2C pool, and with depth plus ECN or ECN alone 23.7%, which cut the worst end-to-end delay from 4,073 to 1,594 and 1,822 clocks. The least-loaded pool herds with every key (100%, 51.8% and 51.9% behind link 0). At the plan's gain of 5 the ECN term weighs about as much as 16 pending selections, so link 0 stays above its share. The test runs six full-length closed loops and costs about 670 s of CPU. |
 | A lost entry leaves its member's count one high | An entry lost to an uncorrectable error names no member that can be trusted, so no count is decremented (Stilton-LB Interface Specification, section 6.11). The member looks one flow fuller until it is taken down, retires and is added again. An absent slot that is added again keeps its count, because entries made before a range change can still name it. |
 | The live count store is large at full size | The count store is a live-value table of three banks with a replica for each of four readers, plus the limits and ramp records, all in 1R1W macros: 304 macros at full size and 19 in the layout build (`make synth`, `make pnr-synth`). The full-size build grew from 761,535 to 1,172,570 cells. Counts kept per source were estimated larger and were not built. |
-| The insertion delays come from an earlier layout run | The constraints take 500 ps (WC) and 300 ps (BC) from the clock tree of run 10 (441 to 560 ps and 263 to 339 ps). Run 14, whose figures are given above, built a tree of 477 to 554 ps at WC and 292 to 349 ps at BC (`make pnr`, latency reports of the sign-off step). Every port met at both corners with those delays, so they were not taken again. |
 | Count and ECC tests of the connection limits run in the layout build only | test_conn_counts needs about nine scanner passes for purging and retirement, about 74,000 clocks each at full size, so it runs in the layout build only, and its lines do not count in `make coverage`, which merges the default and minimal builds. |
 | Some sync settings can leave a pair out of sync | With SYNC_STATUS_PERIOD at zero a lost STATUS is never sent again, with SYNC_HB and SYNC_TIMEOUT both at zero a lost last record before a quiet spell is never seen, and with SYNC_TIMEOUT at zero a walk that waits on a stuck link holds the active's scanner for as long as the link stays stuck. The reset values avoid all three, and Stilton-LB Interface Specification, section 14.11, states the safe settings. |
 | A flow lost at the active with its stored valid bit cleared stays on the standby | A double error that clears the stored valid bit of a way makes the way read as having held no flow (Stilton-LB Interface Specification, section 6.4). When the active empties it, no record is sent (section 14.3), so the standby keeps the flow, with the member that the active gave it, until a walk or a later write of that location. LIVE stays one high at the active, as for any such way. |
