@@ -207,8 +207,8 @@ the customer's requirements.
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.8% and branch 94.1%, 77 of 77 cover points (20 of them the state sync's, taken from the test lane), in both runs | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in both runs. Rows m12, m37, m39 and m46 follow their lines to where the state sync fixes moved or amended them (mutants/table.rst) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane, with a demotion at a free clock) pass with their cover tasks, in both runs | `make formal` |
-| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +8.4 ps by the synthesis layout estimate at commit 5fe9c8a, whose RTL is that of this landing; -1,451 ps before buffering (see known issues) | `make synth` |
-| Size at full scale | | 1,265,570 cells, 187,465 registers, 753,820 um2 and 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit 5fe9c8a | `make synth` |
+| Setup slack at 575 MHz, full size, slow corner | 0 ps or more | +31.2 ps by the synthesis layout estimate at commit a7fca31, whose RTL is that of this landing; -1,416 ps before buffering (see known issues) | `make synth` |
+| Size at full scale | | 1,261,630 cells, 187,466 registers, 753,751 um2 and 2,134 register-file macros (304 of them the live count store and 18 the sync record queue) at commit a7fca31 | `make synth` |
 | Layout build after synthesis | | 561,809 cells, 130,427 registers, 237 register-file macros (19 of them the live count store and 18 the sync record queue), +79 ps by the layout estimate, at the RTL of this landing | `make pnr-synth` |
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 698,945 of 698,945 signal nets routed, 0 router DRC violations, setup +121.61 ps and hold +47.79 ps at WC, setup +493.25 ps and hold +1.63 ps at BC; ports with the insertion delay of each corner, setup +121.61 ps and hold +94.50 ps at WC, setup +693.25 ps and hold +18.44 ps at BC, outputs held 20 ps after the edge (55,689 hold buffers, 43.0% utilization, run 17 at the RTL of this landing) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | the routed netlist of run 17 proved equal to the RTL of this landing, 237 macros compared at their pins, in about two minutes | `make equiv` |
@@ -242,7 +242,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 |---|---|
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
-| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+8.4 ps, `make synth`) but not before buffering (-1,451 ps worst, at 5fe9c8a). The estimate was +22.4 ps before the selector formed its hit from the first matching location and +9.1 ps just after (commit 220a6bd), and its latest path now lies in the live count lanes. The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
+| Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+31.2 ps, `make synth`) but not before buffering (-1,416 ps worst, at a7fca31). The estimate was +22.4 ps before the selector formed its hit from the first matching location, +9.1 ps just after (commit 220a6bd) and +8.4 ps at 5fe9c8a, whose RTL differs from that of a7fca31 only in the scan requests. Its latest path now runs from the flow table's bucket compare to the early flowlet age. The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
 | The two-core CI run has about 30 minutes of margin | `.ci/run` took 59.4 minutes of the 90 on two cores at 47ee350, measured while layout runs used the machine's other six cores, so an idle machine may be a little faster. About 55% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. While SCAN_INTVL and SCAN_FORCE are both not zero, a scan slot is forced after M = max(SCAN_INTVL, SCAN_FORCE, 9) clocks without a scan op. The lookup port then loses one clock in M, at most one in nine, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
