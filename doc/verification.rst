@@ -1896,13 +1896,11 @@ nine RAM instances (branches)
 ========
 
 The latest ``.ci/run`` in a clean clone with an empty HOME, pinned to two
-cores at commit 47ee350, ran 115 lines of the test list. 558 tests passed and
-3 failed, and the two closed-loop runs failed as their known issues. The three
-failures were model checks of the pair checker, whose stand-in bench lacked
-the monitor that the checker reads, and were mended at commit 007c000. The
-eight-core ``.ci/run`` of 007c000 then passed 561 tests with none failed.
-``make coverage`` reached 94.8% of lines, 94.1% of branches and 77 of 77
-cover points in both runs.
+cores at commit 0951a60, ran 117 lines of the test list. 575 tests passed and
+none failed, and the two closed-loop runs failed only on their balance ratios,
+the known issues that the test runner excuses. A run pinned to six cores at
+the same commit gave the same figures. ``make coverage`` reached 94.8% of
+lines, 94.1% of branches and 77 of 77 cover points in both runs.
 
 The table below is older. It lists the results of ``make test`` from one run
 of ``.ci/run`` in a clean clone with an empty HOME at commit 42be0fe, before

@@ -203,7 +203,7 @@ the customer's requirements.
 | State sync recovery after a reset of one block | printed | the pair was IN_SYNC again 4,687 and 7,807 clocks after the write of STANDBY (layout build) | `make test` (test_sync_link) |
 | State sync protocol models | every model under five minutes | 11 runs pass, the largest 5,162,363 states in 145 s on a loaded machine; each of the four counterexample runs stops on its counterexample | `make model` |
 | Power of the routed layout build | printed by OpenROAD from the power test's activity | 877 mW at WC and 946 mW at BC (run 17), with the power test at an ALONE block (its flowlet, limited and ECN-keyed pools included) replayed on the routed netlist in 33,509 clocks without a mismatch | `make pnr` (`pnr-report` step) |
-| Tests | every test passes | 561 passed, 0 failed in the test lane of a clean-clone `.ci/run` of commit 007c000 on eight cores (model checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with the two closed-loop runs failing as known issues (1,129 s, 4,277 s of CPU). The two-core run of 47ee350 gave 558 passed and 3 failed, three model checks of the pair checker whose stand-in bench lacked the monitor that the checker reads, mended at 007c000 | `make test` |
+| Tests | every test passes | 575 passed, 0 failed in the test lane of a clean-clone `.ci/run` of commit 0951a60 pinned to two cores, and the same in one pinned to six (model checks, test runner checks, unit tests, and top-level tests of the default, minimal and layout builds, the state sync's among them), with only the balance ratios of the two closed-loop runs excused as known issues (3,456 s, 3,830 s of CPU on two cores) | `make test` |
 | RTL coverage, top-level tests of both builds | 90% of lines and branches, every cover point of the plan | line 94.8% and branch 94.1%, 77 of 77 cover points (20 of them the state sync's, taken from the test lane), in both runs | `make coverage` |
 | Planted faults | 30 drawn, each caught, proved equivalent or waived (at most two), and rows added on the lines of each later feature | 70 rows (10 drawn on the lines of each of flowlet mode, connection limits, the ECN load key and the state sync): 65 killed, 3 proved equivalent, 2 waived, in both runs. Rows m12, m37, m39 and m46 follow their lines to where the state sync fixes moved or amended them (mutants/table.rst) | `make mutants` |
 | Proofs | tree at 8 slots and 2 pools, hazard table | tree proof (bounded, depth 22), hazard merge proofs (bounded, depths 28 to 48), live count proofs (bounded, depth 20, and with ramp starts depth 16, 4 slots) and the sync record queue proof (bounded, depth 16, 4 records a lane, with a demotion at a free clock) pass with their cover tasks, in both runs | `make formal` |
@@ -213,7 +213,7 @@ the customer's requirements.
 | Routed layout build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 698,945 of 698,945 signal nets routed, 0 router DRC violations, setup +121.61 ps and hold +47.79 ps at WC, setup +493.25 ps and hold +1.63 ps at BC; ports with the insertion delay of each corner, setup +121.61 ps and hold +94.50 ps at WC, setup +693.25 ps and hold +18.44 ps at BC, outputs held 20 ps after the edge (55,689 hold buffers, 43.0% utilization, run 17 at the RTL of this landing) | `make pnr` |
 | Equivalence with the RTL, layout build | routed netlist proved | the routed netlist of run 17 proved equal to the RTL of this landing, 237 macros compared at their pins, in about two minutes | `make equiv` |
 | Layout netlist from X, reset and smoke tests | pass, control outputs known | pass on the synthesized layout netlist of run 17: the reset test from X kept all 13 control outputs known (both sync handshakes included) through reset and 641 clocks after it, with every stream ready high from clock 512 of the 576-clock sweep bound, and the smoke replay ran 6,221 clocks without a mismatch (2 passed, 0 failed) | `make gates` |
-| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 59.4 minutes for `.ci/run` pinned to two cores at commit 47ee350 (`make ci` 3,556 s, 7,049 s of CPU: test 3,554 s, coverage 3,555 s, mutants 3,532 s, formal 1,481 s, elab 92 s, lint 83 s), with layout runs on the other six cores of the machine; 1,134 s for `make ci` on eight cores at 007c000, which differs from 47ee350 only by the mended model checks (7,900 s of CPU) | `.ci/run` |
+| CI run, `.ci/run` in a clean clone with an empty HOME | under 90 minutes on 2 cores and about 30 minutes on 8 | 57.8 minutes for `.ci/run` pinned to two cores at commit 0951a60 (`make ci` 3,459 s, 6,852 s of CPU: test 3,456 s, coverage 3,459 s, mutants 3,443 s, formal 1,265 s, elab 44 s, lint 34 s), with a second run on the other six cores for its first 37 minutes; 1,187 s for `make ci` pinned to six cores at the same commit (6,605 s of CPU). Later commits change documents only | `.ci/run` |
 
 `make pnr` lays out the layout build (256 slots, a 4,096-entry table, all
 features) whole, from the same configuration and constraints, and then checks
@@ -243,7 +243,7 @@ these, and the RAM macro checks are described in [doc/signoff.rst](doc/signoff.r
 | closed-loop-balance: the time-averaged deepest queue is 2.56x the mean against a target of 2x (`make test`, test_closed_loop, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 2.56x in bytes and 3.46x in delay. The second, TEL_SCALE 4 with PEND_SHIFT 9, measured 2.54x and 3.52x and was not kept, because it loses in delay and the matching attempt of the connection test loses in bytes (both `make test`, test_closed_loop). P2C on exact, undelayed depths reaches only 2.42x with the same plant. The sampler key has no term for the bytes served since a depth sample that is at least 1,000 clocks old, so members whose record has just arrived are favoured. |
 | closed-loop-conn: with connection traffic (one new flow in four lookups) the time-averaged deepest queue is 3.53x the mean against a target of 2x (`make test`, test_closed_loop_conn, marked `known` in the test list) | The first attempt, the two-generation pending count, measured 3.53x in bytes and 3.96x in delay. The second, TEL_SCALE 2 with PEND_SHIFT 10, measured 3.66x and 3.86x and was not kept (both `make test`, test_closed_loop_conn). P2C on exact, undelayed depths reaches only 3.68x on the same arrivals, and placement in proportion to service rate 6.29x. Each queue follows the packets of the connections it already holds, and a policy only steers new connections. |
 | Timing before buffering is negative | Synthesis of the full-size default build meets 575 MHz by its layout estimate (+31.2 ps, `make synth`) but not before buffering (-1,416 ps worst, at a7fca31). The estimate was +22.4 ps before the selector formed its hit from the first matching location, +9.1 ps just after (commit 220a6bd) and +8.4 ps at 5fe9c8a, whose RTL differs from that of a7fca31 only in the scan requests. Its latest path now runs from the flow table's bucket compare to the early flowlet age. The engine state, the telemetry sequence valid bits, the sampler and ingress valid bits, the command's range fields, the up and keep map writes, the tree sweep enable and the feeder's pick decode were replicated or restructured earlier. Nets of about 1,500 to 5,900 loads remain in the load unit's per-slot writes of the stale, load-zero, pending and dirty maps and in its pending clear delay, the reset has about 70,000 loads, and the full maps of the connection limits add 4,096-bit flop maps read by the sampler, the ring and the tree feeder. |
-| The two-core CI run has about 30 minutes of margin | `.ci/run` took 59.4 minutes of the 90 on two cores at 47ee350, measured while layout runs used the machine's other six cores, so an idle machine may be a little faster. About 55% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
+| The two-core CI run has about 30 minutes of margin | `.ci/run` took 57.8 minutes of the 90 on two cores at 0951a60, measured while another run used the machine's other six cores for most of it. About 55% of the CPU time is the test lane, whose per-clock cost is mostly the simulator itself (about 0.7 ms a clock at full size, idle or not), and every top-level test of the default build spends about 6 s on its initialization sweep. Stimulus that the checks do not need and runs that repeat another build were cut (Stilton-LB Top-Level Verification, section 2.1), and the coverage lane reaches 95% instead of the 97% that all lines reach. |
 | A silent member can be marked stale late | The stale sweep compares a 16-bit age with the pool's limit. A member that stays silent for more than 65,536 time units while its pool has no limit, or while STALE_RATE is 0, can have its age wrap below the limit, and it is then marked stale up to 65,536 units late. No test reaches this case. |
 | The scanner stops under full load unless SCAN_FORCE is set | Scan ops take clocks without a lookup (Stilton-LB Interface Specification, section 6.7). With SCAN_FORCE at zero, its reset value, a lookup in every clock stops aging, closing and purging, and a slot taken down stays RETIRING. While SCAN_INTVL and SCAN_FORCE are both not zero, a scan slot is forced after M = max(SCAN_INTVL, SCAN_FORCE, 9) clocks without a scan op. The lookup port then loses one clock in M, at most one in nine, a pass takes at most 2^BKT_W x M clocks, and a slot taken down can be added again within (2 x 2^BKT_W + 1) x M + 2L clocks of its commit. At 400 GbE with 72-byte frames about one clock in 18 is free, so a SCAN_FORCE below 19 can cost line rate. |
 | A flowlet pool writes the table on most hits | In flowlet mode an entry is rewritten on every hit whose flowlet tick differs from its stamp, and a hit after an idle gap starts a flowlet and runs the sampler (Stilton-LB Interface Specification, section 6.10). The power test's flowlet pool, 400 flows revisited about every 400 clocks with a flowlet tick of 64 clocks and a gap of 4, measured sampler 56.1% and table 93.4% of clocks (`make test`, test_power). The 10% figures of the requirements are met by the P2C and least-loaded pools of that test. A lookup of a flowlet pool also runs the sampler whenever an older lookup of its key is in flight, because the merge can reveal a boundary that the early check did not see. |
