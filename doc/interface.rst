@@ -342,10 +342,11 @@ flow is written with the chosen code-word bits inverted, and ARM then clears.
 The rewrite of a new flowlet (6.10) does not take the injection. Bit positions
 111 to 127 are reserved and must not be written while ARM is set.
 Stash writes are not affected. In a build without the flow table ECC_INJECT
-has no effect, reads back as written, and ARM never clears. In a build without the flow table FLOWLET_TICK_PERIOD,
-SCAN_FORCE, FTICK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT, CONN_LIMIT,
-CONN_STATE, RAMP_TIME, SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT and
-WALK_INTVL read zero and ignore writes. SYNC_ROLE reads 0 there (14.15).
+has no effect. Its bit positions and DOUBLE read back as written, and ARM
+clears in the clock after the write. In a build without the flow table
+FLOWLET_TICK_PERIOD, SCAN_FORCE, FTICK, RAMP_PERIOD, CONN_SELECT, CONN_COUNT,
+CONN_LIMIT, CONN_STATE, RAMP_TIME, SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT
+and WALK_INTVL read zero and ignore writes. SYNC_ROLE reads 0 there (14.15).
 
 A write of SYNC_HB, SYNC_STATUS_PERIOD, SYNC_TIMEOUT or WALK_INTVL takes
 effect within four clocks of the edge at which its write response rises.
