@@ -125,17 +125,18 @@ module stl_age_chk #(
     end
 
     // Walk op spacing, both values for a few edges after a WALK_INTVL write
-    logic [15:0] span_low;
-    logic [15:0] span_high;
+    logic [16:0] span_low;
+    logic [16:0] span_high;
 
-    stl_chk_walk_span #(
+    stl_chk_op_span #(
         .SPACING (SPACING)
     ) u_walk_span (
-        .clk        (clk),
-        .rst        (rst),
-        .walk_intvl (walk_intvl),
-        .span_low   (span_low),
-        .span_high  (span_high)
+        .clk       (clk),
+        .rst       (rst),
+        .interval  (walk_intvl),
+        .span_low  (span_low),
+        .span_high (span_high),
+        .stopped   ()
     );
 
     // Scan op spacing outside a walk, both values for a few edges after a
@@ -143,14 +144,16 @@ module stl_age_chk #(
     logic [16:0] scan_span_low;
     logic        scan_stopped;
 
-    stl_chk_scan_span #(
-        .SPACING (SPACING)
+    stl_chk_op_span #(
+        .SPACING    (SPACING),
+        .ZERO_STOPS (1'b1)
     ) u_scan_span (
-        .clk           (clk),
-        .rst           (rst),
-        .scan_interval (scan_interval),
-        .span_low      (scan_span_low),
-        .stopped       (scan_stopped)
+        .clk       (clk),
+        .rst       (rst),
+        .interval  (scan_interval),
+        .span_low  (scan_span_low),
+        .span_high (),
+        .stopped   (scan_stopped)
     );
 
     // ------------------------------------------------------------------------

@@ -140,17 +140,18 @@ module stl_ingress_chk #(
     logic        walk_seen;
     logic        walk_free_seen;
     logic        block_seen;
-    logic [15:0] walk_low;
-    logic [15:0] walk_high;
+    logic [16:0] walk_low;
+    logic [16:0] walk_high;
 
-    stl_chk_walk_span #(
+    stl_chk_op_span #(
         .SPACING (SPACING)
     ) u_walk_span (
-        .clk        (clk),
-        .rst        (rst),
-        .walk_intvl (walk_intvl),
-        .span_low   (walk_low),
-        .span_high  (walk_high)
+        .clk       (clk),
+        .rst       (rst),
+        .interval  (walk_intvl),
+        .span_low  (walk_low),
+        .span_high (walk_high),
+        .stopped   ()
     );
 
     // The slot gate of a walk is decided a clock ahead with one place more

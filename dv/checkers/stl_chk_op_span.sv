@@ -1,38 +1,47 @@
 // ============================================================================
-// stl_chk_walk_span.sv : walk op spacings in force after WALK_INTVL writes
+// stl_chk_op_span.sv : scan and walk op spacings in force after interval writes
 // ============================================================================
 
 // The port changes at the edge at which the write response rises. For the
 // three edges after it either the old or the new spacing may apply, so both
 // bounds are given, and from the fourth edge on only the new one. A change
 // within the window of another widens the window's bounds until four edges
-// after the last change.
-module stl_chk_walk_span #(
-    parameter int SPACING = 9,
-    parameter int SETTLE  = 4
+// after the last change. With ZERO_STOPS an interval of zero issues no op, so
+// its spacing reads as STOPPED, span_low is the least spacing of the nonzero
+// values that may apply, and stopped is set while only zero may apply.
+module stl_chk_op_span #(
+    parameter int SPACING    = 9,
+    parameter int SETTLE     = 4,
+    parameter bit ZERO_STOPS = 1'b0
 ) (
     input  logic        clk,
     input  logic        rst,
-    input  logic [15:0] walk_intvl,
-    output logic [15:0] span_low,
-    output logic [15:0] span_high
+    input  logic [15:0] interval,
+    output logic [16:0] span_low,
+    output logic [16:0] span_high,
+    output logic        stopped
 );
 
+    localparam logic [16:0] STOPPED = 17'h10000;
+
     logic [15:0] intvl_seen;
-    logic [15:0] low_reg;
-    logic [15:0] high_reg;
+    logic [16:0] low_reg;
+    logic [16:0] high_reg;
     int unsigned age_reg;
 
-    function automatic logic [15:0] span_of(input logic [15:0] value);
-        return (value > 16'(SPACING)) ? value : 16'(SPACING);
+    function automatic logic [16:0] span_of(input logic [15:0] value);
+        if (ZERO_STOPS && value == 16'd0) begin
+            return STOPPED;
+        end
+        return (value > 16'(SPACING)) ? {1'b0, value} : 17'(SPACING);
     endfunction
 
     // Window of the changes so far
-    wire         fresh       = walk_intvl != intvl_seen;
+    wire         fresh       = interval != intvl_seen;
     wire         open        = age_reg < SETTLE;
-    wire  [15:0] span_now    = span_of(walk_intvl);
-    wire  [15:0] low_before  = open ? low_reg  : span_of(intvl_seen);
-    wire  [15:0] high_before = open ? high_reg : span_of(intvl_seen);
+    wire  [16:0] span_now    = span_of(interval);
+    wire  [16:0] low_before  = open ? low_reg  : span_of(intvl_seen);
+    wire  [16:0] high_before = open ? high_reg : span_of(intvl_seen);
 
     always_comb begin
         if (fresh) begin
@@ -47,8 +56,10 @@ module stl_chk_walk_span #(
         end
     end
 
+    assign stopped = span_low == STOPPED;
+
     always_ff @(posedge clk) begin
-        intvl_seen <= walk_intvl;
+        intvl_seen <= interval;
         low_reg    <= span_low;
         high_reg   <= span_high;
         if (rst) begin
