@@ -79,15 +79,27 @@ def check_events(bench, events, expected, label):
         bench.scoreboard.fail(f"{label}: {problem}")
 
 
-async def fill_pool(bench):
-    """A committed P2C pool of eight members and FLOWS flows inserted at an ALONE block."""
+async def quiet_sync(bench):
+    """No timeout and no periodic STATUS at the standby, so the pair stays IN_SYNC however long it waits."""
+    await bench.write(REG_SYNC_TIMEOUT, 0)
+    await bench.write(REG_SYNC_STATUS_PERIOD, 0)
+
+
+async def alone_with_flows(dut, seed):
+    """A quiet ALONE block with a committed P2C pool of eight members and FLOWS flows inserted.
+
+    Returns the bench, the link, the flows and the member each flow was given.
+    """
+    bench, link, _ = await sync_bench(dut, seed)
+    await quiet_sync(bench)
     await expect_register(bench, F.REG_SCAN_FORCE, 0, "SCAN_FORCE at its reset value")
     await bench.pool(POOL, BASE, SIZE_LOG, MEMBERS)
     lookups = flows()
     outcomes = await bench.run_lookups(lookups)
     for _, _, decision in outcomes:
         assert decision.insert == 1 and decision.member in MEMBERS, f"first lookup of a flow: {decision}"
-    return lookups
+    homes = {lookup: decision.member for _, lookup, decision in outcomes}
+    return bench, link, lookups, homes
 
 
 async def standby_in_sync(bench, link, gen, seq, promoted=None):
@@ -139,12 +151,6 @@ async def check_promoted(bench, link, gen, label):
                           f"{label}: SYNC_STATUS")
 
 
-async def quiet_sync(bench):
-    """No timeout and no periodic STATUS at the standby, so the pair stays IN_SYNC however long it waits."""
-    await bench.write(REG_SYNC_TIMEOUT, 0)
-    await bench.write(REG_SYNC_STATUS_PERIOD, 0)
-
-
 def check_hits(bench, outcomes, homes, label):
     for _, lookup, decision in outcomes:
         member = homes[lookup]
@@ -158,10 +164,7 @@ def check_hits(bench, outcomes, homes, label):
 
 @cocotb.test()
 async def test_restamp_pace(dut):
-    bench, link, build = await sync_bench(dut, 741)
-    await quiet_sync(bench)
-    lookups = await fill_pool(bench)
-    homes = {lookup: decision.member for _, lookup, decision in bench.scoreboard.outcomes[-FLOWS:]}
+    bench, link, lookups, homes = await alone_with_flows(dut, 741)
 
     # ALONE: the pace of section 6.7 before any promotion, under the same bounds as after it
     await bench.write(F.REG_SCAN_INTVL, PACE_INTVL)
@@ -202,10 +205,7 @@ async def test_restamp_pace(dut):
 
 @cocotb.test()
 async def test_restamp_stopped(dut):
-    bench, link, build = await sync_bench(dut, 742)
-    await quiet_sync(bench)
-    lookups = await fill_pool(bench)
-    homes = {lookup: decision.member for _, lookup, decision in bench.scoreboard.outcomes[-FLOWS:]}
+    bench, link, lookups, homes = await alone_with_flows(dut, 742)
     assert await bench.read(F.REG_SCAN_INTVL) == 0, "SCAN_INTVL is not zero"
 
     # Promotion with idle clocks only: no scan op from before the role write to IDLE_AFTER clocks after tready
